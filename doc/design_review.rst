@@ -1,0 +1,193 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by reviewers who
+worked concrete cases through it: operations meeting on the same state, full
+queues, errors and resets in mid-operation, and the budgets. A second
+reading of the plan added cases R1 to R5. Each row gives the failing case,
+its severity, the fix now in the design or the reason for none, and the test
+or run that covers it. A covering entry marked *planned* names a test that
+is written down in the test plan but not yet run, and the known-issues list
+carries it.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - With the IM rotation (s + t) the central points split into k diagonal
+       groups, and the permutation IP(i,s) to OP((i - s) mod 8, s) runs at
+       one eighth of line rate.
+     - critical
+     - IM rotation (s + t + f) with the frame number f, so every input
+       visits every central point.
+     - ``make perf`` (permutation pattern); ``make throughput`` (permutation
+       pattern); the visit assertion in ``msf_clos_core``
+   * - D2
+     - Letting a cell enter a fuller VOMQ whenever its departure still
+       follows its predecessor's ratchets VOMQ depth and throughput falls to
+       about 0.71 of offered at uniform 0.98.
+     - critical
+     - Reference hold-down per flow at the port, release slot t + 1 + k q
+       from the exact q of the grant; the allocator takes the shortest VOMQ
+       within the chosen class.
+     - ``make perf``; ``make throughput``; ``make unit-slot_alloc``;
+       ``make unit-ingress_sched`` (hold check); harness order check
+   * - D3
+     - The allocator's count arrives a few slots after a grant, so a pair
+       with two cells could be granted three times, and a flushed or
+       header-error cell left a phantom in the allocator's VOMQ count.
+     - critical
+     - Grants in flight are subtracted. A grant with no launchable cell
+       launches a void that keeps its VOMQ entry and is discarded at the
+       OM.
+     - ``make unit-voq_mgr`` (header error between enqueue and dequeue);
+       ``make unit-ingress_sched`` (bad status between count and grant);
+       ``msf_occ_check`` assertion in every top-level run
+   * - D4
+     - An idle credit used by a class-1 cell was also requested, so the
+       output granted a second credit with nothing behind it, and the
+       output's credits were stranded.
+     - critical
+     - Cells sent on idle credits are not requested. The use travels in the
+       idle-used counter per (source, output), which is resynchronized.
+     - top-level test of one cell per source per class followed by a class-0
+       stream; outstanding-credit assertion in ``msf_credit_sched``
+   * - D5
+     - A double-bit header error left a cell's output unknown, a lost
+       returned message or a port reset leaked credits, and an output could
+       hang.
+     - critical
+     - Routing fields stored twice under separate SECDED, so a dropped cell
+       always returns its credit. Every cumulative counter is covered by the
+       absolute-value resync.
+     - ``make unit-common`` (header copy fallback); ``make model`` (plane
+       model with message loss); ``make unit-credit_sched`` (lost messages
+       repaired). Injection at the top level is *planned*.
+   * - D6
+     - One flipped bit in the ingress link memory redirected a VOQ's list
+       into another VOQ: a wrong-port delivery, a repeated cell and two cells
+       lost.
+     - critical
+     - SECDED on every pointer and state memory. Every dequeue checks
+       destination and class against its queue. The egress drops repeated
+       or old sequence numbers.
+     - ``make unit-voq_mgr`` (mismatch injection); ``make unit-om``;
+       ``make unit-egress`` (repeat and old numbers). Injection at the top
+       level is *planned*.
+   * - D7
+     - An output whose egress stalled for a few slots left the plan and
+       never came back under load, running at about 57 percent.
+     - major
+     - While off the plan the output's credit scheduler issues no credits
+       until its queue empties, then the output plans again.
+     - ``make unit-om`` (stall and release under load); top-level egress
+       stall test
+   * - D8
+     - With the cap at 32, idle credits parked at 32 sources that never used
+       them stopped a 33rd source's flow; lowering the cap did the same.
+     - major
+     - Idle credits at most half the cap. A port returns an idle credit
+       unused for a programmable time while its output is starved.
+     - ``make unit-credit_sched`` (cap 32); top-level cap tests
+   * - D9
+     - ON-OFF bursts of mean 30 at 0.98 load need more than the 1,024-cell
+       ingress buffer even in an ideal output-queued switch.
+     - critical, conflict in the requirements
+     - None within the required figures. The harness reports the fabric and
+       the reference model side by side, and a miss is listed.
+     - ``make throughput`` (bursts of 30, both figures)
+   * - D10
+     - Full-size units far exceed what the flow routes in an hour.
+     - major
+     - Leaf modules under about 40,000 cells: the allocator in k slices, the
+       VOMQ bank per central point, the OM in a bank-side and a control
+       block.
+     - ``make synth`` and ``make pnr`` are *planned*
+   * - D11
+     - Eight sequential emptiest-bank picks take about 10 ns against a
+       4.16 ns slot.
+     - major
+     - Banks ranked from the previous slot's counts, then a find-first chain.
+     - ``make unit-om``; timing in ``make synth`` is *planned*
+   * - D12
+     - One VOQ state table would need an enqueue, a launch, a credit update
+       and a request update every slot, four read-modify-writes against two.
+     - major
+     - Per-field 1R1W tables, each with at most two read-modify-writes per
+       slot.
+     - ``make unit-voq_mgr`` and ``make unit-ingress_sched`` (all four on one
+       VOQ in one slot)
+   * - D13
+     - A cell reaching VOMQ(r,p,j) in its own service slot would count the
+       departing cell and overstate q by one.
+     - minor
+     - Within a slot the VOMQ is served before the arrival is counted.
+     - ``make unit-slot_alloc``; ``make model`` (pipeline model)
+
+Second reading of the plan
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A port starved by strict priority collects credits for a class-3 VOQ
+       that it never launches, and after about 2,048 slots holds the whole
+       cap of an output that 15 other inputs are waiting for.
+     - major
+     - A port returns the granted credits of a VOQ whose credited head has
+       not launched for ``CREDIT_HOLD_TIME`` slots and requests them again,
+       so the output serves the other sources meanwhile.
+     - top-level starvation test; ``make unit-ingress_sched``
+   * - R2
+     - Cell-by-cell credits interleave jumbo packets of 144 cells, so the
+       packet build would need a reassembly memory far beyond the cap.
+     - major, packet build
+     - Not built in the cell build. The packet build must request and grant
+       whole packets per (output, class) and size reassembly for the open
+       packets that allows.
+     - test plan of the packet build
+   * - R3
+     - A per-port reset restarts the port's cumulative counters while the
+       OMs keep theirs, so an absolute message reads as a huge return, and
+       new cells can overtake old ones held in VOMQs.
+     - major, per-port reset
+     - Receivers clamp every change to what the sender could have done, so
+       no output issues beyond its cap. Per-port reset is not built; it
+       needs a drain and counter handshake at both ends before traffic
+       restarts.
+     - ``make model`` (port reset in the plane model); per-port reset test
+       is *planned*
+   * - R4
+     - Counting cells rather than flows lets the allocator grant a held
+       flow again in the slots before the hold reaches the report, so bursts
+       make voids that deepen the VOMQs.
+     - major
+     - Ports report launchable flows as well as cells, and the allocator
+       subtracts its grants with q of one or more from the flows.
+     - ``make unit-slot_alloc``; void counts in ``make throughput``
+   * - R5
+     - An idle credit returned on a timeout is never parked again, or a
+       flushed cell's returned credit parks a second one, and later lone
+       cells miss the latency target.
+     - major
+     - A separate idle-returned counter per (source, output) in the resync
+       set. An idle credit is returned only while its output reports itself
+       starved, so a quiet fabric keeps its idle credits.
+     - ``make latency`` (after a quiet period longer than
+       ``IDLE_RET_TIME``)

@@ -1,0 +1,14 @@
+Miskolc-SF
+==========
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   microarchitecture
+   units
+   protocol_models
+   perf_model
+   verification
+   design_review
+   known_issues

@@ -1,0 +1,430 @@
+Microarchitecture
+=================
+
+Miskolc-SF is a load-balanced Clos cell fabric with split central buffering.
+The cell build has n = k = m = 8: eight input modules (IM), eight
+central-input modules (CIM), eight central-output modules (COM) and eight
+output modules (OM), each 8 x 8, for 64 ports. Between CIM(r) output p and
+COM(r) input p sits central point (r,p) with one virtual output-module queue
+(VOMQ) per destination OM. The core runs on one clock, and a slot is two
+cycles. In every slot each port moves one 64-byte cell as two 256-bit beats,
+with its header on a parallel bus.
+
+All sizes come from one configuration struct, ``msf_pkg::cfg_t``. The
+package holds three builds.
+
+.. list-table:: Builds
+   :header-rows: 1
+
+   * - Build
+     - Constant
+     - n = k = m
+     - Ingress buffer
+     - VOMQ depth
+     - OM buffer
+   * - Cell, 64 ports
+     - ``CFG_64``
+     - 8
+     - 1,024 cells
+     - 32
+     - 16 banks x 64
+   * - Cell, 16 ports
+     - ``CFG_16``
+     - 4
+     - 1,024 cells
+     - 32
+     - 8 banks x 64
+   * - Proof
+     - ``CFG_PROOF``
+     - 2
+     - 16 cells
+     - 4
+     - 4 banks x 4
+
+Field widths in the structs are fixed for the largest build (6-bit port ids,
+3-bit module ids), so every build uses the same types.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Instances
+     - Job
+   * - Ingress receiver
+     - ``msf_ingress_rx``
+     - per port
+     - AXI4-Stream intake, tuser checks, header build, data SECDED
+   * - VOQ buffer manager
+     - ``msf_voq_mgr``
+     - per port
+     - 1,024-cell buffer, 256 VOQs, free list, thresholds, sequence numbers
+   * - Ingress scheduler
+     - ``msf_ingress_sched``
+     - per port
+     - credits, hold-down, launchable counts, VOQ pick, launch, plane messages
+   * - Slot allocator
+     - ``msf_slot_alloc``
+     - one, k slices
+     - exact VOMQ occupancy, class policy, one grant per port per slot
+   * - Clos core
+     - ``msf_clos_core``
+     - one
+     - time base, IM, CIM and COM crossbars, request and credit lanes
+   * - VOMQ bank
+     - ``msf_vomq_bank``
+     - per central point
+     - k VOMQs in one cell RAM, service in the scheduled slot
+   * - Output module
+     - ``msf_om``
+     - per OM
+     - shared buffer, write-bank allocator, arrival-order queues, reads
+   * - Credit scheduler
+     - ``msf_credit_sched``
+     - per OM
+     - request tables, credit and idle-credit grants, credit lanes
+   * - Egress
+     - ``msf_egress``
+     - per port
+     - sequence check, error mark, AXI4-Stream output
+   * - Registers
+     - ``msf_regs``, ``msf_stats``
+     - one each
+     - APB4 slave, configuration, error log, interrupts, counters
+
+Every unit boundary carries a struct from ``msf_pkg``, passed to the unit as
+a type parameter with the package type as default.
+
+Slot schedule
+-------------
+
+Throughout, t is a slot number, f = floor(t / k) mod m is the frame number,
+IP(i,s) is port s of IM i and OP(j,d) is port d of OM j. The global port
+number is i n + s on the ingress side and j n + d on the egress side.
+
+.. list-table:: Connection in slot t
+   :header-rows: 1
+
+   * - Stage
+     - Connection
+   * - IM(i)
+     - IP(i,s) to CIM r = (s + t + f) mod m
+   * - CIM(r)
+     - input i to output p = (i + t) mod k
+   * - VOMQ(r,p,j)
+     - between CIM(r) output p and COM(r) input p, one per OM j
+   * - COM(r)
+     - input p to OM j = (p - t) mod k
+
+The CIM and COM rotations are those of *Split Buffering in Clos-Network
+Switches*, section "Deterministic Cyclic Interconnection Scheduling". The
+frame term in the IM rotation makes every input visit every central point
+once per k m slots. The functions ``im_to_cim``, ``cim_to_out``,
+``com_to_om`` and ``vomq_wait`` in ``msf_pkg`` are the only definition of
+the schedule.
+
+VOMQ(r,p,j) is served in the slots with j = (p - t) mod k, and within a slot
+the service comes before the arrival. A cell that enters an empty VOMQ from
+IM i in slot t leaves in slot t + w(i,j), with
+w(i,j) = ((i - j - 1) mod k) + 1. With q cells ahead of it, it leaves in
+slot t + w + k q.
+
+Logical slots and pipeline offsets
+----------------------------------
+
+The slot counter in ``msf_clos_core`` drives the time base ``tb_t``
+(slot number and phase) to every unit. The slot that the counter shows is
+the real slot. The logical slot T of a cell is the slot in which it crosses
+IM and CIM, and every schedule rule above is written in logical slots. Each
+stage runs a fixed number of real slots behind, given by the constants
+below. The slot counter is 10 bits wide and wraps. Because 1,024 is a
+multiple of k m, the schedule is continuous across the wrap.
+
+.. list-table:: Pipeline offsets (``msf_pkg``)
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - ``ALLOC_AHEAD``
+     - 6
+     - the allocator decides logical slot T in real slot T - 6
+   * - ``GRANT_LEAD``
+     - 5
+     - the grant for T is on the grant bus in real slot T - 5
+   * - ``RPT_AHEAD``
+     - 7
+     - a count report driven in real slot Y is evaluated for logical slot Y + 7
+   * - ``ALLOC_INFLIGHT``
+     - 2
+     - decisions of the last two real slots are not yet in the report used
+   * - ``DEQ_LAT``
+     - 3
+     - a dequeue request in real slot X returns the cell in real slot X + 3
+   * - ``VOMQ_IN_OFS``
+     - 1
+     - the cell of launch slot T is on the VOMQ bank input in real slot T + 1
+   * - ``VOMQ_OUT_OFS``
+     - 3
+     - the cell served in logical slot S is on the bank output in real slot S + 3
+   * - ``OM_IN_OFS``
+     - 4
+     - the cell served in logical slot S is on the OM input in real slot S + 4
+   * - ``LANE_LAT``
+     - 2
+     - a plane message driven in real slot X is at the far end in real slot X + 2
+
+The launch bus of a port carries the cell of logical slot T in real slot T.
+
+Cell links
+----------
+
+A cell link (``link_t``) carries one beat per cycle. The first beat of a
+cell is in phase 0 of the slot with ``sop`` set and the header valid. The
+second beat follows in phase 1 with ``sop`` clear. ``vld`` is set on both
+beats of a cell or void, and clear on an idle slot. A beat is four 72-bit
+SECDED words over 64 data bits each.
+
+The header (``hdr_t``, 67 bits) holds the routing fields twice, each copy
+under its own SECDED, and the metadata under a third.
+
+.. list-table:: Header fields
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``vd``
+     - 1
+     - void: no data, no credit, discarded at the OM
+   * - ``drp``
+     - 1
+     - dropped for a header error on the way; no data, but its credit returns
+   * - ``dst``
+     - 6
+     - output port j n + d
+   * - ``src``
+     - 6
+     - ingress port i n + s
+   * - ``cls``
+     - 2
+     - class, 0 strict, 1 to 3 weighted
+   * - ``seq``
+     - 16
+     - sequence number per (source, destination, class)
+   * - ``err``
+     - 1
+     - uncorrectable data was found on the path
+
+A stage that reads a header decodes both routing copies. It uses copy A if
+that copy decodes, else copy B, and counts a header error if neither does.
+Single-bit errors are corrected and the header is re-encoded before it
+moves on. An uncorrectable metadata code with a good routing copy turns the
+cell into a dropped cell (``drp`` set), which keeps its place so that every
+count and credit stays exact.
+
+Ingress port
+------------
+
+The receiver takes two beats per cell, checks tuser and tlast, builds the
+header (both routing copies, ``seq`` zero) and encodes the data. The VOQ
+manager admits or drops the cell, assigns the sequence number of its VOQ,
+writes it into the buffer and reports the enqueue to the scheduler on
+``enq`` (one ``voq_evt_t`` per admitted cell, VOQ = {destination, class}).
+
+The scheduler asks for a cell with ``deq`` (at most one per slot). The VOQ
+manager returns the head cell of that VOQ on ``deq_rsp`` exactly
+``DEQ_LAT`` slots later, with the data checked and re-encoded and a status:
+ok, header error, queue mismatch (destination or class disagree with the
+VOQ), or empty. The cell leaves the VOQ in every case but empty. The
+scheduler launches a void in place of any cell whose status is not ok.
+
+Slot allocator and hold-down
+----------------------------
+
+Every slot, each port reports ``cnt_rpt_t``: for every (OM j, class c), the
+number of launchable cells and the number of launchable flows, each
+saturating at 3. A cell is launchable when it holds a credit and its flow is
+not held. A flow is one VOQ, that is one (destination, class) of the port.
+The report driven in real slot Y counts the grants received up to real slot
+Y - 1 and evaluates the holds for logical slot Y + ``RPT_AHEAD``.
+
+The allocator holds the exact occupancy of all k m k VOMQs, counted from the
+grants. When it decides logical slot T it first applies that slot's
+services, then for every port (i,s) looks at central point
+r = (s + T + f) mod m, p = (i + T) mod k. A pair (j, c) is feasible when
+
+* the reported cells, less the port's grants to (j, c) in the last
+  ``ALLOC_INFLIGHT`` decisions, are above zero,
+* the reported flows, less the port's grants to (j, c) with q of one or more
+  in the last ``ALLOC_INFLIGHT`` decisions, are above zero, and
+* q of VOMQ(r,p,j) is below the VOMQ depth.
+
+Among feasible pairs class 0 goes first. Classes 1 to 3 share the rest by
+weighted round-robin with the programmable weights. Within the chosen class
+the OM with the shortest VOMQ wins, and ties go round-robin. The grant
+(``grant_t``: OM, class, q) goes out on the grant bus in real slot
+T - ``GRANT_LEAD``, and the allocator adds the cell to VOMQ(r,p,j).
+
+When the grant for logical slot T reaches the port, the port picks, by
+round-robin, one VOQ of (j, c) whose head cell is credited and whose flow is
+not held at T. It records the flow's release slot T + 1 + k q and counts the
+flow as launchable again only from that slot. The next cell of the flow then
+leaves the central stage in slot T + 1 + k q + w or later, after its
+predecessor's departure T + w + k q, so order holds per (source, output,
+class). Release slots are compared modulo the slot counter with a valid
+bit. The longest hold, 1 + 31 k = 249 slots, is well inside the 1,024-slot
+wrap.
+
+If no VOQ qualifies, or the cell comes back with a bad status, the port
+launches a void for (j, c) in slot T. The void occupies its VOMQ entry and
+service slot like a cell, so the allocator's counts and every departure slot
+stay exact. The OM discards and counts it.
+
+Request and credit plane
+------------------------
+
+Each output keeps at most ``credit_cap`` credited cells outstanding (128 at
+most), and the outputs of an OM share its buffer, so nothing behind the VOMQs
+can refuse a cell.
+
+In real slot X, port IP(i,s) drives one request message (``req_msg_t``). It
+follows the IM and CIM connections of slot X, passes straight through the
+COM, and reaches OM (i + X) mod k in slot X + ``LANE_LAT``. The OM therefore
+receives the messages of all ports of IM (j - X) mod k in that slot. In the
+other direction, OM j drives one credit message (``crd_msg_t``) to each port
+of IM (j - X) mod k, indexed by port number s. Each port meets each OM once
+every k slots in each direction. Every message carries its own SECDED and is
+discarded, and counted, if the code shows any error.
+
+Both ends keep modular 12-bit cumulative counters.
+
+.. list-table:: Plane counters
+   :header-rows: 1
+
+   * - Counter
+     - Per
+     - Kept by
+     - Meaning
+   * - requested (``RCTR_REQ``)
+     - source, output, class
+     - port
+     - cells that need a granted credit
+   * - returned (``RCTR_RET``)
+     - source, output, class
+     - port
+     - granted credits given back unused
+   * - idle used (``RCTR_IUSE``)
+     - source, output
+     - port
+     - idle credits taken by a cell
+   * - idle returned (``RCTR_IRET``)
+     - source, output
+     - port
+     - idle credits given back unused
+   * - granted (``CCTR_GRANT``)
+     - source, output, class
+     - OM
+     - credits issued
+   * - parked (``CCTR_PARK``)
+     - source, output
+     - OM
+     - idle credits issued
+
+An increment message carries the change since the counter was last sent, and
+the receiver adds it to its copy. An absolute message carries the counter
+itself, and the receiver replaces its copy. Each end sends one absolute
+message in every ``resync_interval`` messages on a lane, cycling through all
+of its counters for that far end, so a lost or corrupted message only delays
+traffic until the counter's next absolute value. Messages on one lane arrive
+in the order sent, so an absolute value already contains every increment sent
+before it.
+
+A receiver never lets a message move its state beyond what the sender could
+have done. The OM applies a change of returned credits only up to what it
+has granted less what it already counts as returned, and a port applies a
+change of granted credits only up to what it has requested. A change outside
+that range is discarded and counted as a plane error.
+
+Port side
+~~~~~~~~~
+
+When a cell is enqueued and its VOQ has no cell waiting for a credit, the
+port uses the idle credit it holds for the output, if any, and counts it as
+idle used. Otherwise the cell is requested. Granted credits go to the oldest
+uncredited cells of the VOQ, so every VOQ holds its credited cells at the
+head. A grant beyond the uncredited cells is returned at once.
+
+A port holds an idle credit for an output while parked less used less
+returned is one. It returns the idle credit through the idle-returned
+counter when it has held it unused for ``idle_ret_time`` slots and the last
+credit message from that OM marked the output as starved (at its cap with
+requests waiting). A quiet fabric therefore keeps its idle credits.
+
+A port also returns the granted credits of a VOQ whose credited head cell has
+not launched for ``credit_hold_time`` slots, and requests them again at once.
+A port starved by strict priority therefore cannot collect an output's whole
+cap.
+
+Output side
+~~~~~~~~~~~
+
+Each output's credit scheduler issues at most one credit per slot to a
+(source, class) with pending requests (requested less granted), class 0
+first, classes 1 to 3 by weighted round-robin, and round-robin over sources
+within a class. It issues nothing while outstanding credits are at
+``credit_cap`` or while the OM reports the output off the plan. When it has
+room, no request waits, and the source holds no idle credit for the output,
+it parks one idle credit at a source, up to ``idle_limit`` parked idle
+credits per output.
+
+The outstanding count of an output rises by one for every credit or idle
+credit issued, and falls by one for every credited cell that leaves the OM
+buffer or is dropped there, and by every returned credit reported.
+
+Output module
+-------------
+
+The OM receives up to m cells per slot from the COMs. Voids are discarded
+and counted. Dropped cells free their credit and are discarded. Every other
+cell is written into the shared buffer and queued in arrival order for its
+output.
+
+Each cell gets a planned departure slot, the later of its earliest read slot
+and one after the previous plan of its output. The write-bank allocator gives
+each arrival of the slot a bank that no other arrival of the slot uses, that
+holds no other cell planned to leave in that slot, and that has a free row. A
+bank with no read in a slot can take a second write. Among the candidates it
+takes the emptiest bank, ranked from the previous slot's counts.
+
+The OM reads a planned cell into the egress FIFO of its output only while the
+egress reports room (``rdy``). If a planned read finds no room, the output
+leaves the plan. Its cells are then read in spare bank cycles, and the OM
+reports the output as stopped until its queue is empty, so that its credit
+scheduler issues nothing in that time. When the queue empties the output
+returns to the plan.
+
+Egress
+------
+
+The egress keeps the next expected sequence number per (source, class). A
+cell with the expected number, or a later one, is delivered, and a later one
+is logged as a gap and marked in tuser. A cell with an older or repeated
+number is dropped and counted. A number is older when it lies in the half of
+the 16-bit space behind the expected one. A cell whose ``err`` bit is set, or
+whose data fails SECDED at the egress, is delivered with the error mark in
+tuser.
+
+Zero-load latency
+-----------------
+
+.. list-table:: Zero-load path of a cell holding an idle credit
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - to be measured by ``make latency``
+     -

@@ -1,0 +1,6 @@
+-f rtl/common.f
+-f rtl/ingress.f
+-f rtl/central.f
+-f rtl/output.f
+-f rtl/regs.f
+rtl/top/msf_fabric_cell.sv

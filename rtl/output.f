@@ -1,0 +1,3 @@
+rtl/output/msf_om.sv
+rtl/output/msf_credit_sched.sv
+rtl/output/msf_egress.sv

@@ -1,0 +1,2 @@
+rtl/regs/msf_regs.sv
+rtl/regs/msf_stats.sv
