@@ -3,21 +3,346 @@
 module msf_egress
   import msf_pkg::*;
 #(
-  parameter cfg_t        CFG      = CFG_64,
-  parameter type         link_t   = msf_pkg::link_t,
-  parameter type         eg_ev_t  = msf_pkg::eg_ev_t,
-  parameter int unsigned PORT_IDX = 0
+    parameter cfg_t        CFG      = CFG_64,
+    parameter type         link_t   = msf_pkg::link_t,
+    parameter type         eg_ev_t  = msf_pkg::eg_ev_t,
+    parameter int unsigned PORT_IDX = 0
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  logic                   port_en_i,
-  input  link_t                  om_i,
-  output logic                   rdy_o,
-  output logic                   m_axis_tvalid_o,
-  input  logic                   m_axis_tready_i,
-  output logic [BEAT_DATA_W-1:0] m_axis_tdata_o,
-  output logic [M_TUSER_W-1:0]   m_axis_tuser_o,
-  output logic                   m_axis_tlast_o,
-  output eg_ev_t                 ev_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     port_en_i,
+    input  link_t                    om_i,
+    output logic                     rdy_o,
+    output logic                     m_axis_tvalid_o,
+    input  logic                     m_axis_tready_i,
+    output logic   [BEAT_DATA_W-1:0] m_axis_tdata_o,
+    output logic   [  M_TUSER_W-1:0] m_axis_tuser_o,
+    output logic                     m_axis_tlast_o,
+    output eg_ev_t                   ev_o
 );
+
+  localparam int unsigned NumPorts = CFG.n * CFG.k;
+  localparam int unsigned FlowCount = NumPorts * NUM_CLS;
+  localparam int unsigned FlowW = $clog2(FlowCount);
+  localparam int unsigned FifoDepth = CFG.eg_fifo_cells;
+  localparam int unsigned CountW = $clog2(FifoDepth + 1);
+  localparam int unsigned RdyRoom = 4;
+  localparam logic [SEQ_W-1:0] SeqHalf = SEQ_W'(1) << (SEQ_W - 1);
+
+  typedef struct packed {
+    logic [BEAT_DATA_W-1:0] first;
+    logic [BEAT_DATA_W-1:0] second;
+    logic [PORT_W-1:0]      src;
+    logic [CLS_W-1:0]       cls;
+    logic                   err;
+    logic                   gap;
+  } eg_cell_t;
+
+  typedef enum logic [1:0] {
+    INIT_CLEAR,
+    INIT_DONE
+  } init_state_e;
+
+  init_state_e                   init_state_q;
+  logic        [      FlowW-1:0] init_addr_q;
+
+  route_t                        hdr_route;
+  meta_t                         hdr_meta;
+  logic                          hdr_route_ok;
+  logic                          hdr_meta_ok;
+  // Corrected single-bit errors have no egress counter
+  // verilator lint_off UNUSEDSIGNAL
+  logic                          hdr_corr;
+  logic                          beat_corr;
+  beat_t                         beat_fixed;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [BEAT_DATA_W-1:0] beat_data;
+  logic                          beat_uncorr;
+  logic                          first_beat;
+  logic                          second_beat;
+  logic                          hdr_good;
+  logic        [      FlowW-1:0] flow_idx;
+
+  // First-beat stage
+  logic                          head_vld_q;
+  logic                          head_good_q;
+  logic        [      FlowW-1:0] head_flow_q;
+  logic        [     PORT_W-1:0] head_src_q;
+  logic        [      CLS_W-1:0] head_cls_q;
+  meta_t                         head_meta_q;
+  logic        [BEAT_DATA_W-1:0] head_data_q;
+  logic                          head_uncorr_q;
+  logic                          byp_hit_q;
+  logic        [      SEQ_W-1:0] byp_seq_q;
+
+  logic        [      SEQ_W-1:0] exp_rdata;
+  logic        [      SEQ_W-1:0] expected;
+  logic        [      SEQ_W-1:0] seq_ahead;
+  logic                          decide;
+  logic                          seq_ok;
+  logic                          seq_gap;
+  logic                          deliver;
+  logic                          drop_hdr;
+  logic                          drop_old;
+
+  logic                          tbl_re;
+  logic                          tbl_we;
+  logic        [      FlowW-1:0] tbl_waddr;
+  logic        [      SEQ_W-1:0] tbl_wdata;
+
+  eg_cell_t                      push_cell;
+  eg_cell_t                      head_cell;
+  logic                          fifo_full;
+  logic                          fifo_empty;
+  logic                          fifo_pop;
+  logic        [     CountW-1:0] fifo_count;
+
+  logic        [     CountW-1:0] held_q;
+  logic        [     CountW-1:0] held_next;
+  logic                          rdy_q;
+
+  logic                          second_sel_q;
+  logic                          tvalid;
+  logic                          beat_taken;
+  logic                          offer_q;
+
+  // Clear the sequence table after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_state_q <= INIT_CLEAR;
+      init_addr_q  <= '0;
+    end else if (init_state_q == INIT_CLEAR) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (32'(init_addr_q) == FlowCount - 1) begin
+        init_state_q <= INIT_DONE;
+      end
+    end
+  end
+
+  // Decode the header and the beat
+  msf_hdr_dec u_hdr_dec (
+      .hdr_i     (om_i.hdr),
+      .route_o   (hdr_route),
+      .meta_o    (hdr_meta),
+      .route_ok_o(hdr_route_ok),
+      .meta_ok_o (hdr_meta_ok),
+      .corr_o    (hdr_corr)
+  );
+
+  msf_beat_dec u_beat_dec (
+      .beat_i  (om_i.beat),
+      .data_o  (beat_data),
+      .beat_o  (beat_fixed),
+      .corr_o  (beat_corr),
+      .uncorr_o(beat_uncorr)
+  );
+
+  assign first_beat = om_i.vld && om_i.sop;
+  assign second_beat = om_i.vld && !om_i.sop;
+
+  // Screen the routing fields
+  assign hdr_good = hdr_route_ok && hdr_meta_ok && !hdr_route.vd && !hdr_route.drp
+                 && 32'(hdr_route.dst) == PORT_IDX && 32'(hdr_route.src) < NumPorts;
+  assign flow_idx = FlowW'({hdr_route.src, hdr_route.cls});
+
+  // Read the expected number with the first beat
+  assign tbl_re = first_beat && hdr_good;
+
+  msf_ram_1r1w #(
+      .WIDTH(SEQ_W),
+      .DEPTH(FlowCount)
+  ) u_seq_tbl (
+      .clk_i  (clk_i),
+      .re_i   (tbl_re),
+      .raddr_i(flow_idx),
+      .rdata_o(exp_rdata),
+      .we_i   (tbl_we),
+      .waddr_i(tbl_waddr),
+      .wdata_i(tbl_wdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_vld_q  <= 1'b0;
+      head_good_q <= 1'b0;
+      byp_hit_q   <= 1'b0;
+    end else begin
+      head_vld_q  <= first_beat;
+      head_good_q <= hdr_good;
+      byp_hit_q   <= tbl_we && tbl_re && tbl_waddr == flow_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (first_beat) begin
+      head_flow_q   <= flow_idx;
+      head_src_q    <= hdr_route.src;
+      head_cls_q    <= hdr_route.cls;
+      head_meta_q   <= hdr_meta;
+      head_data_q   <= beat_data;
+      head_uncorr_q <= beat_uncorr;
+      byp_seq_q     <= tbl_wdata;
+    end
+  end
+
+  // Judge the sequence number with the second beat
+  // A write in the cycle of the read returns the old entry, so the written
+  // value is taken instead.
+  assign decide = head_vld_q;
+  assign expected = byp_hit_q ? byp_seq_q : exp_rdata;
+  assign seq_ahead = head_meta_q.seq - expected;
+  assign seq_ok = seq_ahead < SeqHalf;
+  assign seq_gap = seq_ahead != '0;
+
+  assign drop_hdr = decide && !head_good_q;
+  assign drop_old = decide && head_good_q && !seq_ok;
+  assign deliver = decide && head_good_q && seq_ok;
+
+  // Write the next expected number, or clear the table
+  always_comb begin
+    if (init_state_q == INIT_CLEAR) begin
+      tbl_we    = 1'b1;
+      tbl_waddr = init_addr_q;
+      tbl_wdata = '0;
+    end else begin
+      tbl_we    = deliver;
+      tbl_waddr = head_flow_q;
+      tbl_wdata = head_meta_q.seq + 1'b1;
+    end
+  end
+
+  // Queue the delivered cell
+  always_comb begin
+    push_cell.first  = head_data_q;
+    push_cell.second = beat_data;
+    push_cell.src    = head_src_q;
+    push_cell.cls    = head_cls_q;
+    push_cell.err    = head_meta_q.err || head_uncorr_q || beat_uncorr;
+    push_cell.gap    = seq_gap;
+  end
+
+  msf_fifo #(
+      .T    (eg_cell_t),
+      .DEPTH(FifoDepth)
+  ) u_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (deliver),
+      .data_i (push_cell),
+      .full_o (fifo_full),
+      .pop_i  (fifo_pop),
+      .data_o (head_cell),
+      .empty_o(fifo_empty),
+      .count_o(fifo_count)
+  );
+
+  // Count cells held from first beat to output
+  always_comb begin
+    held_next = held_q;
+    if (first_beat) begin
+      held_next = held_next + 1'b1;
+    end
+    if (drop_hdr || drop_old) begin
+      held_next = held_next - 1'b1;
+    end
+    if (fifo_pop) begin
+      held_next = held_next - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      rdy_q  <= 1'b0;
+    end else begin
+      held_q <= held_next;
+      rdy_q  <= init_state_q == INIT_DONE && 32'(held_next) + RdyRoom <= FifoDepth;
+    end
+  end
+
+  assign rdy_o = rdy_q;
+
+  // Drive the stream, one beat at a time
+  // A beat once offered stays offered until taken, even if the port is
+  // disabled meanwhile, as AXI4-Stream requires.
+  assign tvalid = !fifo_empty && (port_en_i || offer_q);
+  assign beat_taken = tvalid && m_axis_tready_i;
+  assign fifo_pop = beat_taken && second_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_sel_q <= 1'b0;
+      offer_q      <= 1'b0;
+    end else begin
+      offer_q <= tvalid && !m_axis_tready_i;
+      if (beat_taken) begin
+        second_sel_q <= !second_sel_q;
+      end
+    end
+  end
+
+  assign m_axis_tvalid_o = tvalid;
+  assign m_axis_tdata_o  = second_sel_q ? head_cell.second : head_cell.first;
+  assign m_axis_tlast_o  = second_sel_q;
+
+  always_comb begin
+    m_axis_tuser_o      = '0;
+    m_axis_tuser_o[5:0] = head_cell.src;
+    m_axis_tuser_o[7:6] = head_cell.cls;
+    m_axis_tuser_o[8]   = head_cell.err;
+    m_axis_tuser_o[9]   = head_cell.gap;
+  end
+
+  // Report events
+  always_comb begin
+    ev_o            = '0;
+    ev_o.tx_cell    = fifo_pop;
+    ev_o.err_marked = fifo_pop && head_cell.err;
+    ev_o.seq_gap    = deliver && seq_gap;
+    ev_o.seq_repeat = drop_old;
+    ev_o.hdr_drop   = drop_hdr;
+  end
+
+`ifndef SYNTHESIS
+  a_second_beat_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_vld_q |-> second_beat)
+  else $error("msf_egress %0d: second beat missing", PORT_IDX);
+
+  a_no_stray_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) second_beat |-> head_vld_q)
+  else $error("msf_egress %0d: second beat without a first", PORT_IDX);
+
+  a_no_cell_when_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) first_beat |-> init_state_q == INIT_DONE)
+  else $error("msf_egress %0d: cell during table clear", PORT_IDX);
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(held_q) <= FifoDepth)
+  else $error("msf_egress %0d: more cells than the FIFO holds", PORT_IDX);
+
+  a_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deliver |-> !fifo_full)
+  else $error("msf_egress %0d: push into a full FIFO", PORT_IDX);
+
+  a_held_covers_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_count <= held_q)
+  else $error("msf_egress %0d: cell count below FIFO level", PORT_IDX);
+
+  a_axis_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
+      m_axis_tdata_o
+  ) && $stable(
+      m_axis_tuser_o
+  ) && $stable(
+      m_axis_tlast_o
+  ))
+  else $error("msf_egress %0d: beat changed before it was taken", PORT_IDX);
+
+  a_rdy_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rdy_o |-> 32'(held_q) + RdyRoom <= FifoDepth)
+  else $error("msf_egress %0d: ready without room for four cells", PORT_IDX);
+`endif
+
 endmodule

@@ -1,0 +1,128 @@
+Egress port
+===========
+
+``msf_egress`` takes the cells that the output module reads for one output
+port, checks their header, data and sequence number, and drives them on the
+port's AXI4-Stream master. There is one instance per port (``PORT_IDX``).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - core clock, asynchronous active-low reset
+   * - ``port_en_i``
+     - in
+     - port enable; while low no new beat is offered and cells wait
+   * - ``om_i``
+     - in
+     - cells from the OM (``link_t``): first beat with ``sop`` and the
+       header, second beat in the next cycle
+   * - ``rdy_o``
+     - out
+     - the port can take at least four more cells than it already holds
+   * - ``m_axis_*``
+     - out, in
+     - AXI4-Stream master (``tvalid``, ``tready``, ``tdata``, ``tuser``,
+       ``tlast``)
+   * - ``ev_o``
+     - out
+     - statistics events (``eg_ev_t``), each a one-cycle pulse
+
+Operation
+---------
+
+The first beat of a cell is decoded with ``msf_hdr_dec`` and its data with
+``msf_beat_dec``, and the expected sequence number of the cell's (source,
+class) is read from a 1R1W table of P x 4 entries of 16 bits. In the next
+cycle the second beat is decoded and the cell is judged. The difference
+between the cell's number and the expected number is taken modulo 2^16.
+
+.. list-table:: Sequence decision
+   :header-rows: 1
+
+   * - Difference
+     - Outcome
+     - Event
+   * - 0
+     - delivered, expected number becomes the cell's number plus one
+     - ``tx_cell`` when sent
+   * - 1 to 0x7FFF
+     - delivered with the gap bit, expected number as above
+     - ``seq_gap``
+   * - 0x8000 to 0xFFFF
+     - dropped as repeated or old, expected number unchanged
+     - ``seq_repeat``
+
+A cell is dropped with ``hdr_drop`` when neither routing copy decodes, when
+the two clean copies disagree, when the metadata code is uncorrectable, when
+``vd`` or ``drp`` is set, when the destination is not this port, or when the
+source is P or above. The OM never sends such cells, so the check catches
+corruption between the OM buffer and the port. A delivered cell carries the
+error mark when its ``err`` bit is set or either beat has an uncorrectable
+word. Data words with a single-bit error are corrected.
+
+When a cell is judged, the next expected number is written back. A read in
+the same cycle as that write takes the written value, so back-to-back cells
+of one flow are checked correctly.
+
+Delivered cells wait in a FIFO of ``CFG.eg_fifo_cells`` cells (``msf_fifo``,
+both beats and tuser per entry). The head cell is sent as two beats with
+``tlast`` on the second, and each beat is held until ``tready`` is high. A
+beat once offered stays offered even if ``port_en_i`` falls, as AXI4-Stream
+requires, so a disabled port stops at the next beat boundary.
+
+.. list-table:: Egress tuser (same on both beats)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 5:0
+     - source port
+   * - 7:6
+     - class
+   * - 8
+     - error mark
+   * - 9
+     - sequence gap before this cell
+   * - 15:10
+     - zero
+
+Flow control to the OM
+----------------------
+
+The port counts every cell from its first beat until the cell is dropped or
+its last beat is taken. ``rdy_o`` is registered and is high when that count
+plus four fits in the FIFO. Because the OM keeps at most three reads in
+flight and reads only while ``rdy_o`` is high, the FIFO never overflows. With
+``CFG_64`` (eight cells) the port can hold four cells before ``rdy_o``
+falls.
+
+Reset
+-----
+
+Reset empties the FIFO and the pipeline. After reset the sequence table is
+cleared to zero, one entry per cycle (P x 4 cycles, 256 for ``CFG_64``).
+``rdy_o`` stays low until the clear is done, so the OM sends nothing in that
+time, and ``m_axis_tvalid_o`` is low because the FIFO is empty.
+
+Verification
+------------
+
+``make unit-egress`` runs ``tb_egress`` on ``CFG_64`` with a fixed seed. A
+driver behaves like the OM (a read in a slot only while ``rdy_o`` is high,
+at most three reads in flight, cells three slots later). An independent
+model holds its own expected numbers, predicts every delivered beat and every
+event, and checks ``rdy_o`` against its own count of held cells. The test
+covers in-order flows, gap, repeat, old numbers, the exact half-space
+boundary, the wrap of the 16-bit space, error marks from the ``err`` bit and
+from double-bit data errors, corrected single-bit data and metadata errors,
+header drops (both copies bad, wrong destination, void), 4,000 random cells
+with 45 percent ``tready`` and 85 percent port enable, and a reset in
+mid-traffic followed by traffic that starts again at sequence number zero.

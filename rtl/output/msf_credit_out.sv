@@ -1,0 +1,329 @@
+// Credit issue for one output
+
+module msf_credit_out
+  import msf_pkg::*;
+#(
+    parameter  cfg_t        CFG      = CFG_64,
+    parameter  int unsigned BUDGET_W = 4,
+    parameter  int unsigned D_IDX    = 0,
+    localparam int unsigned P        = CFG.n * CFG.k,
+    localparam int unsigned SRC_W    = $clog2(P),
+    localparam int unsigned LANES    = CFG.n
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           ph_i,
+    input  logic                                           run_i,
+    input  logic [        7:0]                             cap_i,
+    input  logic [        6:0]                             idle_limit_i,
+    input  logic [        2:0][         7:0]               weight_i,
+    input  logic [      P-1:0]                             park_en_i,
+    input  logic [        3:0]                             freed_i,
+    input  logic                                           stop_i,
+    input  logic [2*LANES-1:0]                             up_vld_i,
+    input  logic [2*LANES-1:0][   SUB_W-1:0]               up_out_i,
+    input  logic [2*LANES-1:0][   CLS_W-1:0]               up_cls_i,
+    input  logic [2*LANES-1:0][   MOD_W-1:0]               up_im_i,
+    input  logic [2*LANES-1:0][BUDGET_W-1:0]               up_delta_i,
+    input  logic [  LANES-1:0]                             ret_vld_i,
+    input  logic [  LANES-1:0][   SUB_W-1:0]               ret_out_i,
+    input  logic [  LANES-1:0][   CTR_W-1:0]               ret_amount_i,
+    input  logic [  LANES-1:0]                             idle_vld_i,
+    input  logic [  LANES-1:0][   SUB_W-1:0]               idle_out_i,
+    input  logic [  LANES-1:0][   MOD_W-1:0]               idle_im_i,
+    input  logic [  LANES-1:0]                             idle_hold_i,
+    output logic [NUM_CLS-1:0][       P-1:0][BUDGET_W-1:0] budget_o,
+    output logic [      P-1:0]                             park_pend_o,
+    output logic                                           grant_o,
+    output logic [  CLS_W-1:0]                             grant_cls_o,
+    output logic [  SRC_W-1:0]                             grant_src_o,
+    output logic                                           park_o,
+    output logic [  SRC_W-1:0]                             park_src_o,
+    output logic                                           starved_o,
+    output logic [        8:0]                             outstanding_o
+);
+
+  localparam int unsigned NumWrr = NUM_CLS - 1;
+  localparam int unsigned OutW = 9;
+  localparam int unsigned SumW = CTR_W + 4;
+  localparam int unsigned HoldCntW = $clog2(P + 1);
+
+  logic [ NUM_CLS-1:0][    P-1:0][BUDGET_W-1:0] budget_q;
+  logic [ NUM_CLS-1:0][    P-1:0][BUDGET_W-1:0] budget_next;
+  logic [       P-1:0]                          hold_next;
+  logic [       P-1:0]                          park_pend_next;
+  logic [ NUM_CLS-1:0][    P-1:0]               pending;
+  logic [       P-1:0]                          hold_q;
+  logic [       P-1:0]                          park_pend_q;
+
+  logic [ NUM_CLS-1:0]                          arb_vld;
+  logic [ NUM_CLS-1:0][SRC_W-1:0]               arb_idx;
+  logic [ NUM_CLS-1:0]                          arb_adv;
+  logic [ NUM_CLS-1:0][    P-1:0]               arb_gnt_unused;
+  logic [       P-1:0]                          park_gnt_unused;
+  logic [ NUM_CLS-1:0]                          cls_any_q;
+  logic [ NUM_CLS-1:0][SRC_W-1:0]               cls_idx_q;
+
+  logic [   CLS_W-1:0]                          wrr_cls_q;
+  logic [         7:0]                          wrr_used_q;
+  logic [         7:0]                          wrr_weight;
+  logic [   CLS_W-1:0]                          pick_cls;
+  logic                                         pick_any;
+
+  logic [    OutW-1:0]                          outstanding_q;
+  logic                                         room;
+  logic                                         issue_grant;
+  logic                                         issue_park;
+  logic [   SRC_W-1:0]                          grant_src;
+
+  logic [       P-1:0]                          park_req;
+  logic                                         park_vld;
+  logic [   SRC_W-1:0]                          park_idx;
+  logic [HoldCntW-1:0]                          hold_count;
+  logic [HoldCntW-1:0]                          hold_count_q;
+  logic [         6:0]                          idle_cap;
+  logic                                         starved_q;
+
+  logic [    SumW-1:0]                          ret_sum;
+  logic [    SumW-1:0]                          out_rise;
+  logic [    SumW-1:0]                          out_fall;
+
+  // Flag sources with budget left
+  for (genvar c = 0; c < NUM_CLS; c++) begin : g_pend
+    for (genvar s = 0; s < P; s++) begin : g_src
+      assign pending[c][s] = budget_q[c][s] != '0;
+    end
+  end
+
+  // Pick a source per class in phase 0
+  // Budgets change only at the end of phase 1, so the arbiters show the
+  // same winner in both cycles and advance past the source granted.
+  for (genvar c = 0; c < NUM_CLS; c++) begin : g_arb
+    msf_rr_arb #(
+        .N(P)
+    ) u_arb (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .req_i (pending[c]),
+        .adv_i (arb_adv[c]),
+        .gnt_o (arb_gnt_unused[c]),
+        .idx_o (arb_idx[c]),
+        .vld_o (arb_vld[c])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cls_any_q    <= '0;
+      cls_idx_q    <= '0;
+      hold_count_q <= '0;
+    end else if (!ph_i) begin
+      cls_any_q    <= arb_vld;
+      cls_idx_q    <= arb_idx;
+      hold_count_q <= hold_count;
+    end
+  end
+
+  // Choose the class in phase 1
+  // Class 0 is strict. The weighted classes keep the turn until they have
+  // used their weight or run dry, then pass it to the next class with work.
+  always_comb begin
+    wrr_weight = weight_i[wrr_cls_q-1];
+    if (wrr_weight == '0) begin
+      wrr_weight = 8'd1;
+    end
+  end
+
+  function automatic logic [CLS_W-1:0] next_wrr(input logic [CLS_W-1:0] cls);
+    return (32'(cls) == NumWrr) ? CLS_W'(1) : cls + 1'b1;
+  endfunction
+
+  always_comb begin
+    logic [CLS_W-1:0] second;
+    logic [CLS_W-1:0] third;
+    second   = next_wrr(wrr_cls_q);
+    third    = next_wrr(second);
+    pick_any = |cls_any_q;
+    pick_cls = '0;
+    if (cls_any_q[0]) begin
+      pick_cls = '0;
+    end else if (cls_any_q[wrr_cls_q] && wrr_used_q < wrr_weight) begin
+      pick_cls = wrr_cls_q;
+    end else if (cls_any_q[second]) begin
+      pick_cls = second;
+    end else if (cls_any_q[third]) begin
+      pick_cls = third;
+    end else begin
+      pick_cls = wrr_cls_q;
+    end
+  end
+
+  // Issue at most one credit per slot
+  assign room = run_i && !stop_i && 32'(outstanding_q) < 32'(cap_i);
+  assign issue_grant = ph_i && room && pick_any;
+  assign grant_src = cls_idx_q[pick_cls];
+
+  for (genvar c = 0; c < NUM_CLS; c++) begin : g_adv
+    assign arb_adv[c] = issue_grant && pick_cls == CLS_W'(c);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrr_cls_q  <= CLS_W'(1);
+      wrr_used_q <= '0;
+    end else if (issue_grant && pick_cls != '0) begin
+      if (pick_cls == wrr_cls_q && wrr_used_q < wrr_weight) begin
+        wrr_used_q <= wrr_used_q + 1'b1;
+      end else begin
+        wrr_cls_q  <= pick_cls;
+        wrr_used_q <= 8'd1;
+      end
+    end
+  end
+
+  // Park idle credits when nothing waits
+  assign park_req = ~hold_q & park_en_i;
+
+  msf_rr_arb #(
+      .N(P)
+  ) u_park_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (park_req),
+      .adv_i (issue_park),
+      .gnt_o (park_gnt_unused),
+      .idx_o (park_idx),
+      .vld_o (park_vld)
+  );
+
+  always_comb begin
+    hold_count = '0;
+    for (int s = 0; s < P; s++) begin
+      hold_count = hold_count + HoldCntW'(hold_q[s]);
+    end
+  end
+
+  assign idle_cap   = (idle_limit_i < cap_i[7:1]) ? idle_limit_i : cap_i[7:1];
+  assign issue_park = ph_i && room && !pick_any && park_vld && 32'(hold_count_q) < 32'(idle_cap);
+
+  // Update budgets, holds and parked flags
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      for (int s = 0; s < P; s++) begin
+        budget_next[c][s] = budget_q[c][s];
+        for (int up = 0; up < 2; up++) begin
+          if (up_vld_i[up*LANES+(s%LANES)] && 32'(up_out_i[up*LANES+(s%LANES)]) == D_IDX
+              && 32'(up_cls_i[up*LANES+(s%LANES)]) == c
+              && 32'(up_im_i[up*LANES+(s%LANES)]) == s / LANES) begin
+            budget_next[c][s] = budget_next[c][s] + up_delta_i[up*LANES+(s%LANES)];
+          end
+        end
+        if (issue_grant && 32'(pick_cls) == c && 32'(grant_src) == s) begin
+          budget_next[c][s] = budget_next[c][s] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      budget_q <= '0;
+    end else if (ph_i) begin
+      budget_q <= budget_next;
+    end
+  end
+
+  always_comb begin
+    hold_next      = hold_q;
+    park_pend_next = park_pend_q;
+    for (int s = 0; s < P; s++) begin
+      if (idle_vld_i[s%LANES] && 32'(idle_out_i[s%LANES]) == D_IDX
+          && 32'(idle_im_i[s%LANES]) == s / LANES) begin
+        hold_next[s]      = idle_hold_i[s%LANES];
+        park_pend_next[s] = 1'b0;
+      end
+      if (issue_park && 32'(park_idx) == s) begin
+        hold_next[s]      = 1'b1;
+        park_pend_next[s] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q      <= '0;
+      park_pend_q <= '0;
+    end else begin
+      hold_q      <= hold_next;
+      park_pend_q <= park_pend_next;
+    end
+  end
+
+  // Track credits outstanding
+  // Returns land one cycle after the lane checked them, so a credit can be
+  // held back for a cycle but never issued beyond the cap.
+  always_comb begin
+    ret_sum = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (ret_vld_i[lane] && 32'(ret_out_i[lane]) == D_IDX) begin
+        ret_sum = ret_sum + SumW'(ret_amount_i[lane]);
+      end
+    end
+    out_rise = SumW'(outstanding_q) + SumW'(issue_grant || issue_park);
+    out_fall = ret_sum + (ph_i ? SumW'(freed_i) : '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      starved_q     <= 1'b0;
+    end else begin
+      outstanding_q <= (out_fall >= out_rise) ? '0 : OutW'(out_rise - out_fall);
+      if (ph_i) begin
+        starved_q <= pick_any && 32'(outstanding_q) >= 32'(cap_i);
+      end
+    end
+  end
+
+  assign budget_o = budget_q;
+  assign park_pend_o = park_pend_q;
+  assign grant_o = issue_grant;
+  assign grant_cls_o = pick_cls;
+  assign grant_src_o = grant_src;
+  assign park_o = issue_park;
+  assign park_src_o = park_idx;
+  assign starved_o = starved_q;
+  assign outstanding_o = outstanding_q;
+
+`ifndef SYNTHESIS
+  a_cap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (grant_o || park_o) |-> 32'(outstanding_q) < 32'(cap_i))
+  else $error("msf_credit_out: credit issued at the cap");
+
+  a_cap_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(outstanding_q) <= CFG.credit_cap_max)
+  else $error("msf_credit_out: %0d credits outstanding", outstanding_q);
+
+  a_one_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (grant_o || park_o) |-> ph_i && !(grant_o && park_o))
+  else $error("msf_credit_out: more than one credit in a slot");
+
+  a_grant_budget :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_o |-> pending[grant_cls_o][grant_src_o])
+  else $error("msf_credit_out: grant without a request");
+
+  a_idle_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    park_o |-> 32'(hold_count) < 32'(idle_cap) && !hold_q[park_src_o])
+  else $error("msf_credit_out: idle credit beyond the limit or to a holder");
+
+  a_budget_no_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_o |-> budget_q[grant_cls_o][grant_src_o] != '0)
+  else $error("msf_credit_out: budget underflow");
+`endif
+
+endmodule
