@@ -29,7 +29,7 @@ for top in msf_fabric_cell_64 msf_fabric_cell_16; do
   fi
 
   # Read undriven nets from the netlist, because the slang frontend ties them to x
-  undriven=$(grep -E "^ *connect .*[0-9]+'[01]*x" "$out/$top.il" | awk '{print $2}' | sort -u || true)
+  undriven=$(grep -E "^  connect .*[0-9]+'[01]*x" "$out/$top.il" | awk '{print $2}' | sort -u || true)
   if [ -n "$undriven" ]; then
     echo "elab: $top has undriven nets:"
     echo "$undriven" | head -40

@@ -1,0 +1,3 @@
+-f rtl/common.f
+rtl/ingress/msf_ingress_rx.sv
+dv/unit/ingress_rx/tb_ingress_rx.sv
