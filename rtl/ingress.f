@@ -1,3 +1,9 @@
 rtl/ingress/msf_ingress_rx.sv
+rtl/ingress/msf_voq_table.sv
 rtl/ingress/msf_voq_mgr.sv
+rtl/ingress/msf_isched_table.sv
+rtl/ingress/msf_isched_elig.sv
+rtl/ingress/msf_isched_ctr.sv
+rtl/ingress/msf_isched_req.sv
+rtl/ingress/msf_isched_launch.sv
 rtl/ingress/msf_ingress_sched.sv

@@ -3,29 +3,301 @@
 module msf_ingress_sched
   import msf_pkg::*;
 #(
-  parameter cfg_t        CFG       = CFG_64,
-  parameter type         link_t    = msf_pkg::link_t,
-  parameter type         voq_evt_t = msf_pkg::voq_evt_t,
-  parameter type         deq_rsp_t = msf_pkg::deq_rsp_t,
-  parameter type         cnt_rpt_t = msf_pkg::cnt_rpt_t,
-  parameter type         grant_t   = msf_pkg::grant_t,
-  parameter type         req_msg_t = msf_pkg::req_msg_t,
-  parameter type         crd_msg_t = msf_pkg::crd_msg_t,
-  parameter type         in_ev_t   = msf_pkg::in_ev_t,
-  parameter int unsigned PORT_IDX  = 0
+    parameter cfg_t        CFG       = CFG_64,
+    parameter type         link_t    = msf_pkg::link_t,
+    parameter type         voq_evt_t = msf_pkg::voq_evt_t,
+    parameter type         deq_rsp_t = msf_pkg::deq_rsp_t,
+    parameter type         cnt_rpt_t = msf_pkg::cnt_rpt_t,
+    parameter type         grant_t   = msf_pkg::grant_t,
+    parameter type         req_msg_t = msf_pkg::req_msg_t,
+    parameter type         crd_msg_t = msf_pkg::crd_msg_t,
+    parameter type         in_ev_t   = msf_pkg::in_ev_t,
+    parameter int unsigned PORT_IDX  = 0
 ) (
-  input  logic      clk_i,
-  input  logic      rst_ni,
-  input  tb_t       tb_i,
-  input  cfg_regs_t cfg_i,
-  input  voq_evt_t  enq_i,
-  output voq_evt_t  deq_o,
-  input  deq_rsp_t  deq_i,
-  output cnt_rpt_t  cnt_o,
-  input  grant_t    grant_i,
-  output link_t     launch_o,
-  output req_msg_t  req_o,
-  input  crd_msg_t  crd_i,
-  output in_ev_t    ev_o
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  tb_t       tb_i,
+    input  cfg_regs_t cfg_i,
+    input  voq_evt_t  enq_i,
+    output voq_evt_t  deq_o,
+    input  deq_rsp_t  deq_i,
+    output cnt_rpt_t  cnt_o,
+    input  grant_t    grant_i,
+    output link_t     launch_o,
+    output req_msg_t  req_o,
+    input  crd_msg_t  crd_i,
+    output in_ev_t    ev_o
 );
+
+  localparam int unsigned P = CFG.n * CFG.k;
+  localparam int unsigned NV = P * NUM_CLS;
+  localparam int unsigned VI_W = $clog2(NV);
+  localparam int unsigned OI_W = $clog2(P);
+  localparam int unsigned CRED_W = $clog2(CFG.ibuf_cells + 1);
+  localparam int unsigned K_W = CFG.k > 1 ? $clog2(CFG.k) : 1;
+  localparam int unsigned I_IDX = PORT_IDX / CFG.n;
+  localparam int unsigned INIT_LEN = 2 * NV;
+
+  logic ph;
+  logic unused_cfg;
+
+  assign ph = tb_i.ph;
+  assign unused_cfg = ^cfg_i;
+
+  // Table initialization after reset
+  logic          init_q;
+  logic [VI_W:0] init_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q     <= 1'b1;
+      init_idx_q <= '0;
+    end else if (init_q) begin
+      init_idx_q <= init_idx_q + 1'b1;
+      if (32'(init_idx_q) == INIT_LEN - 1) begin
+        init_q <= 1'b0;
+      end
+    end
+  end
+
+  // Capture one enqueue per slot from either phase
+  logic            enq_seen_q;
+  logic [VI_W-1:0] enq_seen_voq_q;
+  logic            enq_slot_q;
+  logic [VI_W-1:0] enq_slot_voq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enq_seen_q     <= 1'b0;
+      enq_seen_voq_q <= '0;
+      enq_slot_q     <= 1'b0;
+      enq_slot_voq_q <= '0;
+    end else if (!ph) begin
+      enq_seen_q     <= enq_i.vld;
+      enq_seen_voq_q <= enq_i.voq[VI_W-1:0];
+    end else begin
+      enq_slot_q     <= enq_seen_q || enq_i.vld;
+      enq_slot_voq_q <= enq_seen_q ? enq_seen_voq_q : enq_i.voq[VI_W-1:0];
+    end
+  end
+
+  // Register the credit message of the slot
+  crd_msg_t           crd_q;
+  logic     [K_W-1:0] crd_om_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crd_q    <= '0;
+      crd_om_q <= '0;
+    end else if (!ph) begin
+      crd_q    <= crd_i;
+      crd_om_q <= K_W'(tb_i.slot + SLOT_W_MAX'(I_IDX) - SLOT_W_MAX'(LANE_LAT));
+    end
+  end
+
+  // Internal connections
+  logic                  pick_vld;
+  logic                  pick_found;
+  logic     [   K_W-1:0] pick_om;
+  logic     [ CLS_W-1:0] pick_cls;
+  logic     [  VI_W-1:0] pick_voq;
+  logic                  add;
+  logic     [  VI_W-1:0] add_voq;
+  logic     [CRED_W-1:0] add_val;
+  logic                  clr;
+  logic     [  VI_W-1:0] clr_voq;
+  logic                  inc;
+  logic     [  VI_W-1:0] inc_voq;
+  logic                  block;
+  logic     [  VI_W-1:0] block_voq;
+  logic     [  VI_W-1:0] rd_voq;
+  logic     [CRED_W-1:0] rd_cred;
+  logic                  stale;
+  logic                  visit;
+  logic                  ret_vld;
+  logic     [  VI_W-1:0] ret_voq;
+  logic                  msg_re;
+  req_ctr_e              msg_ctr;
+  logic     [  VI_W-1:0] msg_idx;
+  logic     [ CTR_W-1:0] msg_val;
+  logic                  chg_req;
+  logic     [  VI_W-1:0] chg_req_voq;
+  logic                  chg_ret;
+  logic     [  VI_W-1:0] chg_ret_voq;
+  logic                  chg_iuse;
+  logic     [  OI_W-1:0] chg_iuse_out;
+  logic                  chg_iret;
+  logic     [  OI_W-1:0] chg_iret_out;
+  logic                  plane_err;
+  logic                  void_sent;
+
+  msf_isched_elig #(
+      .CFG      (CFG),
+      .cnt_rpt_t(cnt_rpt_t),
+      .grant_t  (grant_t)
+  ) u_elig (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tb_i        (tb_i),
+      .init_i      (init_q),
+      .grant_i     (grant_i),
+      .pick_vld_o  (pick_vld),
+      .pick_found_o(pick_found),
+      .pick_om_o   (pick_om),
+      .pick_cls_o  (pick_cls),
+      .pick_voq_o  (pick_voq),
+      .add_i       (add),
+      .add_voq_i   (add_voq),
+      .add_val_i   (add_val),
+      .clr_i       (clr),
+      .clr_voq_i   (clr_voq),
+      .inc_i       (inc),
+      .inc_voq_i   (inc_voq),
+      .block_i     (block),
+      .block_voq_i (block_voq),
+      .rd_voq_i    (rd_voq),
+      .rd_cred_o   (rd_cred),
+      .stale_o     (stale),
+      .visit_i     (visit),
+      .cnt_o       (cnt_o)
+  );
+
+  msf_isched_ctr #(
+      .CFG      (CFG),
+      .crd_msg_t(crd_msg_t),
+      .PORT_IDX (PORT_IDX)
+  ) u_ctr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ph_i          (ph),
+      .init_i        (init_q),
+      .init_idx_i    (init_idx_q[VI_W-1:0]),
+      .hold_time_i   (cfg_i.credit_hold_time),
+      .idle_time_i   (cfg_i.idle_ret_time),
+      .enq_vld_i     (enq_slot_q && !init_q),
+      .enq_voq_i     (enq_slot_voq_q),
+      .crd_i         (crd_q),
+      .crd_om_i      (crd_om_q),
+      .ret_vld_i     (ret_vld),
+      .ret_voq_i     (ret_voq),
+      .msg_re_i      (msg_re),
+      .msg_ctr_i     (msg_ctr),
+      .msg_idx_i     (msg_idx),
+      .msg_val_o     (msg_val),
+      .add_o         (add),
+      .add_voq_o     (add_voq),
+      .add_val_o     (add_val),
+      .clr_o         (clr),
+      .clr_voq_o     (clr_voq),
+      .inc_o         (inc),
+      .inc_voq_o     (inc_voq),
+      .block_o       (block),
+      .block_voq_o   (block_voq),
+      .rd_voq_o      (rd_voq),
+      .rd_cred_i     (rd_cred),
+      .stale_i       (stale),
+      .visit_o       (visit),
+      .chg_req_o     (chg_req),
+      .chg_req_voq_o (chg_req_voq),
+      .chg_ret_o     (chg_ret),
+      .chg_ret_voq_o (chg_ret_voq),
+      .chg_iuse_o    (chg_iuse),
+      .chg_iuse_out_o(chg_iuse_out),
+      .chg_iret_o    (chg_iret),
+      .chg_iret_out_o(chg_iret_out),
+      .plane_err_o   (plane_err)
+  );
+
+  msf_isched_req #(
+      .CFG      (CFG),
+      .req_msg_t(req_msg_t),
+      .PORT_IDX (PORT_IDX)
+  ) u_req (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tb_i             (tb_i),
+      .init_i           (init_q),
+      .init_idx_i       (init_idx_q),
+      .resync_interval_i(cfg_i.resync_interval),
+      .chg_req_i        (chg_req),
+      .chg_req_voq_i    (chg_req_voq),
+      .chg_ret_i        (chg_ret),
+      .chg_ret_voq_i    (chg_ret_voq),
+      .chg_iuse_i       (chg_iuse),
+      .chg_iuse_out_i   (chg_iuse_out),
+      .chg_iret_i       (chg_iret),
+      .chg_iret_out_i   (chg_iret_out),
+      .msg_re_o         (msg_re),
+      .msg_ctr_o        (msg_ctr),
+      .msg_idx_o        (msg_idx),
+      .msg_val_i        (msg_val),
+      .req_o            (req_o)
+  );
+
+  msf_isched_launch #(
+      .CFG      (CFG),
+      .link_t   (link_t),
+      .voq_evt_t(voq_evt_t),
+      .deq_rsp_t(deq_rsp_t),
+      .PORT_IDX (PORT_IDX)
+  ) u_launch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ph_i        (ph),
+      .pick_vld_i  (pick_vld),
+      .pick_found_i(pick_found),
+      .pick_om_i   (pick_om),
+      .pick_cls_i  (pick_cls),
+      .pick_voq_i  (pick_voq),
+      .deq_o       (deq_o),
+      .deq_i       (deq_i),
+      .launch_o    (launch_o),
+      .ret_vld_o   (ret_vld),
+      .ret_voq_o   (ret_voq),
+      .void_o      (void_sent)
+  );
+
+  // Count events
+  logic plane_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plane_err_q <= 1'b0;
+    end else begin
+      plane_err_q <= plane_err;
+    end
+  end
+
+  always_comb begin
+    ev_o           = '0;
+    ev_o.void_sent = void_sent;
+    ev_o.plane_err = plane_err_q;
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert ((CFG.n & (CFG.n - 1)) == 0 && (CFG.k & (CFG.k - 1)) == 0)
+    else $fatal(1, "msf_ingress_sched: n and k must be powers of two");
+    assert (CFG.slot_w <= SLOT_W_MAX && (1 << CFG.slot_w) > 1 + (CFG.vomq_depth - 1) * CFG.k)
+    else $fatal(1, "msf_ingress_sched: slot counter shorter than the longest hold");
+  end
+
+  a_one_enq_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ph && enq_seen_q |-> !enq_i.vld
+                   || enq_i.voq[VI_W-1:0] == enq_seen_voq_q)
+  else $error("msf_ingress_sched: two enqueues in one slot");
+
+  a_enq_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enq_i.vld |-> 32'(enq_i.voq) < NV)
+  else $error("msf_ingress_sched: enqueue for a VOQ beyond the fabric");
+
+  a_grant_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i.vld |-> 32'(grant_i.om) < CFG.k)
+  else $error("msf_ingress_sched: grant for an OM beyond the fabric");
+
+  a_no_grant_in_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_q |-> !grant_i.vld && !enq_i.vld)
+  else $error("msf_ingress_sched: traffic during table initialization");
+`endif
+
 endmodule

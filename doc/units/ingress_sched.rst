@@ -1,0 +1,488 @@
+Ingress scheduler
+=================
+
+The ingress scheduler (``msf_ingress_sched``) is placed once per port
+between the VOQ manager, the slot allocator and the request and credit
+plane. It keeps the credit state and the hold-down of every VOQ of its port,
+reports the launchable cells to the allocator, picks a VOQ when a grant
+arrives, launches the cell or a void, and exchanges plane messages with the
+output modules.
+
+The unit is built from five blocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``msf_isched_elig``
+     - per-VOQ credited counts and holds in flops, the pick arbiters and the
+       count report
+   * - ``msf_isched_ctr``
+     - plane counter tables, enqueue and credit-message handling, the
+       credit-hold and idle-credit sweeps
+   * - ``msf_isched_req``
+     - pending-counter tracking and the request message builder
+   * - ``msf_isched_launch``
+     - dequeue requests, the wait for the response, cell or void launch
+   * - ``msf_isched_table``
+     - one state table: a ``msf_ram_1r1w`` per read port with write
+       forwarding
+
+Throughout, X is the real slot shown by ``tb_i.slot``, phase 0 and phase 1
+are its two cycles, i = ``PORT_IDX`` / n, NV = 4 n k is the number of VOQs,
+and P = n k is the number of outputs.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Timing
+   * - ``tb_i``
+     - in
+     - time base; the slot number is the same in both phases
+   * - ``cfg_i``
+     - in
+     - uses ``credit_hold_time``, ``idle_ret_time`` and ``resync_interval``
+   * - ``enq_i``
+     - in
+     - one admitted cell per slot, valid in phase 0, phase 1 or both; a
+       cell seen in both phases of one slot counts once
+   * - ``deq_o``
+     - out
+     - register, held for the whole slot after the pick
+   * - ``deq_i``
+     - in
+     - first beat with status in phase 0 of slot X + ``DEQ_LAT``, second
+       beat in phase 1
+   * - ``cnt_o``
+     - out
+     - register, changes at slot boundaries
+   * - ``grant_i``
+     - in
+     - sampled in phase 0; it feeds the pick directly, so it must come
+       from a register
+   * - ``launch_o``
+     - out
+     - register, first beat in phase 0, second in phase 1
+   * - ``req_o``
+     - out
+     - register, held for the whole slot, all zero on an idle lane slot
+   * - ``crd_i``
+     - in
+     - sampled in phase 0
+   * - ``ev_o``
+     - out
+     - ``void_sent`` and ``plane_err``, one cycle per event; other bits zero
+
+Reset and table initialization
+------------------------------
+
+Every flop is cleared by ``rst_ni``. The tables are RAMs and are cleared by
+the unit itself: for 2 NV cycles after reset (512 cycles in ``CFG_64``) it
+writes zero to every entry. During that time ``cnt_o`` reports zero, no
+request message is sent, credit messages are ignored, and ``enq_i`` and
+``grant_i`` must stay low. An assertion checks this. The first enqueue may
+come in the first cycle after those 2 NV cycles.
+
+State
+-----
+
+Per-VOQ state that the pick and the report read in every slot is kept in
+flops. Everything else is in per-field tables (``msf_isched_table``), each
+of which allows one read and one write per cycle.
+
+.. list-table:: Flops
+   :header-rows: 1
+
+   * - State
+     - Per
+     - Bits
+     - Meaning
+   * - credited
+     - VOQ
+     - 11
+     - credited cells at the head of the VOQ
+   * - release
+     - VOQ
+     - ``slot_w``
+     - release slot T + 1 + k q of the last pick
+   * - held at pick
+     - VOQ
+     - 1
+     - flow held at logical slot X + ``GRANT_LEAD``
+   * - held at report
+     - VOQ
+     - 1
+     - flow held at logical slot X + ``RPT_AHEAD``
+   * - launched
+     - VOQ
+     - 1
+     - picked since the last visit of the hold sweep
+   * - idle held
+     - output
+     - 1
+     - the port holds the idle credit of the output
+   * - idle new
+     - output
+     - 1
+     - the idle credit was parked since the last visit of the idle sweep
+   * - starved
+     - output
+     - 1
+     - starved bit of the last good credit message from the output's OM
+   * - pending
+     - counter
+     - 1
+     - the counter changed since its last request message
+
+.. list-table:: Tables
+   :header-rows: 1
+
+   * - Table
+     - Entries
+     - Bits
+     - Read ports
+     - Contents
+   * - requested
+     - NV
+     - 12
+     - 2
+     - ``RCTR_REQ`` counter
+   * - granted
+     - NV
+     - 12
+     - 1
+     - the port's copy of ``CCTR_GRANT``
+   * - returned
+     - NV
+     - 12
+     - 1
+     - ``RCTR_RET`` counter
+   * - hold age
+     - NV
+     - 16 - log2 NV
+     - 1
+     - hold sweep visits without a launch
+   * - parked
+     - P
+     - 12
+     - 1
+     - the port's copy of ``CCTR_PARK``
+   * - idle used
+     - P
+     - 12
+     - 2
+     - ``RCTR_IUSE`` counter
+   * - idle returned
+     - P
+     - 12
+     - 1
+     - ``RCTR_IRET`` counter
+   * - idle age
+     - P
+     - 16 - log2 P
+     - 1
+     - idle sweep visits with the idle credit unused
+   * - sent per VOQ
+     - 2 NV
+     - 12
+     - 1
+     - last value sent of ``RCTR_REQ`` and ``RCTR_RET``
+   * - sent per output
+     - 2 P
+     - 12
+     - 1
+     - last value sent of ``RCTR_IUSE`` and ``RCTR_IRET``
+
+The uncredited cells of a VOQ are not stored. They are requested less
+granted, because every uncredited cell has been requested and a granted
+change is accepted only up to requested less granted. A grant beyond the
+uncredited cells is therefore refused as a plane error, and nothing needs to
+be returned for it.
+
+A table read in cycle c returns its data in cycle c + 1 and includes a write
+of the same cycle c (``msf_isched_table`` forwards it, because the RAM returns
+the old data). Each operation below reads in one cycle and writes in the
+next, so an operation sees the writes of every operation that read before
+it, and two operations on one entry in consecutive cycles need no further
+bypass.
+
+Table schedule
+--------------
+
+In every slot each table gets at most one operation per phase. An operation
+named in phase 0 reads in phase 0 and writes in phase 1. An operation named
+in phase 1 reads in phase 1 and writes in phase 0 of the next slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Phase 0
+     - Phase 1
+   * - requested, copy A
+     - enqueue (read, +1)
+     - hold return (read, + n)
+   * - requested, copy B
+     - request message (read)
+     - credit message (read for the range check)
+   * - granted
+     - enqueue (read)
+     - credit message (read, write)
+   * - returned
+     - request message (read)
+     - hold return (+ n) or bad-status return (+1)
+   * - hold age
+     - hold sweep (read, write a slot later)
+     -
+   * - parked
+     -
+     - credit message (read, write)
+   * - idle used
+     - enqueue (read, +1); request message (read, copy B)
+     -
+   * - idle returned
+     - request message (read)
+     - idle return (read, +1)
+   * - idle age
+     - idle sweep (read, write a slot later)
+     -
+   * - sent tables
+     - request message (read, write)
+     -
+
+Both copies of a replicated table take the same writes. A bad-status return
+and a hold return cannot share the returned table in one slot, so the hold
+sweep waits a slot when a bad status comes in.
+
+The credited counts in flops take their changes at fixed phases: a credit
+message adds at the end of phase 0 and a hold return clears at the end of
+phase 0; an enqueue on the idle credit adds one and the pick takes one at
+the end of phase 1. Changes that meet on one VOQ in one cycle are merged.
+
+Event timing
+------------
+
+.. list-table:: When an event is seen
+   :header-rows: 1
+
+   * - Event in slot X
+     - Seen by the pick from slot
+     - Seen in ``cnt_o`` from slot
+     - Seen in ``req_o`` from slot
+   * - enqueue (``enq_i``)
+     - X + 2
+     - X + 2
+     - X + 3
+   * - credit message (``crd_i``)
+     - X + 2
+     - X + 2
+     -
+   * - pick (``grant_i``)
+     - X + 1
+     - X + 1
+     -
+   * - bad status on ``deq_i`` first beat
+     -
+     -
+     - X + 2
+
+An enqueue of slot X sees the credit message of slot X. It takes the idle
+credit when requested equals granted and the idle credit is held.
+
+Pick pipeline
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot, phase
+     - Step
+   * - X, 0
+     - the 4 k arbiters (one per OM and class, ``msf_rr_arb`` of n) run
+       from flops; ``grant_i`` selects one and the result is registered
+   * - X, 1
+     - the picked VOQ loses one credited cell, its release slot is set to
+       X + ``GRANT_LEAD`` + 1 + k q, both held bits are updated, and the
+       count report for slot X + 1 is built from the updated bits
+   * - X + 1
+     - ``deq_o`` is driven
+   * - X + 4, 0
+     - the first beat comes back; a status other than ``DEQ_OK`` turns the
+       launch into a void and returns the credit
+   * - X + 5
+     - ``launch_o`` carries the cell or void of logical slot T = X + 5
+
+A VOQ is pickable when it holds a credited cell, its flow is not held at T,
+and the hold sweep is not returning its credits in the same cycle. The held
+bits are updated every slot by comparing the release slot for equality with
+X + ``GRANT_LEAD`` + 1 and X + ``RPT_AHEAD`` + 1, so a hold survives the
+slot-counter wrap. The longest hold (1 + 31 k slots) must be shorter than
+the slot counter, which an elaboration check enforces.
+
+The count report of slot Y sums, per OM and class, the saturated credited
+count (0 to 3) of every VOQ not held at Y + ``RPT_AHEAD``, and counts those
+VOQs, each saturating at 3.
+
+A void carries route {vd 1, drp 0, dst j n, src ``PORT_IDX``, class c},
+metadata zero and an all-zero data beat, which is a valid SECDED codeword.
+
+Request messages
+----------------
+
+The message of slot X goes to OM (i + X) mod k. The counter is chosen in
+phase 1 of slot X - 2, read in phase 0 of slot X - 1 and encoded in phase 1
+of slot X - 1. The 10 n counters of each OM (requested and returned per
+output and class, idle used and idle returned per output) each have a
+pending bit, and one ``msf_rr_arb`` per OM picks among them. An increment
+carries the counter less its last sent value. Every ``resync_interval``-th
+lane slot of an OM (0 acts as 1) sends the absolute value of the next
+counter in a fixed cycle over all 10 n counters instead, whether or not it
+is pending. Sending a counter clears its pending bit and stores the value
+sent. A change written in the read cycle is included in the value, so the
+clear wins over a set in that cycle.
+
+Credit messages
+---------------
+
+A message from OM (i + X - ``LANE_LAT``) mod k is discarded, and counted as
+``plane_err``, when it is not all zero and its code shows any error, its
+``dst`` is not ``PORT_IDX``, or, with ``vld`` set, its output does not
+belong to that OM or its counter is reserved. A good message records the
+starved bits of the OM. A ``CCTR_GRANT`` change (the increment, or the
+absolute value less the copy) is applied only if it does not exceed
+requested less granted. A ``CCTR_PARK`` change is applied only if it leaves
+the idle credit at zero or one. A change outside those ranges is discarded
+and counted.
+
+Sweeps
+------
+
+The hold sweep visits one VOQ per slot, so it sees each VOQ every NV slots.
+A visit ages a VOQ that holds credited cells and was not picked since the
+previous visit. When the age reaches ``credit_hold_time`` / NV (rounded
+down), the credited cells n are taken back: returned + n, requested + n,
+credited 0. When ``credit_hold_time`` is a multiple of NV, the return
+happens between ``credit_hold_time`` - NV and ``credit_hold_time`` slots
+after the head cell became credited without launching, so the accuracy is
+256 slots in ``CFG_64``. Other values are rounded down to a multiple of NV.
+
+The idle sweep visits one output per slot, so it sees each output every P
+slots. An idle credit ages at each visit while it stays unused. It is
+returned (idle returned + 1) at the first visit where the age has reached
+``idle_ret_time`` / P and the starved bit of the output is set, so the
+return comes between ``idle_ret_time`` - P and ``idle_ret_time`` + P slots
+after the park, or at the next visit once the output is starved.
+
+Verification
+------------
+
+``make unit-ingress_sched`` runs ``tb_ingress_sched`` on ``CFG_64`` with
+port 10, a fixed seed and assertions on. The testbench holds its own model
+of the port: a VOQ manager with a FIFO per VOQ that answers ``DEQ_LAT``
+slots after a dequeue, an allocator that grants only pairs whose reported
+counts, less its grants of the last ``ALLOC_INFLIGHT`` slots, are above
+zero, with random q, and an OM that decodes ``req_o``, keeps the far-end
+copy of every counter and sends grants, parks, absolute values, corrupted
+messages and over-grants. It checks:
+
+* every pick against the model's credited cells and release slots, and a
+  void exactly when the model has no launchable VOQ in the granted group,
+* the launched cell and its order per VOQ, and the void header fields,
+* ``cnt_o`` in every slot against the model,
+* every request message, whose far-end value must equal the port's counter
+  at the read time, and that all counters settle at the end,
+* the ``void_sent`` and ``plane_err`` counts.
+
+The five cases run in one simulation. Each starts from reset.
+
+.. list-table:: Cases
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+   * - random
+     - 6,000 slots on 24 VOQs of 3 OMs, q up to 31 starting 300 slots
+       before the slot-counter wrap, 2 % bad dequeue status, 2 % damaged or
+       misaddressed credit messages, 1 % over-grants, idle credits parked,
+       then a drain
+   * - hot
+     - 3,000 slots on two VOQs of one OM and class, q = 0, a grant in every
+       feasible slot
+   * - reset
+     - reset after 700 slots of traffic on 16 VOQs of all OMs, then an
+       enqueue in the first slot after table initialization
+   * - idle
+     - one idle credit taken by a cell, a second one held for 2,000 slots
+       without a starved mark, then starved, with ``idle_ret_time`` = 640
+   * - hold
+     - three credited cells never granted, ``credit_hold_time`` = 1,024
+
+The figures below were measured by ``make unit-ingress_sched`` (seed 1).
+
+.. list-table:: Measured
+   :header-rows: 1
+
+   * - Case
+     - Cells launched
+     - Voids (model)
+     - Bad status
+     - Plane errors (model)
+     - Other
+   * - random
+     - 3,073
+     - 63 (63)
+     - 61
+     - 97 (97)
+     - 142 holds across the wrap, 31 idle credit uses
+   * - hot
+     - 1,644
+     - 0 (0)
+     - 0
+     - 5 (5)
+     - 22 slots with enqueue, pick and credit message on one VOQ, 54
+       with enqueue, pick and request message on one VOQ
+   * - reset
+     - 1,198
+     - 2 (2)
+     - 0
+     - 10 (10)
+     -
+   * - idle
+     - 1
+     - 0 (0)
+     - 0
+     - 0 (0)
+     - idle credit returned 38 slots after the first starved mark
+   * - hold
+     - 3
+     - 0 (0)
+     - 0
+     - 0 (0)
+     - credits seen returned at the far end 947 slots after they were
+       granted
+
+Of the 63 voids in the random case, 61 replace cells with a bad status and
+2 follow grants for pairs that had no launchable VOQ at the pick.
+
+Note that in ``CFG_64`` the credit message and the request message of one
+slot always belong to different OMs (the lanes are ``LANE_LAT`` OMs apart),
+so a credit message and a request message cannot name the same VOQ in one
+slot. The hot case therefore counts the two three-way meetings that can
+occur on one VOQ.
+
+Known limits
+------------
+
+* A hold return or a bad status can leave a count that the allocator has
+  already used, so the grant that follows may find nothing and launch a
+  void.
+* A cell that came back with a bad status returns its credit through the
+  returned counter even when it held an idle credit.
+* The testbench runs ``CFG_64`` only. ``CFG_16`` and ``CFG_PROOF`` are
+  linted but not simulated.

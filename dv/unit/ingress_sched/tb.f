@@ -1,0 +1,8 @@
+-f rtl/common.f
+rtl/ingress/msf_isched_table.sv
+rtl/ingress/msf_isched_elig.sv
+rtl/ingress/msf_isched_ctr.sv
+rtl/ingress/msf_isched_req.sv
+rtl/ingress/msf_isched_launch.sv
+rtl/ingress/msf_ingress_sched.sv
+dv/unit/ingress_sched/tb_ingress_sched.sv

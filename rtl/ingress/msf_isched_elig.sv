@@ -1,0 +1,279 @@
+// Scheduler eligibility, pick and count report
+
+module msf_isched_elig
+  import msf_pkg::*;
+#(
+    parameter  cfg_t        CFG       = CFG_64,
+    parameter  type         cnt_rpt_t = msf_pkg::cnt_rpt_t,
+    parameter  type         grant_t   = msf_pkg::grant_t,
+    localparam int unsigned P         = CFG.n * CFG.k,
+    localparam int unsigned NV        = P * NUM_CLS,
+    localparam int unsigned VI_W      = $clog2(NV),
+    localparam int unsigned CRED_W    = $clog2(CFG.ibuf_cells + 1),
+    localparam int unsigned D_W       = CFG.n > 1 ? $clog2(CFG.n) : 1,
+    localparam int unsigned K_W       = CFG.k > 1 ? $clog2(CFG.k) : 1
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  tb_t                   tb_i,
+    input  logic                  init_i,
+    input  grant_t                grant_i,
+    // Pick of the slot, valid in phase 1
+    output logic                  pick_vld_o,
+    output logic                  pick_found_o,
+    output logic     [   K_W-1:0] pick_om_o,
+    output logic     [ CLS_W-1:0] pick_cls_o,
+    output logic     [  VI_W-1:0] pick_voq_o,
+    // Credit changes
+    input  logic                  add_i,
+    input  logic     [  VI_W-1:0] add_voq_i,
+    input  logic     [CRED_W-1:0] add_val_i,
+    input  logic                  clr_i,
+    input  logic     [  VI_W-1:0] clr_voq_i,
+    input  logic                  inc_i,
+    input  logic     [  VI_W-1:0] inc_voq_i,
+    input  logic                  block_i,
+    input  logic     [  VI_W-1:0] block_voq_i,
+    // Sweep access
+    input  logic     [  VI_W-1:0] rd_voq_i,
+    output logic     [CRED_W-1:0] rd_cred_o,
+    output logic                  stale_o,
+    input  logic                  visit_i,
+    output cnt_rpt_t              cnt_o
+);
+
+  localparam int unsigned SW = CFG.slot_w;
+  localparam int unsigned NG = CFG.k * NUM_CLS;
+  localparam logic [SW-1:0] PickOfs = SW'(GRANT_LEAD + 1);
+  localparam logic [SW-1:0] RptOfs = SW'(RPT_AHEAD + 1);
+
+  logic     [       NV-1:0][CRED_W-1:0] cred_q;
+  logic     [       NV-1:0][    SW-1:0] rel_q;
+  logic     [       NV-1:0]             held_pick_q;
+  logic     [       NV-1:0]             held_rpt_q;
+  logic     [       NV-1:0]             launched_q;
+
+  logic     [       NV-1:0]             cred_nz;
+  logic     [       NV-1:0]             pickable;
+  logic     [       NV-1:0][       1:0] min3;
+  logic     [       NV-1:0][       1:0] min3_next;
+  logic     [       NV-1:0]             held_pick_next;
+  logic     [       NV-1:0]             held_rpt_next;
+
+  logic     [       NG-1:0][ CFG.n-1:0] grp_req;
+  logic     [       NG-1:0][   D_W-1:0] grp_idx;
+  logic     [       NG-1:0]             grp_vld;
+  logic     [       NG-1:0]             grp_adv;
+  logic     [       NG-1:0][ CFG.n-1:0] unused_gnt;
+
+  logic     [K_W+CLS_W-1:0]             sel;
+  logic                                 grant_ok;
+  logic                                 found;
+
+  logic                                 pick_vld_q;
+  logic                                 pick_found_q;
+  logic     [      K_W-1:0]             pick_om_q;
+  logic     [    CLS_W-1:0]             pick_cls_q;
+  logic     [      D_W-1:0]             pick_d_q;
+  logic     [      Q_W-1:0]             pick_q_q;
+  logic     [     VI_W-1:0]             pick_voq;
+
+  logic     [     VI_W-1:0]             port_a_voq;
+  logic     [     VI_W-1:0]             port_b_voq;
+  logic     [   CRED_W-1:0]             cred_a;
+  logic     [   CRED_W-1:0]             cred_b;
+  logic                                 same_ab;
+  logic     [          1:0]             min3_inc;
+  logic     [          1:0]             min3_dec;
+  logic     [       SW-1:0]             slot;
+  logic     [       SW-1:0]             pick_rel;
+  logic                                 pick_hold_pick;
+  logic                                 pick_hold_rpt;
+
+  cnt_rpt_t                             cnt_d;
+  cnt_rpt_t                             cnt_q;
+
+  assign slot = tb_i.slot[SW-1:0];
+
+  // Derive the per-VOQ eligibility bits
+  for (genvar v = 0; v < NV; v++) begin : g_voq
+    assign cred_nz[v]  = |cred_q[v];
+    assign min3[v]     = (|cred_q[v][CRED_W-1:2]) ? 2'd3 : cred_q[v][1:0];
+    assign pickable[v] = cred_nz[v] && !held_pick_q[v] && !(block_i && block_voq_i == VI_W'(v));
+  end
+
+  // Arbitrate within every (OM, class) group
+  for (genvar g = 0; g < NG; g++) begin : g_grp
+    localparam int unsigned Om = g / NUM_CLS;
+    localparam int unsigned Cls = g % NUM_CLS;
+
+    for (genvar d = 0; d < CFG.n; d++) begin : g_req
+      assign grp_req[g][d] = pickable[((Om*CFG.n)+d)*NUM_CLS+Cls];
+    end
+
+    msf_rr_arb #(
+        .N(CFG.n)
+    ) u_arb (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .req_i (grp_req[g]),
+        .adv_i (grp_adv[g]),
+        .gnt_o (unused_gnt[g]),
+        .idx_o (grp_idx[g]),
+        .vld_o (grp_vld[g])
+    );
+
+    assign grp_adv[g] = found && (sel == (K_W + CLS_W)'(g));
+  end
+
+  // Pick for the grant in phase 0
+  assign sel      = {grant_i.om[K_W-1:0], grant_i.cls};
+  assign grant_ok = !tb_i.ph && !init_i && grant_i.vld;
+  assign found    = grant_ok && grp_vld[sel];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_vld_q   <= 1'b0;
+      pick_found_q <= 1'b0;
+      pick_om_q    <= '0;
+      pick_cls_q   <= '0;
+      pick_d_q     <= '0;
+      pick_q_q     <= '0;
+    end else if (!tb_i.ph) begin
+      pick_vld_q   <= grant_ok;
+      pick_found_q <= found;
+      pick_om_q    <= grant_i.om[K_W-1:0];
+      pick_cls_q   <= grant_i.cls;
+      pick_d_q     <= grp_idx[sel];
+      pick_q_q     <= grant_i.q;
+    end
+  end
+
+  assign pick_voq = VI_W'({pick_om_q, pick_d_q, pick_cls_q});
+  assign pick_vld_o = pick_vld_q;
+  assign pick_found_o = pick_found_q;
+  assign pick_om_o = pick_om_q;
+  assign pick_cls_o = pick_cls_q;
+  assign pick_voq_o = pick_voq;
+
+  // Share two read ports over the phases
+  assign port_a_voq = tb_i.ph ? inc_voq_i : add_voq_i;
+  assign port_b_voq = tb_i.ph ? pick_voq : rd_voq_i;
+  assign cred_a = cred_q[port_a_voq];
+  assign cred_b = cred_q[port_b_voq];
+  assign same_ab = inc_i && pick_found_q && (inc_voq_i == pick_voq);
+  assign rd_cred_o = cred_b;
+  assign stale_o    = cred_nz[rd_voq_i] && !launched_q[rd_voq_i]
+                      && !(pick_found_q && pick_voq == rd_voq_i);
+
+  assign min3_inc = (|cred_a[CRED_W-1:2] || &cred_a[1:0]) ? 2'd3 : cred_a[1:0] + 2'd1;
+  assign min3_dec = (|cred_b[CRED_W-1:2]) ? 2'd3 : cred_b[1:0] - 2'd1;
+
+  // Hold of the flow just picked
+  assign pick_rel = slot + PickOfs + SW'(32'(pick_q_q) * CFG.k);
+  assign pick_hold_pick = (32'(pick_q_q) * CFG.k) > 0;
+  assign pick_hold_rpt = (32'(pick_q_q) * CFG.k) > (RPT_AHEAD - GRANT_LEAD);
+
+  // Evaluate holds and counts for the next slot
+  for (genvar v = 0; v < NV; v++) begin : g_next
+    logic hit_pick;
+    logic hit_inc;
+    assign hit_pick = pick_found_q && (pick_voq == VI_W'(v)) && !same_ab;
+    assign hit_inc = inc_i && (inc_voq_i == VI_W'(v)) && !same_ab;
+    assign min3_next[v] = hit_pick ? min3_dec : (hit_inc ? min3_inc : min3[v]);
+    assign held_pick_next[v] = (pick_found_q && pick_voq == VI_W'(v)) ? pick_hold_pick
+                               : held_pick_q[v] && (rel_q[v] != slot + PickOfs);
+    assign held_rpt_next[v] = (pick_found_q && pick_voq == VI_W'(v)) ? pick_hold_rpt
+                              : held_rpt_q[v] && (rel_q[v] != slot + RptOfs);
+  end
+
+  always_comb begin
+    cnt_d = '0;
+    for (int unsigned g = 0; g < NG; g++) begin
+      logic [4:0] cells;
+      logic [3:0] flows;
+      cells = '0;
+      flows = '0;
+      for (int unsigned d = 0; d < CFG.n; d++) begin
+        int unsigned v;
+        v = (((g / NUM_CLS) * CFG.n) + d) * NUM_CLS + (g % NUM_CLS);
+        if (!held_rpt_next[v]) begin
+          cells = cells + 5'(min3_next[v]);
+          flows = flows + 4'(min3_next[v] != 2'd0);
+        end
+      end
+      cnt_d[g/NUM_CLS][g%NUM_CLS].cells = (cells > 5'd3) ? 2'd3 : cells[1:0];
+      cnt_d[g/NUM_CLS][g%NUM_CLS].flows = (flows > 4'd3) ? 2'd3 : flows[1:0];
+    end
+  end
+
+  // Update credits, holds and the report
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cred_q      <= '0;
+      rel_q       <= '0;
+      held_pick_q <= '0;
+      held_rpt_q  <= '0;
+      launched_q  <= '0;
+      cnt_q       <= '0;
+    end else if (!tb_i.ph) begin
+      if (clr_i && !(add_i && add_voq_i == clr_voq_i)) begin
+        cred_q[clr_voq_i] <= '0;
+      end
+      if (add_i) begin
+        cred_q[add_voq_i] <= ((clr_i && add_voq_i == clr_voq_i) ? '0 : cred_a) + add_val_i;
+      end
+    end else begin
+      if (inc_i && !same_ab) begin
+        cred_q[inc_voq_i] <= cred_a + 1'b1;
+      end
+      if (pick_found_q && !same_ab) begin
+        cred_q[pick_voq] <= cred_b - 1'b1;
+      end
+      if (pick_found_q) begin
+        rel_q[pick_voq] <= pick_rel;
+      end
+      held_pick_q <= held_pick_next;
+      held_rpt_q  <= held_rpt_next;
+      if (visit_i) begin
+        launched_q[rd_voq_i] <= 1'b0;
+      end
+      if (pick_found_q) begin
+        launched_q[pick_voq] <= 1'b1;
+      end
+      cnt_q <= init_i ? '0 : cnt_d;
+    end
+  end
+
+  assign cnt_o = cnt_q;
+
+`ifndef SYNTHESIS
+  a_add_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (add_i || clr_i || block_i) |-> !tb_i.ph)
+  else $error("msf_isched_elig: credit add or clear outside phase 0");
+
+  a_inc_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inc_i |-> tb_i.ph)
+  else $error("msf_isched_elig: credit increment outside phase 1");
+
+  a_add_no_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   add_i |-> 32'(cred_a) + 32'(add_val_i) <= CFG.ibuf_cells)
+  else $error("msf_isched_elig: credited count beyond the buffer");
+
+  a_inc_no_wrap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inc_i |-> 32'(cred_a) < CFG.ibuf_cells)
+  else $error("msf_isched_elig: credited count beyond the buffer");
+
+  a_pick_credited :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tb_i.ph && pick_found_q |-> cred_b != '0)
+  else $error("msf_isched_elig: picked VOQ holds no credited cell");
+
+  a_clear_not_picked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   clr_i |-> !(found && grp_idx[sel] == clr_voq_i[D_W+CLS_W-1:CLS_W]
+                               && sel == {clr_voq_i[VI_W-1:D_W+CLS_W], clr_voq_i[CLS_W-1:0]}))
+  else $error("msf_isched_elig: credit hold return on the VOQ being picked");
+`endif
+
+endmodule
