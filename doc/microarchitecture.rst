@@ -261,7 +261,15 @@ r = (s + T + f) mod m, p = (i + T) mod k. A pair (j, c) is feasible when
   ``ALLOC_INFLIGHT`` decisions, are above zero,
 * the reported flows, less the port's grants to (j, c) with q of one or more
   in the last ``ALLOC_INFLIGHT`` decisions, are above zero, and
-* q of VOMQ(r,p,j) is below the VOMQ depth.
+* q of VOMQ(r,p,j) is below the VOMQ depth, and
+* if q is one or more, the reported flows less those grants with q of one or
+  more are at least two.
+
+The last rule keeps a lone flow out of a VOMQ that already holds cells,
+because its hold of 1 + k q slots would cost it more than waiting for an
+empty VOMQ in a later slot. Another flow of the same pair can use the slot
+without that cost. The slot-level model (``make perf``) gives the hot-spot
+pattern 0.56 of offered without the rule and 1.00 with it.
 
 Among feasible pairs class 0 goes first. Classes 1 to 3 share the rest by
 weighted round-robin with the programmable weights. Within the chosen class

@@ -3,18 +3,203 @@
 module msf_slot_alloc
   import msf_pkg::*;
 #(
-  parameter cfg_t        CFG       = CFG_64,
-  parameter type         cnt_rpt_t = msf_pkg::cnt_rpt_t,
-  parameter type         grant_t   = msf_pkg::grant_t,
-  localparam int unsigned P        = CFG.n * CFG.k
+    parameter  cfg_t        CFG       = CFG_64,
+    parameter  type         cnt_rpt_t = msf_pkg::cnt_rpt_t,
+    parameter  type         grant_t   = msf_pkg::grant_t,
+    localparam int unsigned P         = CFG.n * CFG.k
 ) (
-  input  logic                                        clk_i,
-  input  logic                                        rst_ni,
-  input  tb_t                                         tb_i,
-  input  logic     [2:0][7:0]                         weight_i,
-  input  cnt_rpt_t [P-1:0]                            cnt_i,
-  output grant_t   [P-1:0]                            grant_o,
-  output logic     [CFG.m-1:0][CFG.k-1:0][CFG.k-1:0][5:0] occ_o,
-  output logic     [SLOT_W_MAX-1:0]                   occ_slot_o
+    input  logic                                                 clk_i,
+    // Assertions sample rst_ni through disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                                 rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  tb_t                                                  tb_i,
+    input  logic     [           2:0][      7:0]                 weight_i,
+    input  cnt_rpt_t [         P-1:0]                            cnt_i,
+    output grant_t   [         P-1:0]                            grant_o,
+    output logic     [     CFG.m-1:0][CFG.k-1:0][CFG.k-1:0][5:0] occ_o,
+    output logic     [SLOT_W_MAX-1:0]                            occ_slot_o
 );
+
+  localparam int unsigned K = CFG.k;
+  localparam int unsigned M = CFG.m;
+  localparam int unsigned N = CFG.n;
+  localparam int unsigned KM = K * M;
+  localparam int unsigned U_W = $clog2(KM);
+  localparam int unsigned COL_W = (K > 1) ? $clog2(K) : 1;
+  localparam int unsigned ROW_W = (M > 1) ? $clog2(M) : 1;
+  localparam int unsigned OCC_W = $clog2(CFG.vomq_depth + 1);
+
+  typedef logic [KM-1:0][K-1:0][ROW_W-1:0] row_tab_t;
+  typedef logic [KM-1:0][COL_W-1:0] col_tab_t;
+  typedef logic [KM-1:0][ROW_W-1:0] shift_tab_t;
+
+  // CIM row of port s in slot t
+  function automatic int unsigned row_of(input int unsigned s, input int unsigned t);
+    return im_to_cim(s, t, K, M);
+  endfunction
+
+  // Row of port 0 of each IM, per schedule phase
+  function automatic row_tab_t row_table();
+    row_tab_t tab;
+    for (int unsigned u = 0; u < KM; u++) begin
+      for (int unsigned i = 0; i < K; i++) tab[u][i] = ROW_W'(row_of(0, u));
+    end
+    return tab;
+  endfunction
+
+  // Column of slice 0, per schedule phase
+  function automatic col_tab_t col_table();
+    col_tab_t tab;
+    for (int unsigned u = 0; u < KM; u++) tab[u] = COL_W'(cim_to_out(0, u, K));
+    return tab;
+  endfunction
+
+  // Row shift when a column moves to the previous slice after phase u
+  function automatic shift_tab_t shift_table();
+    shift_tab_t tab;
+    for (int unsigned u = 0; u < KM; u++) begin
+      tab[u] = ROW_W'((row_of(0, (u + 1) % KM) + M - row_of(0, u)) % M);
+    end
+    return tab;
+  endfunction
+
+  localparam row_tab_t ROW_TAB = row_table();
+  localparam col_tab_t COL_TAB = col_table();
+  localparam shift_tab_t SHIFT_TAB = shift_table();
+
+  typedef logic [M-1:0][K-1:0][OCC_W-1:0] column_t;
+  typedef logic [K-1:0][OCC_W-1:0] row_t;
+
+  logic [CFG.slot_w-1:0] slot_t;
+  logic [U_W-1:0] phase;
+  logic [U_W-1:0] phase_q;
+  logic [CFG.slot_w-1:0] slot_q;
+  logic [ROW_W-1:0] shift_q;
+  column_t column[K];
+
+  // Logical slot being decided
+  assign slot_t = tb_i.slot[CFG.slot_w-1:0] + CFG.slot_w'(ALLOC_AHEAD);
+  assign phase  = slot_t[U_W-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+      slot_q  <= '0;
+      shift_q <= '0;
+    end else if (!tb_i.ph) begin
+      phase_q <= phase;
+      slot_q  <= slot_t;
+      shift_q <= SHIFT_TAB[phase];
+    end
+  end
+
+  // Slices in a ring, each column moving to the previous slice every slot
+  for (genvar i = 0; i < K; i++) begin : g_slice
+    msf_alloc_slice #(
+        .CFG      (CFG),
+        .cnt_rpt_t(cnt_rpt_t),
+        .grant_t  (grant_t),
+        .SLICE    (i)
+    ) u_slice (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .ph_i    (tb_i.ph),
+        .shift_i (shift_q),
+        .weight_i(weight_i),
+        .cnt_i   (cnt_i[i*N+:N]),
+        .col_i   (column[(i+1)%K]),
+        .col_o   (column[i]),
+        .grant_o (grant_o[i*N+:N])
+    );
+  end
+
+  // Map the slice columns back to VOMQ(r,p,j)
+  row_t by_pos[K][M];
+  row_t by_row[K][M];
+  logic [M-1:0][K-1:0][K-1:0][5:0] occ_d;
+
+  always_comb begin
+    for (int i = 0; i < K; i++) begin
+      for (int s = 0; s < M; s++) by_pos[i][s] = column[i][s];
+    end
+    for (int i = 0; i < K; i++) begin
+      for (int r = 0; r < M; r++) begin
+        logic [ROW_W-1:0] pos;
+        pos = ROW_W'(r) - ROW_TAB[phase_q][i];
+        by_row[i][r] = by_pos[i][pos];
+      end
+    end
+    for (int r = 0; r < M; r++) begin
+      for (int p = 0; p < K; p++) begin
+        logic [COL_W-1:0] slice;
+        slice = COL_W'(p) - COL_TAB[phase_q];
+        for (int j = 0; j < K; j++) occ_d[r][p][j] = 6'(by_row[slice][r][j]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_o <= '0;
+      occ_slot_o <= '0;
+    end else if (tb_i.ph) begin
+      occ_o <= occ_d;
+      occ_slot_o <= SLOT_W_MAX'(slot_q);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Check that the schedule fits the rotating slices
+  initial begin
+    if (N != M || K != M) $fatal(1, "msf_slot_alloc: needs n = k = m");
+    if ((1 << U_W) != KM || (1 << CFG.slot_w) % KM != 0) begin
+      $fatal(1, "msf_slot_alloc: k and m must be powers of two dividing the slot range");
+    end
+    for (int unsigned u = 0; u < KM; u++) begin
+      for (int unsigned i = 0; i < K; i++) begin
+        if (cim_to_out(i, (u + 1) % KM, K) != cim_to_out((i + 1) % K, u, K)) begin
+          $fatal(1, "msf_slot_alloc: CIM column does not move to the previous slice");
+        end
+        if (cim_to_out(i, u, K) != (i + int'(COL_TAB[u])) % K) begin
+          $fatal(1, "msf_slot_alloc: CIM column is not a rotation");
+        end
+        if (com_to_om(cim_to_out(i, u, K), u, K) != i) begin
+          $fatal(1, "msf_slot_alloc: slice %0d does not serve its own OM", i);
+        end
+        for (int unsigned s = 0; s < N; s++) begin
+          if (row_of(s, u) != (s + int'(ROW_TAB[u][i])) % M) begin
+            $fatal(1, "msf_slot_alloc: IM row is not a rotation");
+          end
+          if (row_of(s, (u + 1) % KM) != row_of((s + int'(SHIFT_TAB[u])) % M, u)) begin
+            $fatal(1, "msf_slot_alloc: row shift differs between slices");
+          end
+        end
+      end
+    end
+  end
+
+  // Time base advances one slot every two cycles
+  logic tb_seen_q;
+  tb_t  tb_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tb_seen_q <= 1'b0;
+      tb_last_q <= '0;
+    end else begin
+      tb_seen_q <= 1'b1;
+      tb_last_q <= tb_i;
+    end
+  end
+
+  a_phase_toggles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tb_seen_q || tb_i.ph != tb_last_q.ph);
+
+  a_slot_advances :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !tb_seen_q || tb_i.ph ||
+      tb_i.slot[CFG.slot_w-1:0] == tb_last_q.slot[CFG.slot_w-1:0] + CFG.slot_w'(1));
+`endif
+
 endmodule

@@ -1,0 +1,302 @@
+Slot allocator
+==============
+
+The slot allocator (``msf_slot_alloc``) decides, for every ingress port and
+every logical slot, which (OM j, class c) pair may launch a cell. It holds
+the exact occupancy of all k m k VOMQs, counted from its own grants, and
+returns each grant with the occupancy q that the cell will find. The port
+uses q for the hold-down of the flow.
+
+The block is built from k slices (``msf_alloc_slice``), one per IM, each with
+n port deciders (``msf_alloc_port``). In logical slot T, slice i serves the
+ports of IM i, which all reach CIM output p = (i + T) mod k. Slice i therefore
+holds the occupancy of column p, that is the VOMQs (r, p, j) for every r and
+j. After the slot the column moves to slice i - 1, which uses it in T + 1.
+The register of slice i at position s holds the row r that port s of IM i
+reaches in the current slot, so each port decider reads a fixed register and
+no row multiplexer sits in the loop. When the column moves, the rows shift by
+the amount that the IM schedule takes from one slot to the next (one slot
+within a frame, two at a frame boundary for the ``im_to_cim`` of
+``msf_pkg``). The shift and the row and column offsets are constant tables
+built at elaboration from the ``msf_pkg`` schedule functions and indexed by
+the low bits of the logical slot, so no modulo operator acts on a signal.
+An elaboration check stops the simulation if a schedule does not fit this
+scheme.
+
+Interface
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``tb_i``
+     - in
+     - ``tb_t``
+     - time base, real slot and phase
+   * - ``weight_i``
+     - in
+     - 3 x 8
+     - weights of classes 1 to 3, 0 acts as 1
+   * - ``cnt_i``
+     - in
+     - P x ``cnt_rpt_t``
+     - launchable cells and flows per (OM, class) of every port. Entries
+       of OMs k and above are ignored
+   * - ``grant_o``
+     - out
+     - P x ``grant_t``
+     - grant per port: valid, OM, class, q
+   * - ``occ_o``
+     - out
+     - m x k x k x 6
+     - occupancy of VOMQ(r, p, j) at index [r][p][j]
+   * - ``occ_slot_o``
+     - out
+     - 10
+     - logical slot of ``occ_o``
+
+Timing
+------
+
+The allocator decides logical slot T in real slot T - 6 (``ALLOC_AHEAD``).
+It uses the reports ``cnt_i`` as registered at the end of real slot T - 7,
+which the ports evaluated for logical slot T. The grant for T is on
+``grant_o`` for both cycles of real slot T - 5 (``GRANT_LEAD``). In the same
+real slot ``occ_o`` holds the occupancy after the service and the grants of
+T, and ``occ_slot_o`` holds T. Both stay stable for the two cycles of the
+slot.
+
+``weight_i`` is read in the second cycle of real slot T - 6, when the class
+pointer is advanced for the decision of T. A weight written in the first
+cycle of that slot therefore already counts for that decision.
+
+The reset is asynchronous and clears every occupancy, the report and
+recent-grant registers, the tie and class pointers and the grant bus. After
+reset no grant is valid until the ports report cells.
+
+Decision rule
+-------------
+
+When it decides slot T, the allocator first serves every VOMQ scheduled in
+T (VOMQ(r, p, j) with j = (p - T) mod k loses one cell if it holds any), and
+only then counts the slot's arrivals. Port IP(i, s) meets central point
+r = ``im_to_cim(s, T)``, p = ``cim_to_out(i, T)``. Let q(j) be the
+occupancy of VOMQ(r, p, j) at that moment. A pair (j, c) is feasible when
+all of the following hold:
+
+* the reported cells of (j, c) exceed the port's grants to (j, c) in the
+  last two decisions (``ALLOC_INFLIGHT``),
+* the reported flows of (j, c) exceed the port's grants to (j, c) with q of
+  one or more in the last two decisions,
+* q(j) is below ``CFG.vomq_depth``,
+* q(j) is zero, or the reported flows of (j, c) exceed those grants by at
+  least two.
+
+The last rule keeps the only launchable flow of a pair out of a VOMQ that
+holds cells, because the flow would then be held for 1 + k q slots. The
+performance model (``make perf``) shows what it gains. A pair with more
+than one flow still takes such a VOMQ, since another flow can launch while
+the first one is held.
+
+Among the feasible pairs, class 0 wins. Otherwise a weighted round-robin
+pointer over classes 1 to 3 picks the class. The pointer starts at class 1
+after reset. The first class with a feasible pair, searched from the
+pointer in the order 1, 2, 3, 1, wins. A class that wins while the pointer
+is on it uses one of its ``weight_i`` grants, and the pointer moves to the
+next class once the weight is used up. A class that wins while the pointer
+is elsewhere takes the pointer and uses its first grant. Class 0 grants
+leave the pointer alone.
+
+Within the class the OM with the smallest q(j) wins. Ties go to the first OM
+at or after the class's tie pointer, which starts at 0 and moves to one past
+the winner after every grant in that class. The grant carries q = q(j), and
+q(j) grows by one.
+
+A port always receives at most one grant per slot. The allocator does not
+see launches, so a port that reports cells it does not launch (a void) still
+fills its VOMQ entry, exactly as the VOMQ bank counts it.
+
+Pipeline and critical path
+--------------------------
+
+Each decision takes the two cycles of a real slot, and the loop from
+occupancy to grant to occupancy closes within them. Every register in the
+loop is written at the end of one of the two cycles, so each cycle is one
+register-to-register path.
+
+.. list-table:: Work per cycle of real slot T - 6
+   :header-rows: 1
+
+   * - Cycle
+     - Registers read
+     - Logic
+     - Registers written
+   * - phase 0
+     - reports, last two grants, column registers, class and tie pointers
+     - feasibility of the 4 k pairs, class pick, pairwise occupancy ranking,
+       one-hot winner
+     - winner, class, valid
+   * - phase 1
+     - winner, column registers, class and tie pointers, weights
+     - q and OM encoding, column plus winners, row rotation, service of the
+       next slot, class pointer arithmetic, ``occ_o`` map
+     - grant bus, last two grants, column registers of the next slot, class
+       and tie pointers, ``occ_o``
+
+The phase 0 path is the longer one. It starts at a column register and
+runs through the 6-bit comparisons of q(j) against the depth and against
+zero, the AND that forms each feasible bit, the k-input OR per class, the
+priority pick over class 0 and the weighted pointer, a four-way multiplexer
+of the chosen class's feasible bits and tie pointer, and the (k - 1)-input
+AND that forms each winner bit, into the winner register. The comparisons
+of the k (k - 1) / 2 OM pairs of a row depend on the column registers only,
+so they run in parallel with the feasibility and class logic. The in-flight
+subtraction works on registered grants and reports and is off the path.
+At k = 8 this comes to roughly 17 gate levels.
+
+The phase 1 path starts at the winner register and runs through the 6-bit
+increment of the granted VOMQ, the wire to the previous slice, the m-way
+row rotation and the saturating 6-bit decrement of the VOMQ served in the
+next slot, into the column registers. The ``occ_o`` map hangs off the same
+incremented columns through two rotations (row, then slice) and is
+registered, so it adds area but no loop delay.
+
+The allocator has not been synthesized or timed. The gate-level estimates
+above come from reading the RTL and are not a timing result.
+
+Assertions
+----------
+
+The RTL checks that the winner is one-hot or empty and matches its valid
+bit, that a granted VOMQ is below its depth, that no column register exceeds
+the depth, that the class pointer is never class 0, and that the time base
+alternates its phase and advances the slot by one every two cycles.
+
+Unit test
+---------
+
+Two tests run the same testbench, ``tb_slot_alloc``, against a reference
+model of the allocator written in the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Top
+     - Build
+     - Ports
+   * - ``make unit-slot_alloc``
+     - ``tb_slot_alloc``
+     - ``CFG_16`` (n = k = m = 4)
+     - 16
+   * - ``make unit-slot_alloc64``
+     - ``tb_slot_alloc64``
+     - ``CFG_64`` (n = k = m = 8)
+     - 64
+
+The 16-port build exercises every rule. The 64-port build adds the full
+width of the class and rank logic and the eight-step row rotation.
+
+The model keeps the occupancy of every VOMQ(r, p, j) in a plain array and
+applies the decision rule above slot by slot, using the schedule functions
+of ``msf_pkg`` directly. It does not copy the rotating columns, the tables
+or the pairwise ranking of the RTL. Every slot the testbench compares
+every grant (valid, OM, class and q) and all k m k entries of ``occ_o`` with
+``occ_slot_o`` against the model, and checks that the grant bus and
+``occ_o`` hold over the second cycle. The model decides slot T in real slot
+T - 6 from the report that the testbench drove in real slot T - 7 and
+expects the grant in real slot T - 5, so a grant or a report sampled one
+cycle early or late fails the comparison. The slot counter starts 200 slots
+before its wrap and wraps several times in a run. The seed is fixed
+(0x5107A110).
+
+.. list-table:: Test phases
+   :header-rows: 1
+
+   * - Phase
+     - Slots
+     - Stimulus
+     - Must reach
+   * - ties
+     - 60
+     - one cell and one flow in class 1 for every OM
+     - a decision between equal occupancies
+   * - one cell
+     - 40
+     - one cell and one flow in class 2 for OM 1
+     - a pair blocked by a cell grant in flight
+   * - one flow
+     - 80
+     - three cells and one flow in class 3 for OMs 0 and 2
+     - a pair blocked by the second-flow rule
+   * - two flows
+     - 80
+     - three cells and two flows in class 3 for OMs 0 and 2
+     - a pair blocked by a held flow in flight
+   * - limit
+     - 400
+     - three cells and three flows in class 0 for OM 0
+     - a pair blocked at the VOMQ depth, and an occupancy of 32
+   * - drain
+     - 300
+     - no reports
+     - every VOMQ empty
+   * - weights 1/2/4
+     - 400
+     - random reports in classes 1 to 3
+     - a move of the class pointer
+   * - weights 0/3/1
+     - 400
+     - random reports in all classes
+     - class 0 chosen over a feasible weighted class
+   * - hold-down
+     - 2,600
+     - port models with VOQs, the release slot T + 1 + k q modulo the slot
+       counter and voids, with every flow's departure T + w + k q checked
+       to grow
+     - a hold across the counter wrap, and a void
+   * - random
+     - 4 x 250
+     - random reports, masks and weights 0 to 7 in every slot
+     - a cell entering a VOMQ in the VOMQ's own service slot
+   * - before reset, after reset
+     - 2 x 450
+     - random reports, a reset in the first (then the second) cycle of a
+       slot, random reports again
+     - a counter wrap after each reset
+   * - weights 128/1/255
+     - 600
+     - random reports in classes 1 to 3
+     -
+
+In the fixed and random phases the reports are never followed by launches,
+as with ports that launch voids. The allocator must count every grant all
+the same. In the random phases the report entries of OMs k to 7 carry
+random values, which the 16-port build must ignore. Each phase ends with a report line of the rule counters, and the
+test stops with ``$fatal`` at the first phase that misses its goal or after
+any mismatch.
+
+Build options
+~~~~~~~~~~~~~
+
+Both ``tb.f`` files pass ``--unroll-count 1`` to Verilator. Unrolled, the
+loops of the port deciders and of the model make the C++ of the 64-port
+build several times larger and its compile at ``-O2`` many minutes longer.
+The model also
+clears its arrays with loops rather than aggregate assignments, and every
+phase runs through a single slot task, because Verilator expands an
+aggregate assignment element by element and inlines a task at every call.
+With these measures ``make unit-slot_alloc`` builds in about half a minute
+and ``make unit-slot_alloc64`` in under a minute with ``JOBS=2``.

@@ -1,0 +1,813 @@
+// Slot-level performance model of the cell fabric
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <random>
+#include <string>
+#include <thread>
+#include <vector>
+
+namespace {
+
+constexpr int K = 8;
+constexpr int N = K * K;
+constexpr int NUM_CLS = 4;
+constexpr int VOMQ_DEPTH = 32;
+constexpr int IBUF_CELLS = 1024;
+constexpr int CREDIT_CAP = 128;
+constexpr int IDLE_LIMIT = 64;
+constexpr int OM_BUF_CELLS = 1024;
+constexpr int GRANT_LEAD = 5;
+constexpr int ALLOC_AHEAD = 6;
+constexpr int RPT_AHEAD = 7;
+constexpr int LANE_LAT = 2;
+constexpr int CNT_SAT = 3;
+
+int mod(int64_t a, int b) { return static_cast<int>(((a % b) + b) % b); }
+
+// Schedule variants of the IM stage
+enum class Sched { FRAME, FRAME_IM, PLAIN };
+
+int frame_of(int64_t t) { return mod(t / K, K); }
+
+int im_to_cim(Sched sched, int i, int s, int64_t t) {
+  switch (sched) {
+    case Sched::FRAME: return mod(s + t + frame_of(t), K);
+    case Sched::FRAME_IM: return mod(s + t + frame_of(t) + i, K);
+    default: return mod(s + t, K);
+  }
+}
+
+int cim_to_out(int i, int64_t t) { return mod(i + t, K); }
+int com_to_om(int p, int64_t t) { return mod(p - t, K); }
+int vomq_wait(int i, int j) { return mod(i - j - 1, K) + 1; }
+
+// Allocator ranking variants
+enum class Rank { SHORTEST, FIRST_FIT, SECOND_FLOW, DEPARTURE };
+
+struct Options {
+  Sched sched = Sched::FRAME;
+  Rank rank = Rank::SHORTEST;
+  int warmup = 5000;
+  int measure = 20000;
+  uint32_t seed = 1;
+};
+
+struct Cell {
+  int64_t arrival;
+  int src;
+  int dst;
+  int cls;
+  uint32_t seq;
+  bool background;
+};
+
+struct Entry {
+  bool is_void;
+  int om;
+  Cell cell;
+  int64_t departure;
+};
+
+struct Voq {
+  std::deque<Cell> cells;
+  int credited = 0;
+  int64_t release = INT64_MIN;
+  int64_t last_dep = INT64_MIN / 2;
+  int reserved = 0;
+  uint32_t next_seq = 0;
+};
+
+struct Grant {
+  bool vld = false;
+  int flow = -1;
+  int om = 0;
+  int cls = 0;
+  int q = 0;
+};
+
+struct Count {
+  int cells = 0;
+  int flows = 0;
+};
+
+struct Message {
+  int64_t arrive;
+  int port;
+  int out;
+  int cls;
+  int kind;  // 0 request or grant, 1 idle used or parked
+  int value;
+};
+
+// Traffic generator per pattern
+struct Traffic {
+  std::string name;
+  double load = 0.98;
+  std::mt19937_64 rng;
+  std::uniform_real_distribution<double> uni{0.0, 1.0};
+  // ON-OFF state
+  int burst_mean = 0;
+  std::vector<int> burst_dst;
+  std::vector<bool> on;
+  // isolation
+  bool hot = false;
+
+  explicit Traffic(const std::string& pattern, uint32_t seed, bool hot_spot)
+      : name(pattern), rng(seed), burst_dst(N, 0), on(N, false), hot(hot_spot) {
+    if (name == "onoff10") burst_mean = 10;
+    if (name == "onoff30") burst_mean = 30;
+  }
+
+  int pick(int n) { return static_cast<int>(rng() % static_cast<uint64_t>(n)); }
+
+  // Return the destination of the cell arriving at port u, or -1
+  int arrival(int u, bool* background) {
+    *background = true;
+    double x = uni(rng);
+    if (name == "uniform") {
+      return x < load ? pick(N) : -1;
+    }
+    if (burst_mean > 0) {
+      double p_end_on = 1.0 / burst_mean;
+      double mean_off = burst_mean * (1.0 - load) / load;
+      double p_end_off = 1.0 / (mean_off + 1.0);
+      if (!on[u]) {
+        if (x < p_end_off) {
+          on[u] = true;
+          burst_dst[u] = pick(N);
+        } else {
+          return -1;
+        }
+      }
+      int dst = burst_dst[u];
+      if (uni(rng) < p_end_on) on[u] = false;
+      return dst;
+    }
+    if (name == "diagonal") {
+      if (x >= load) return -1;
+      return uni(rng) < 0.6 ? u : (u + 1) % N;
+    }
+    if (name == "hotspot") {
+      if (x >= load) return -1;
+      return uni(rng) < 0.5 ? u : pick(N);
+    }
+    if (name == "one_om") {
+      if (x >= load) return -1;
+      return (u / K) * K + pick(K);
+    }
+    if (name == "perm") {
+      if (x >= load) return -1;
+      int i = u / K;
+      int s = u % K;
+      return mod(i - s, K) * K + s;
+    }
+    if (name == "transpose") {
+      if (x >= load) return -1;
+      int i = u / K;
+      int s = u % K;
+      return s * K + i;
+    }
+    if (name == "isolation") {
+      // Inputs 0 to 15 at full rate into output 0, the rest 0.6 uniform elsewhere
+      if (u < 16) {
+        if (!hot) return -1;
+        *background = false;
+        return 0;
+      }
+      if (x >= 0.6) return -1;
+      return 1 + pick(N - 1);
+    }
+    return -1;
+  }
+};
+
+struct Result {
+  std::string name;
+  double ratio = 0;
+  int64_t drops = 0;
+  int64_t offered = 0;
+  int64_t delivered = 0;
+  double mean_delay = 0;
+  int64_t max_delay = 0;
+  double oq_mean_delay = 0;
+  double mean_vomq = 0;
+  double void_rate = 0;
+  double bg_mean_delay = 0;
+};
+
+class Fabric {
+ public:
+  Fabric(const Options& opt, const std::string& pattern, bool hot_spot)
+      : opt_(opt), traffic_(pattern, opt.seed, hot_spot) {
+    voq_.assign(N, std::vector<Voq>(N * NUM_CLS));
+    used_.assign(N, 0);
+    idle_held_.assign(N, std::vector<int>(N, 0));
+    req_delta_.assign(N, std::vector<int>(N * NUM_CLS, 0));
+    iuse_delta_.assign(N, std::vector<int>(N, 0));
+    req_msg_ptr_.assign(N, std::vector<int>(K, 0));
+    pick_ptr_.assign(N, std::vector<int>(K * NUM_CLS, 0));
+    report_.assign(N, std::vector<Count>(K * NUM_CLS));
+    report_reg_ = report_;
+    grant_bus_.assign(N, Grant());
+    inflight_.assign(N, std::vector<Grant>(2));
+    tie_ptr_.assign(N, std::vector<int>(NUM_CLS, 0));
+    occ_.assign(K * K * K, 0);
+    vomq_.assign(K * K * K, std::deque<Entry>());
+    launch_.assign(N, std::deque<std::pair<int64_t, Entry>>());
+    req_known_.assign(N, std::vector<int>(N * NUM_CLS, 0));
+    granted_.assign(N, std::vector<int>(N * NUM_CLS, 0));
+    parked_.assign(N, std::vector<int>(N, 0));
+    iuse_known_.assign(N, std::vector<int>(N, 0));
+    outstanding_.assign(N, 0);
+    pending_.assign(N, 0);
+    idle_out_.assign(N, 0);
+    credit_ptr_.assign(N, 0);
+    park_ptr_.assign(N, 0);
+    grant_delta_.assign(N, std::vector<int>(N * NUM_CLS, 0));
+    park_delta_.assign(N, std::vector<int>(N, 0));
+    crd_msg_ptr_.assign(N, std::vector<int>(K, 0));
+    om_queue_.assign(N, std::deque<Cell>());
+    om_used_.assign(K, 0);
+    oq_queue_.assign(N, std::deque<int64_t>());
+    expect_seq_.assign(N, std::vector<uint32_t>(N * NUM_CLS, 0));
+  }
+
+  Result run() {
+    int64_t total = opt_.warmup + opt_.measure;
+    for (int64_t y = 0; y < total; y++) step(y);
+    Result res;
+    res.name = traffic_.name;
+    res.offered = offered_;
+    res.delivered = delivered_;
+    res.ratio = offered_ ? static_cast<double>(delivered_) / offered_ : 0;
+    res.drops = drops_;
+    res.mean_delay = delay_count_ ? static_cast<double>(delay_sum_) / delay_count_ : 0;
+    res.max_delay = delay_max_;
+    res.oq_mean_delay = oq_count_ ? static_cast<double>(oq_sum_) / oq_count_ : 0;
+    res.mean_vomq = vomq_samples_ ? vomq_sum_ / vomq_samples_ : 0;
+    res.void_rate = grants_ ? static_cast<double>(voids_) / grants_ : 0;
+    res.bg_mean_delay = bg_count_ ? static_cast<double>(bg_sum_) / bg_count_ : 0;
+    return res;
+  }
+
+ private:
+  const Options& opt_;
+  Traffic traffic_;
+  int64_t now_ = 0;
+
+  // Ingress
+  std::vector<std::vector<Voq>> voq_;
+  std::vector<int> used_;
+  std::vector<std::vector<int>> idle_held_;
+  std::vector<std::vector<int>> req_delta_;
+  std::vector<std::vector<int>> iuse_delta_;
+  std::vector<std::vector<int>> req_msg_ptr_;
+  std::vector<std::vector<int>> pick_ptr_;
+  std::vector<std::vector<Count>> report_;
+  std::vector<std::vector<Count>> report_reg_;
+
+  // Allocator
+  std::vector<Grant> grant_bus_;
+  std::vector<std::vector<Grant>> inflight_;
+  std::vector<std::vector<int>> tie_ptr_;
+  std::vector<int> occ_;
+
+  // Central stage
+  std::vector<std::deque<Entry>> vomq_;
+  std::vector<std::deque<std::pair<int64_t, Entry>>> launch_;
+
+  // Credit schedulers, indexed [output][source ...]
+  std::vector<std::vector<int>> req_known_;
+  std::vector<std::vector<int>> granted_;
+  std::vector<std::vector<int>> parked_;
+  std::vector<std::vector<int>> iuse_known_;
+  std::vector<int> outstanding_;
+  std::vector<int> pending_;
+  std::vector<int> idle_out_;
+  std::vector<int> credit_ptr_;
+  std::vector<int> park_ptr_;
+  std::vector<std::vector<int>> grant_delta_;  // [source][output * class]
+  std::vector<std::vector<int>> park_delta_;   // [source][output]
+  std::vector<std::vector<int>> crd_msg_ptr_;
+  std::deque<Message> req_lane_;
+  std::deque<Message> crd_lane_;
+
+  // Output modules
+  std::vector<std::deque<Cell>> om_queue_;
+  std::vector<int> om_used_;
+  std::vector<std::deque<int64_t>> oq_queue_;
+  std::vector<std::vector<uint32_t>> expect_seq_;
+
+  // Statistics
+  int64_t offered_ = 0;
+  int64_t delivered_ = 0;
+  int64_t drops_ = 0;
+  int64_t delay_sum_ = 0;
+  int64_t delay_count_ = 0;
+  int64_t delay_max_ = 0;
+  int64_t oq_sum_ = 0;
+  int64_t oq_count_ = 0;
+  int64_t bg_sum_ = 0;
+  int64_t bg_count_ = 0;
+  double vomq_sum_ = 0;
+  int64_t vomq_samples_ = 0;
+  int64_t grants_ = 0;
+
+  int64_t voids_ = 0;
+
+  bool measuring() const { return now_ >= opt_.warmup; }
+  static int vidx(int dst, int cls) { return dst * NUM_CLS + cls; }
+  static int oidx(int r, int p, int j) { return (r * K + p) * K + j; }
+
+  [[noreturn]] void fail(const char* what) {
+    std::fprintf(stderr, "perf: FAIL %s at slot %lld (%s)\n", what, static_cast<long long>(now_),
+                 traffic_.name.c_str());
+    std::exit(1);
+  }
+
+  void step(int64_t y) {
+    now_ = y;
+    make_report(y + RPT_AHEAD);
+    take_grants(y + GRANT_LEAD);
+    allocate(y + ALLOC_AHEAD);
+    central(y);
+    output_stage(y);
+    credit_sched(y);
+    lanes(y);
+    arrivals(y);
+    report_reg_ = report_;
+    if (measuring()) {
+      double sum = 0;
+      for (int x : occ_) sum += x;
+      vomq_sum_ += sum / occ_.size();
+      vomq_samples_++;
+    }
+  }
+
+  // Cell arrivals, admission and credit use
+  void arrivals(int64_t y) {
+    for (int u = 0; u < N; u++) {
+      bool background = true;
+      int dst = traffic_.arrival(u, &background);
+      if (dst < 0) continue;
+      int cls = 1;
+      if (measuring()) offered_++;
+      oq_arrival(dst, y);
+      Voq& q = voq_[u][vidx(dst, cls)];
+      int free_cells = IBUF_CELLS - used_[u];
+      if (used_[u] >= IBUF_CELLS || static_cast<int>(q.cells.size()) >= free_cells) {
+        if (measuring()) {
+          drops_++;
+          if (background && traffic_.name == "isolation") bg_drops_++;
+        }
+        continue;
+      }
+      used_[u]++;
+      bool all_credited = static_cast<int>(q.cells.size()) == q.credited;
+      q.cells.push_back(Cell{y, u, dst, cls, q.next_seq++, background});
+      if (all_credited && idle_held_[u][dst] > 0) {
+        idle_held_[u][dst]--;
+        q.credited++;
+        iuse_delta_[u][dst]++;
+      } else {
+        req_delta_[u][vidx(dst, cls)]++;
+      }
+    }
+  }
+
+  void oq_arrival(int dst, int64_t y) { oq_queue_[dst].push_back(y); }
+
+ public:
+  int64_t bg_drops_ = 0;
+
+ private:
+  // Launchable counts per (OM, class) for logical slot t
+  void make_report(int64_t t) {
+    for (int u = 0; u < N; u++) {
+      for (auto& c : report_[u]) c = Count();
+      for (int v = 0; v < N; v++) {
+        for (int c = 0; c < NUM_CLS; c++) {
+          const Voq& q = voq_[u][vidx(v, c)];
+          if (q.credited == 0 || q.release > t) continue;
+          Count& cnt = report_[u][(v / K) * NUM_CLS + c];
+          cnt.cells = std::min(CNT_SAT, cnt.cells + q.credited);
+          cnt.flows = std::min(CNT_SAT, cnt.flows + 1);
+        }
+      }
+    }
+  }
+
+  // Allocator decision for logical slot t
+  void allocate(int64_t t) {
+    for (int r = 0; r < K; r++) {
+      for (int p = 0; p < K; p++) {
+        int j = com_to_om(p, t);
+        int& o = occ_[oidx(r, p, j)];
+        if (o > 0) o--;
+      }
+    }
+    for (int u = 0; u < N; u++) {
+      int i = u / K;
+      int s = u % K;
+      int r = im_to_cim(opt_.sched, i, s, t);
+      int p = cim_to_out(i, t);
+      bool feasible[NUM_CLS][K];
+      bool any[NUM_CLS] = {false, false, false, false};
+      for (int c = 0; c < NUM_CLS; c++) {
+        for (int j = 0; j < K; j++) {
+          int cells = report_reg_[u][j * NUM_CLS + c].cells;
+          int flows = report_reg_[u][j * NUM_CLS + c].flows;
+          for (const Grant& g : inflight_[u]) {
+            if (g.vld && g.om == j && g.cls == c) {
+              cells--;
+              if (g.q > 0) flows--;
+            }
+          }
+          int o = occ_[oidx(r, p, j)];
+          bool ok = cells > 0 && flows > 0 && o < VOMQ_DEPTH;
+          if (opt_.rank == Rank::DEPARTURE) {
+            ok = o < VOMQ_DEPTH && departure_flow(u, j, c, t + vomq_wait(i, j) + K * o) >= 0;
+          }
+          if (opt_.rank == Rank::SECOND_FLOW && o > 0 && flows < 2) ok = false;
+          feasible[c][j] = ok;
+          any[c] = any[c] || ok;
+        }
+      }
+      Grant g;
+      int cls = -1;
+      for (int c = 0; c < NUM_CLS && cls < 0; c++) {
+        if (any[c]) cls = c;
+      }
+      if (cls >= 0) {
+        int best = -1;
+        int best_key = 0;
+        for (int n = 0; n < K; n++) {
+          int j = (tie_ptr_[u][cls] + n) % K;
+          if (!feasible[cls][j]) continue;
+          int key = opt_.rank == Rank::FIRST_FIT ? 0 : occ_[oidx(r, p, j)];
+          if (best < 0 || key < best_key) {
+            best = j;
+            best_key = key;
+          }
+        }
+        g.vld = true;
+        g.om = best;
+        g.cls = cls;
+        g.q = occ_[oidx(r, p, best)];
+        if (opt_.rank == Rank::DEPARTURE) {
+          int64_t dep = t + vomq_wait(i, best) + K * g.q;
+          g.flow = departure_flow(u, best, cls, dep);
+          Voq& q = voq_[u][vidx(best * K + g.flow, cls)];
+          q.reserved++;
+          q.last_dep = dep;
+          pick_ptr_[u][best * NUM_CLS + cls] = (g.flow + 1) % K;
+        }
+        occ_[oidx(r, p, best)]++;
+        tie_ptr_[u][cls] = (best + 1) % K;
+      }
+      inflight_[u][1] = inflight_[u][0];
+      inflight_[u][0] = g;
+      grant_bus_[u] = g;
+    }
+  }
+
+  // Ideal exact-departure rule: a flow may launch when its cell leaves after its predecessor
+  int departure_flow(int u, int j, int c, int64_t dep) {
+    for (int n = 0; n < K; n++) {
+      int d = (pick_ptr_[u][j * NUM_CLS + c] + n) % K;
+      const Voq& q = voq_[u][vidx(j * K + d, c)];
+      if (q.credited - q.reserved > 0 && q.last_dep < dep) return d;
+    }
+    return -1;
+  }
+
+  // Grants reach the ports, which pick a VOQ and set its hold
+  void take_grants(int64_t t) {
+    for (int u = 0; u < N; u++) {
+      const Grant& g = grant_bus_[u];
+      if (!g.vld) continue;
+      grants_++;
+      int i = u / K;
+      Entry e;
+      e.om = g.om;
+      e.departure = t + vomq_wait(i, g.om) + static_cast<int64_t>(K) * g.q;
+      int slot = g.om * NUM_CLS + g.cls;
+      int chosen = -1;
+      if (g.flow >= 0) {
+        chosen = g.flow;
+        voq_[u][vidx(g.om * K + chosen, g.cls)].reserved--;
+      }
+      for (int n = 0; n < K && g.flow < 0; n++) {
+        int d = (pick_ptr_[u][slot] + n) % K;
+        Voq& q = voq_[u][vidx(g.om * K + d, g.cls)];
+        if (q.credited > 0 && q.release <= t) {
+          chosen = d;
+          break;
+        }
+      }
+      if (chosen < 0) {
+        voids_++;
+        e.is_void = true;
+      } else {
+        if (g.flow < 0) pick_ptr_[u][slot] = (chosen + 1) % K;
+        Voq& q = voq_[u][vidx(g.om * K + chosen, g.cls)];
+        e.is_void = false;
+        e.cell = q.cells.front();
+        q.cells.pop_front();
+        q.credited--;
+        q.release = t + 1 + static_cast<int64_t>(K) * g.q;
+        if (g.flow >= 0) q.release = INT64_MIN;
+        used_[u]--;
+      }
+      launch_[u].push_back({t, e});
+    }
+  }
+
+  // VOMQ service then arrivals of logical slot t
+  void central(int64_t t) {
+    for (int r = 0; r < K; r++) {
+      for (int p = 0; p < K; p++) {
+        int j = com_to_om(p, t);
+        auto& q = vomq_[oidx(r, p, j)];
+        if (q.empty()) continue;
+        Entry e = q.front();
+        q.pop_front();
+        if (e.departure != t) fail("departure slot");
+        if (e.is_void) continue;
+        om_queue_[e.cell.dst].push_back(e.cell);
+        if (++om_used_[j] > OM_BUF_CELLS) fail("OM buffer overflow");
+      }
+    }
+    for (int u = 0; u < N; u++) {
+      if (launch_[u].empty() || launch_[u].front().first != t) continue;
+      Entry e = launch_[u].front().second;
+      launch_[u].pop_front();
+      int i = u / K;
+      int s = u % K;
+      int r = im_to_cim(opt_.sched, i, s, t);
+      int p = cim_to_out(i, t);
+      int jj = e.om;
+      if (!e.is_void && e.cell.dst / K != jj) fail("OM of launch");
+      auto& q = vomq_[oidx(r, p, jj)];
+      int expect_q = static_cast<int>((e.departure - t - vomq_wait(i, jj)) / K);
+      if (static_cast<int>(q.size()) != expect_q) fail("allocator occupancy");
+      q.push_back(e);
+      if (q.size() > static_cast<size_t>(VOMQ_DEPTH)) fail("VOMQ overflow");
+    }
+  }
+
+  // One departure per output per slot
+  void output_stage(int64_t y) {
+    for (int v = 0; v < N; v++) {
+      if (!om_queue_[v].empty()) {
+        Cell c = om_queue_[v].front();
+        om_queue_[v].pop_front();
+        om_used_[v / K]--;
+        outstanding_[v]--;
+        uint32_t& exp = expect_seq_[c.src][vidx(c.dst, c.cls)];
+        if (c.seq != exp) fail("cell order");
+        exp++;
+        if (measuring() && c.arrival >= opt_.warmup) {
+          int64_t d = y - c.arrival;
+          delay_sum_ += d;
+          delay_count_++;
+          delay_max_ = std::max(delay_max_, d);
+          if (c.background) {
+            bg_sum_ += d;
+            bg_count_++;
+          }
+        }
+        if (measuring()) delivered_++;
+      }
+      if (!oq_queue_[v].empty()) {
+        int64_t a = oq_queue_[v].front();
+        oq_queue_[v].pop_front();
+        if (measuring() && a >= opt_.warmup) {
+          oq_sum_ += y - a;
+          oq_count_++;
+        }
+      }
+    }
+  }
+
+  // One credit or idle credit per output per slot
+  void credit_sched(int64_t) {
+    for (int v = 0; v < N; v++) {
+      if (outstanding_[v] >= CREDIT_CAP) continue;
+      int src = -1;
+      int cls = -1;
+      for (int c = 0; c < NUM_CLS && src < 0 && pending_[v] > 0; c++) {
+        for (int n = 0; n < N; n++) {
+          int x = (credit_ptr_[v] + n) % N;
+          if (req_known_[v][x * NUM_CLS + c] - granted_[v][x * NUM_CLS + c] > 0) {
+            src = x;
+            cls = c;
+            break;
+          }
+        }
+      }
+      if (src >= 0) {
+        granted_[v][src * NUM_CLS + cls]++;
+        pending_[v]--;
+        grant_delta_[src][vidx(v, cls)]++;
+        outstanding_[v]++;
+        credit_ptr_[v] = (src + 1) % N;
+        continue;
+      }
+      if (idle_out_[v] >= std::min(IDLE_LIMIT, CREDIT_CAP / 2)) continue;
+      for (int n = 0; n < N; n++) {
+        int x = (park_ptr_[v] + n) % N;
+        if (parked_[v][x] - iuse_known_[v][x] == 0) {
+          parked_[v][x]++;
+          idle_out_[v]++;
+          park_delta_[x][v]++;
+          outstanding_[v]++;
+          park_ptr_[v] = (x + 1) % N;
+          break;
+        }
+      }
+    }
+  }
+
+  // Request and credit messages, one counter each
+  void lanes(int64_t x) {
+    while (!req_lane_.empty() && req_lane_.front().arrive <= x) {
+      const Message& m = req_lane_.front();
+      if (m.kind == 0) {
+        req_known_[m.out][m.port * NUM_CLS + m.cls] += m.value;
+        pending_[m.out] += m.value;
+      } else {
+        iuse_known_[m.out][m.port] += m.value;
+        idle_out_[m.out] -= m.value;
+      }
+      req_lane_.pop_front();
+    }
+    while (!crd_lane_.empty() && crd_lane_.front().arrive <= x) {
+      const Message& m = crd_lane_.front();
+      if (m.kind == 0) {
+        Voq& q = voq_[m.port][vidx(m.out, m.cls)];
+        q.credited += m.value;
+        if (q.credited > static_cast<int>(q.cells.size())) fail("credit beyond cells");
+      } else {
+        idle_held_[m.port][m.out] += m.value;
+        if (idle_held_[m.port][m.out] > 1) fail("second idle credit");
+      }
+      crd_lane_.pop_front();
+    }
+    for (int u = 0; u < N; u++) {
+      int i = u / K;
+      int j = mod(i + x, K);
+      send_counter(req_delta_[u], iuse_delta_[u], req_msg_ptr_[u][j], j, u, x, &req_lane_);
+    }
+    for (int j = 0; j < K; j++) {
+      int i = mod(j - x, K);
+      for (int s = 0; s < K; s++) {
+        int u = i * K + s;
+        send_counter(grant_delta_[u], park_delta_[u], crd_msg_ptr_[u][j], j, u, x, &crd_lane_);
+      }
+    }
+  }
+
+  // Pick one pending counter of OM j round-robin and send its change
+  void send_counter(std::vector<int>& per_cls, std::vector<int>& per_out, int& ptr, int j, int u,
+                    int64_t x, std::deque<Message>* lane) {
+    constexpr int SLOTS = K * NUM_CLS + K;
+    for (int n = 0; n < SLOTS; n++) {
+      int idx = (ptr + n) % SLOTS;
+      int* delta;
+      Message m{x + LANE_LAT, u, 0, 0, 0, 0};
+      if (idx < K * NUM_CLS) {
+        m.out = j * K + idx / NUM_CLS;
+        m.cls = idx % NUM_CLS;
+        delta = &per_cls[vidx(m.out, m.cls)];
+      } else {
+        m.out = j * K + (idx - K * NUM_CLS);
+        m.kind = 1;
+        delta = &per_out[m.out];
+      }
+      if (*delta == 0) continue;
+      m.value = *delta;
+      *delta = 0;
+      lane->push_back(m);
+      ptr = (idx + 1) % SLOTS;
+      return;
+    }
+  }
+};
+
+const char* sched_name(Sched s) {
+  switch (s) {
+    case Sched::FRAME: return "(s+t+f)";
+    case Sched::FRAME_IM: return "(s+t+f+i)";
+    default: return "(s+t)";
+  }
+}
+
+const char* rank_name(Rank r) {
+  switch (r) {
+    case Rank::SHORTEST: return "shortest";
+    case Rank::FIRST_FIT: return "first-fit";
+    case Rank::DEPARTURE: return "departure";
+    default: return "2nd-flow";
+  }
+}
+
+void print_header() {
+  std::printf("%-10s %-11s %-13s %8s %7s %8s %7s %8s %8s %7s\n", "pattern", "IM sched", "ranking",
+              "deliv/off", "drops", "meandly", "maxdly", "OQ dly", "VOMQ", "voids");
+}
+
+void print_row(const Result& r, const Options& o) {
+  std::printf("%-10s %-11s %-13s %8.4f %7lld %8.1f %7lld %8.1f %8.3f %7.4f\n", r.name.c_str(),
+              sched_name(o.sched), rank_name(o.rank), r.ratio, static_cast<long long>(r.drops),
+              r.mean_delay, static_cast<long long>(r.max_delay), r.oq_mean_delay, r.mean_vomq,
+              r.void_rate);
+  std::fflush(stdout);
+}
+
+}  // namespace
+
+struct Job {
+  Options opt;
+  std::string pattern;
+  bool hot;
+  Result res;
+  int64_t bg_drops = 0;
+};
+
+int main(int argc, char** argv) {
+  std::vector<std::pair<Sched, Rank>> configs = {{Sched::FRAME, Rank::SECOND_FLOW},
+                                                 {Sched::FRAME, Rank::SHORTEST},
+                                                 {Sched::FRAME_IM, Rank::SECOND_FLOW}};
+  std::vector<std::string> patterns = {"uniform", "onoff10", "onoff30", "diagonal", "hotspot",
+                                       "one_om",  "perm",    "transpose"};
+  for (int a = 1; a < argc; a++) {
+    if (!std::strcmp(argv[a], "--all")) {
+      configs.clear();
+      for (Sched sc : {Sched::FRAME, Sched::FRAME_IM}) {
+        for (Rank rk : {Rank::SHORTEST, Rank::SECOND_FLOW, Rank::FIRST_FIT, Rank::DEPARTURE}) {
+          configs.push_back({sc, rk});
+        }
+      }
+    } else if (!std::strncmp(argv[a], "--pattern=", 10)) {
+      patterns = {argv[a] + 10};
+    } else {
+      std::fprintf(stderr, "usage: perf_model [--all] [--pattern=NAME]\n");
+      return 2;
+    }
+  }
+
+  std::vector<Job> jobs;
+  for (const auto& cf : configs) {
+    Options o;
+    o.sched = cf.first;
+    o.rank = cf.second;
+    for (const std::string& p : patterns) jobs.push_back({o, p, true, Result(), 0});
+    jobs.push_back({o, "isolation", true, Result(), 0});
+    jobs.push_back({o, "isolation", false, Result(), 0});
+  }
+
+  std::printf("perf: slot-level model, n = k = m = %d, load 0.98, %d slots after %d warm-up\n", K,
+              Options().measure, Options().warmup);
+  std::printf("perf: %zu runs on two threads\n", jobs.size());
+  std::fflush(stdout);
+
+  // Run the jobs on two threads
+  std::vector<std::thread> workers;
+  for (int w = 0; w < 2; w++) {
+    workers.emplace_back([&jobs, w]() {
+      for (size_t n = w; n < jobs.size(); n += 2) {
+        Fabric f(jobs[n].opt, jobs[n].pattern, jobs[n].hot);
+        jobs[n].res = f.run();
+        jobs[n].bg_drops = f.bg_drops_;
+      }
+    });
+  }
+  for (auto& w : workers) w.join();
+
+  print_header();
+  for (size_t n = 0; n < jobs.size(); n++) {
+    const Job& jb = jobs[n];
+    if (jb.pattern != "isolation") {
+      print_row(jb.res, jb.opt);
+      continue;
+    }
+    if (!jb.hot) continue;
+    const Result& a = jb.res;
+    const Result& b = jobs[n + 1].res;
+    std::printf(
+        "%-10s %-11s %-13s background mean delay %.2f with hot spot, %.2f without (%+.1f%%), "
+        "background drops %lld\n",
+        "isolation", sched_name(jb.opt.sched), rank_name(jb.opt.rank), a.bg_mean_delay,
+        b.bg_mean_delay, b.bg_mean_delay > 0 ? 100.0 * (a.bg_mean_delay / b.bg_mean_delay - 1.0) : 0.0,
+        static_cast<long long>(jb.bg_drops));
+  }
+  std::printf("perf: done\n");
+  return 0;
+}

@@ -1,0 +1,218 @@
+// Slot allocator port decision
+
+module msf_alloc_port
+  import msf_pkg::*;
+#(
+    parameter  cfg_t        CFG       = CFG_64,
+    parameter  type         cnt_rpt_t = msf_pkg::cnt_rpt_t,
+    parameter  type         grant_t   = msf_pkg::grant_t,
+    localparam int unsigned OCC_W     = $clog2(CFG.vomq_depth + 1)
+) (
+    input  logic                            clk_i,
+    // Assertions sample rst_ni through disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                            rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                            ph_i,
+    input  logic     [      2:0][      7:0] weight_i,
+    input  cnt_rpt_t                        cnt_i,
+    input  logic     [CFG.k-1:0][OCC_W-1:0] occ_i,
+    output logic     [CFG.k-1:0]            win_o,
+    output grant_t                          grant_o
+);
+
+  localparam int unsigned K = CFG.k;
+
+  typedef logic [CLS_W-1:0] cls_t;
+
+  typedef struct packed {
+    logic             vld;
+    logic [MOD_W-1:0] om;
+    cls_t             cls;
+    logic             held;  // granted with q above zero, so the flow is held
+  } recent_t;
+
+  cnt_rpt_t cnt_q;
+  recent_t recent_q[2];
+  logic [NUM_CLS-1:0][K-1:0] tie_hi_q;
+  cls_t wrr_cls_q;
+  logic [7:0] wrr_used_q;
+  logic [K-1:0] win_q;
+  cls_t cls_q;
+  logic vld_q;
+
+  logic [NUM_CLS-1:0][K-1:0] feasible;
+  logic [NUM_CLS-1:0] any_cls;
+  logic [K-1:0][K-1:0] beats;
+  logic [K-1:0] cand;
+  logic [K-1:0] tie_hi;
+  logic [K-1:0] win;
+  cls_t cls;
+  logic vld;
+
+  // Feasible pairs after the grants in flight. A VOMQ that holds cells is
+  // used only by a pair with a second launchable flow, because its hold of
+  // 1 + k q slots would otherwise stop the pair's only flow.
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      for (int j = 0; j < K; j++) begin
+        logic [1:0] cells_used;
+        logic [1:0] flows_used;
+        logic hit0;
+        logic hit1;
+        hit0 = recent_q[0].vld && recent_q[0].om == MOD_W'(j) && recent_q[0].cls == cls_t'(c);
+        hit1 = recent_q[1].vld && recent_q[1].om == MOD_W'(j) && recent_q[1].cls == cls_t'(c);
+        cells_used = {1'b0, hit0} + {1'b0, hit1};
+        flows_used = {1'b0, hit0 && recent_q[0].held} + {1'b0, hit1 && recent_q[1].held};
+        feasible[c][j] = cnt_q[j][c].cells > cells_used && cnt_q[j][c].flows > flows_used &&
+                         occ_i[j] < OCC_W'(CFG.vomq_depth) &&
+                         (occ_i[j] == '0 || cnt_q[j][c].flows > flows_used + 2'd1);
+      end
+      any_cls[c] = |feasible[c];
+    end
+  end
+
+  // Pick the class: 0 strict, then 1 to 3 from the weighted pointer
+  always_comb begin
+    cls_t first;
+    cls_t second;
+    cls_t third;
+    first = wrr_cls_q;
+    second = (first == cls_t'(3)) ? cls_t'(1) : first + cls_t'(1);
+    third = (second == cls_t'(3)) ? cls_t'(1) : second + cls_t'(1);
+    vld = |any_cls;
+    if (any_cls[0]) begin
+      cls = '0;
+    end else if (any_cls[first]) begin
+      cls = first;
+    end else if (any_cls[second]) begin
+      cls = second;
+    end else begin
+      cls = third;
+    end
+    cand   = feasible[cls];
+    tie_hi = tie_hi_q[cls];
+  end
+
+  // Rank by occupancy, ties from the round-robin pointer
+  always_comb begin
+    beats = '0;
+    for (int j = 0; j < K; j++) begin
+      for (int l = j + 1; l < K; l++) begin
+        logic less;
+        logic equal;
+        less = occ_i[j] < occ_i[l];
+        equal = occ_i[j] == occ_i[l];
+        beats[j][l] = less || (equal && (tie_hi[j] || !tie_hi[l]));
+        beats[l][j] = !beats[j][l];
+      end
+    end
+    for (int j = 0; j < K; j++) begin
+      win[j] = cand[j];
+      for (int l = 0; l < K; l++) begin
+        if (l != j) win[j] = win[j] && (!cand[l] || beats[j][l]);
+      end
+    end
+  end
+
+  // Register the decision at the end of the first cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_q <= '0;
+      cls_q <= '0;
+      vld_q <= 1'b0;
+    end else if (!ph_i) begin
+      win_q <= win;
+      cls_q <= cls;
+      vld_q <= vld;
+    end
+  end
+
+  assign win_o = win_q;
+
+  // Encode the grant
+  logic [MOD_W-1:0] om;
+  logic [OCC_W-1:0] q_occ;
+
+  always_comb begin
+    om = '0;
+    q_occ = '0;
+    for (int j = 0; j < K; j++) begin
+      om = om | ({MOD_W{win_q[j]}} & MOD_W'(j));
+      q_occ = q_occ | ({OCC_W{win_q[j]}} & occ_i[j]);
+    end
+  end
+
+  // Advance the weighted class pointer
+  cls_t wrr_cls_d;
+  logic [7:0] wrr_used_d;
+
+  always_comb begin
+    logic [7:0] weight;
+    logic [8:0] used;
+    wrr_cls_d = wrr_cls_q;
+    wrr_used_d = wrr_used_q;
+    weight = (cls_q == '0) ? 8'd1 : weight_i[cls_q-cls_t'(1)];
+    if (weight == '0) weight = 8'd1;
+    used = ((cls_q == wrr_cls_q) ? {1'b0, wrr_used_q} : 9'd0) + 9'd1;
+    if (vld_q && cls_q != '0) begin
+      if (used >= {1'b0, weight}) begin
+        wrr_cls_d  = (cls_q == cls_t'(3)) ? cls_t'(1) : cls_q + cls_t'(1);
+        wrr_used_d = '0;
+      end else begin
+        wrr_cls_d  = cls_q;
+        wrr_used_d = used[7:0];
+      end
+    end
+  end
+
+  // Tie pointer moves past the winner
+  logic [K-1:0] above_win;
+
+  always_comb begin
+    above_win = '0;
+    for (int j = 1; j < K; j++) above_win[j] = above_win[j-1] | win_q[j-1];
+  end
+
+  // Update the port state at the end of the slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_q <= '0;
+      recent_q[0] <= '0;
+      recent_q[1] <= '0;
+      tie_hi_q <= '1;
+      wrr_cls_q <= cls_t'(1);
+      wrr_used_q <= '0;
+      grant_o <= '0;
+    end else if (ph_i) begin
+      cnt_q <= cnt_i;
+      recent_q[1] <= recent_q[0];
+      recent_q[0] <= '{vld: vld_q, om: om, cls: cls_q, held: q_occ != '0};
+      if (vld_q) tie_hi_q[cls_q] <= above_win;
+      wrr_cls_q   <= wrr_cls_d;
+      wrr_used_q  <= wrr_used_d;
+      grant_o.vld <= vld_q;
+      grant_o.om  <= om;
+      grant_o.cls <= cls_q;
+      grant_o.q   <= Q_W'(q_occ);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_win_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(win_q));
+
+  a_win_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vld_q == (|win_q));
+
+  // Check q in the second cycle only, because the column registers move on
+  // to the next slot while the winner register still holds this one
+  a_win_below_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !ph_i || !vld_q || q_occ < OCC_W'(CFG.vomq_depth));
+
+  a_wrr_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wrr_cls_q != '0);
+`endif
+
+endmodule

@@ -1,0 +1,90 @@
+// Slot allocator slice of one IM
+
+module msf_alloc_slice
+  import msf_pkg::*;
+#(
+    parameter  cfg_t        CFG       = CFG_64,
+    parameter  type         cnt_rpt_t = msf_pkg::cnt_rpt_t,
+    parameter  type         grant_t   = msf_pkg::grant_t,
+    parameter  int unsigned SLICE     = 0,
+    localparam int unsigned OCC_W     = $clog2(CFG.vomq_depth + 1),
+    localparam int unsigned ROW_W     = (CFG.m > 1) ? $clog2(CFG.m) : 1
+) (
+    input  logic                                       clk_i,
+    // Assertions sample rst_ni through disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                       rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                                       ph_i,
+    input  logic     [ROW_W-1:0]                       shift_i,
+    input  logic     [      2:0][      7:0]            weight_i,
+    input  cnt_rpt_t [CFG.n-1:0]                       cnt_i,
+    input  logic     [CFG.m-1:0][CFG.k-1:0][OCC_W-1:0] col_i,
+    output logic     [CFG.m-1:0][CFG.k-1:0][OCC_W-1:0] col_o,
+    output grant_t   [CFG.n-1:0]                       grant_o
+);
+
+  localparam int unsigned M = CFG.m;
+  localparam int unsigned K = CFG.k;
+
+  logic [M-1:0][K-1:0][OCC_W-1:0] occ_q;
+  logic [M-1:0][K-1:0][OCC_W-1:0] occ_d;
+  logic [M-1:0][K-1:0] win;
+
+  // Port decisions, one row each
+  for (genvar s = 0; s < CFG.n; s++) begin : g_port
+    msf_alloc_port #(
+        .CFG      (CFG),
+        .cnt_rpt_t(cnt_rpt_t),
+        .grant_t  (grant_t)
+    ) u_port (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .ph_i    (ph_i),
+        .weight_i(weight_i),
+        .cnt_i   (cnt_i[s]),
+        .occ_i   (occ_q[s]),
+        .win_o   (win[s]),
+        .grant_o (grant_o[s])
+    );
+  end
+
+  // Add the slot's grants
+  always_comb begin
+    for (int s = 0; s < M; s++) begin
+      for (int j = 0; j < K; j++) col_o[s][j] = occ_q[s][j] + OCC_W'(win[s][j]);
+    end
+  end
+
+  // Take the column of the next slice and serve its VOMQ of this slice's OM
+  logic [K-1:0][OCC_W-1:0] col_rows[M];
+
+  always_comb begin
+    for (int s = 0; s < M; s++) col_rows[s] = col_i[s];
+    for (int s = 0; s < M; s++) begin
+      logic [ROW_W-1:0] from;
+      from = ROW_W'(s) + shift_i;
+      occ_d[s] = col_rows[from];
+      if (occ_d[s][SLICE] != '0) occ_d[s][SLICE] = occ_d[s][SLICE] - OCC_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_q <= '0;
+    end else if (ph_i) begin
+      occ_q <= occ_d;
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < M; s++) begin : g_chk
+    for (genvar j = 0; j < K; j++) begin : g_vomq
+      a_occ_limit :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        occ_q[s][j] <= OCC_W'(CFG.vomq_depth));
+    end
+  end
+`endif
+
+endmodule
