@@ -1,0 +1,505 @@
+Verification
+============
+
+The fabric is verified at its top level, ``msf_fabric_cell`` in ``CFG_64``,
+by a C++ testbench around the Verilator model. The testbench drives all 64
+AXI4-Stream ingress ports and the APB4 port, reads the 64 egress ports with
+configurable backpressure, and checks every cell against a scoreboard and a
+transaction-level reference model. It is written from ``doc/interface.rst``
+and the top's port list alone. Expected values come from the reference model
+or from the stimulus, never from the design.
+
+The model is built once with ``--assert`` and random initial state, and every
+test runs on that one binary, chosen by plusargs. Assertions in the RTL stop
+the run with an error, and so does a test that stops delivering.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Files
+     - Job
+   * - Reference model
+     - ``dv/model/msf_ref_model.*``
+     - ideal output-queued switch with the fabric's classes, credit cap and
+       drop rules, the delay yardstick
+   * - Model self-test
+     - ``dv/model/model_test.cpp``
+     - directed checks of the model's rules, computed by hand
+   * - Environment
+     - ``dv/harness/tb_env.*``
+     - clock and reset, ingress drivers, egress monitors, scoreboard, APB
+       driver, statistics reconciliation, watchdog
+   * - Traffic
+     - ``dv/harness/tb_traffic.*``
+     - the traffic patterns below
+   * - Tests
+     - ``dv/harness/tb_tests.cpp``
+     - one function per test, selected with ``+test=``
+   * - Build and targets
+     - ``dv/harness/harness.mk``
+     - included by the top ``Makefile``
+
+Builds
+~~~~~~
+
+The testbench builds either fabric. ``HARNESS_PORTS=16`` (the default for
+``make test``) builds ``msf_fabric_cell_16``, and ``HARNESS_PORTS=64`` builds
+``msf_fabric_cell`` with ``CFG_64``. Every test scales its ports to the
+fabric it runs on. The measurement targets build the 64-port fabric unless
+you set ``MEASURE_PORTS``. The two builds keep separate models under
+``build/verif/obj16`` and ``build/verif/obj64``. The Verilator C++ is
+compiled at ``-O1`` (``-O0`` for the slow-path code) with two jobs, because
+compile time, not run time, dominates a test run.
+
+.. list-table:: Build cost of the fabric model
+   :header-rows: 1
+
+   * - Build
+     - Verilation
+     - C++ compile
+     - Peak memory
+     - Simulation speed
+   * - 16 ports
+     - about 3 minutes
+     - about 12 minutes
+     - 2.4 GB
+     - 400 cycles per second at 0.98 load, 2,000 when lightly loaded
+   * - 64 ports
+     - more than 15 minutes (stopped)
+     - not reached
+     - more than 11 GB
+     - not measured
+
+The 64-port figures come from one verilation that was stopped when it had
+used 11 GB after 15 minutes, to protect the shared machine. The 64-port
+model has therefore not been built, and ``make test`` runs the harness on the
+16-port fabric. These figures depend on the RTL and will change with it.
+
+You can pass extra plusargs to every run with ``HARNESS_ARGS``, for example
+``HARNESS_ARGS=+enable_delay=2000`` to write ``CTRL.ENABLE`` 2,000 cycles
+after reset.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model is an ideal output-queued switch that works slot by slot. A cell
+that arrives is checked like the receiver does it: a destination of P or
+above, or one disabled in ``PORT_EN_OUT``, is a bad destination, and a class
+of 4 to 7 is a bad class. A malformed cell is counted as such. A good cell is
+then admitted to its VOQ (destination, class) at the source port under the
+ingress buffer rules:
+
+* with no free cell in the 1,024-cell buffer it is a buffer-full drop,
+* with the VOQ length at or above the free cells shifted right by
+  ``THRESH_SHIFT`` it is a threshold drop,
+* otherwise it is stored.
+
+The cell waits in its VOQ until its output grants it a credit. Each output
+grants at most one credit per slot while fewer than ``CREDIT_CAP`` cells hold
+its credits, to class 0 first, then to classes 1 to 3 by weighted
+round-robin with the ``CREDIT_WEIGHT`` weights, and round-robin over sources
+within a class. A granted cell moves to the output queue at once, and the
+output sends one cell per slot in grant order. The model therefore has no
+fabric latency: a cell at an idle output leaves in its arrival slot.
+
+The model gives the expected receiver drop counts exactly. Its threshold and
+buffer-full drops depend on timing, so they are reported beside the fabric's
+and decide nothing on their own. Its delays are the yardstick for the
+latency and isolation figures, counted as two cycles per slot plus the two
+cycles of a store-and-forward cell.
+
+Cells and payload
+~~~~~~~~~~~~~~~~~
+
+Every cell carries a unique 32-bit id, its source, destination and tuser,
+its index within its flow, and words derived from the id with a checksum.
+The monitor recomputes the whole 512-bit payload from the id and the sent
+record, so a corrupted, misrouted or invented cell is found at once.
+
+Scoreboard checks
+~~~~~~~~~~~~~~~~~
+
+For every cell seen at an egress port the testbench checks that:
+
+* the payload matches the cell's record in all eight words,
+* the cell was accepted and not yet delivered (never twice, never after a
+  reset that lost it, never after a receiver drop),
+* it leaves on the port of its destination,
+* the egress tuser carries its source and class, with the error and gap
+  marks clear and the reserved bits zero,
+* its flow index is above the last one delivered for (source, destination,
+  class),
+* ``tlast`` is set on the second beat only and tuser is the same on both
+  beats.
+
+While rst_ni is low, and for the two cycles after it rises,
+``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o`` must be low. The
+first cycle of the power-on reset is not checked, because with random initial
+state Verilator applies an asynchronous reset that is already low only at the
+first clock edge. While
+traffic runs, a test fails if no cell is delivered for 20,000 cycles with
+cells in the fabric.
+
+At the end of a test the traffic stops, the fabric drains until no cell has
+been delivered for 4,000 cycles (longer where a test says so), and every
+statistics counter is read over APB and reconciled:
+
+* per ingress port, ``BAD_DST``, ``BAD_CLS`` and ``MALFORMED`` equal the
+  model's counts,
+* per ingress port, ``RX_CELL + THR_DROP + FULL_DROP`` equals the
+  well-formed cells accepted at the port,
+* per ingress port, ``RX_CELL`` equals the port's cells delivered, and the
+  cells not delivered equal ``THR_DROP + FULL_DROP``,
+* per output, ``TX_CELL`` equals the cells seen on the port,
+* the voids sent (``VOID_SENT``) equal the voids discarded (``OM_VOID``),
+* every error event (header drops, queue mismatches, ECC events, plane
+  errors, fatal errors, sequence gaps and repeats, error marks) is zero,
+  because release 1 injects no errors,
+* congestion drops are zero unless the test allows them.
+
+Traffic patterns
+----------------
+
+Every pattern draws one arrival per input and slot at most. Classes are drawn
+uniformly from 0 to 3 per cell, or per burst for ON-OFF traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pattern
+     - Name
+     - Destination of a cell from input src
+   * - Uniform Bernoulli
+     - ``uniform``
+     - uniform over all 64 outputs
+   * - ON-OFF, mean burst 10
+     - ``burst10``
+     - one uniform destination per burst; burst and idle lengths geometric,
+       the idle mean set so that the load is as offered
+   * - ON-OFF, mean burst 30
+     - ``burst30``
+     - as above with bursts of mean 30
+   * - Unbalanced, weight 0.6
+     - ``unbalanced``
+     - output src with probability 0.6, otherwise uniform
+   * - Hot spot
+     - ``hotspot``
+     - output (src + 32) mod 64 with probability 0.5, otherwise uniform, so
+       every output is loaded like its input
+   * - Flows into one OM
+     - ``om_flows``
+     - every input of IM i sends uniformly to the eight outputs of OM
+       (i + 3) mod 8
+   * - Permutation of finding D1
+     - ``permutation``
+     - IP(i,s) to OP((i - s) mod 8, s)
+
+The unbalanced and flows-into-one-OM patterns follow *Split Buffering in
+Clos-Network Switches*, section "Performance Evaluation". All patterns are
+admissible at every load up to 1.
+
+Tests
+-----
+
+You run a test with ``make harness-<name>``, for example
+``make harness-all-pairs``. ``make test`` runs the set in ``HARNESS_TESTS``
+on seed 1. Each test writes its log to ``build/verif/<name>.log`` and ends
+with a ``PASS`` or ``FAIL`` line. You can change the seed with
+``HARNESS_SEED=n``.
+
+Every test writes ``CTRL.ENABLE`` 2,000 cycles after reset
+(``HARNESS_ENABLE_DELAY``), except ``harness-enable-after-reset``, which
+enables the fabric at once. The interface specifies no such wait, so that
+test carries the check, and the others can exercise their own features.
+
+A test listed in ``HARNESS_KNOWN`` fails on a known issue of the RTL. It still
+runs in ``make test`` and prints its failure, followed by ``KNOWN ISSUE``, but
+does not fail the target. Remove it from the list once it passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - In ``make test``
+     - Stimulus
+     - Checks beyond the scoreboard and reconciliation
+   * - ``harness-model``
+     - yes
+     - directed cases of the reference model alone
+     - receiver rules, threshold and buffer-full rules at shifts 0 and 2,
+       credit cap, strict and weighted classes, source round-robin
+   * - ``harness-regs``
+     - yes
+     - APB accesses only
+     - reset value of every register, one wait state per register access,
+       at most eight per statistics read, ``pslverr_o`` on unmapped
+       addresses, read-only registers and refused ``CREDIT_CAP`` values,
+       reserved bits, byte strobes, ``INT_TEST``, ``INT_ENABLE``, write 1 to
+       clear and ``irq_o``
+   * - ``harness-all-pairs``
+     - yes
+     - one cell from every input to every output, classes 0 to 3
+     - all 4,096 pairs delivered exactly once, no drops
+   * - ``harness-enable-after-reset``
+     - yes, known issue
+     - ``CTRL.ENABLE`` written in the first access after reset, then uniform
+       0.5 for 300 slots
+     - as the scoreboard
+   * - ``harness-rx-errors``
+     - yes
+     - bad destinations (64 to 255 and two disabled outputs), bad classes,
+       one-beat and three-beat cells, reserved tuser bits, good cells
+     - receiver drop counts, ``RX_DROP`` status and interrupt, empty error
+       log
+   * - ``harness-backpressure``
+     - yes, known issue
+     - uniform 0.3, egress ready 0.6 per cycle, ingress gaps 0.1
+     - no drops
+   * - ``harness-reset``
+     - yes
+     - uniform 0.5, rst_ni asserted mid-cell, an APB read of ``ID`` and an
+       ingress cell in the first cycle after rst_ni rises
+     - outputs low in reset, the APB read held and then completed with the
+       ``ID`` value, the cell not taken while ``CTRL.ENABLE`` is clear and
+       taken after it is set, registers and statistics at reset values, no
+       pre-reset cell delivered afterwards
+   * - ``harness-credit-cap32``
+     - yes
+     - ``CREDIT_CAP`` 32, idle credits parked, eight cells from every input
+       to one output, then a 300-cell flow from one input (finding D8)
+     - every cell delivered, no drops
+   * - ``harness-cap-change``
+     - yes, known issue
+     - uniform 0.3 while ``CREDIT_CAP`` steps through 8, 128, 32, 1 and 128
+       and ``IDLE_LIMIT`` through 2 and 64 (finding D8)
+     - no drops, no hang
+   * - ``harness-idle-class``
+     - yes
+     - one cell per input and class to one output, then a class-0 stream at
+       0.98 from one input to that output (finding D4)
+     - stream delivered within 1% of offered over its last third
+   * - ``harness-egress-stall``
+     - yes, known issue
+     - uniform 0.98, one egress port held not ready for 20 slots (finding D7)
+     - no drops, and that output delivers within 1% of its offered load in
+       the 3,000 slots that start 1,000 slots after the stall
+   * - ``harness-starvation``
+     - yes
+     - one input sends 100 class-3 cells to output D, then class 0 at 0.98
+       to another output; seven inputs offer 0.12 each of class 1 to D;
+       ``CREDIT_HOLD_TIME`` 512
+     - the other inputs' cells to D delivered within 1% of offered, every
+       class-3 cell delivered after the class-0 stream stops
+   * - ``harness-random``
+     - yes, known issue
+     - random cells at 0.7 with 3% receiver errors, egress ready 0.9,
+       ingress gaps 0.02
+     - as the scoreboard
+   * - ``harness-long``
+     - no
+     - ``harness-random`` on three more seeds, long backpressure, random and
+       reset runs
+     - as the tests it runs
+
+Cover points
+~~~~~~~~~~~~
+
+The testbench does not yet collect functional coverage. The points below are
+reached by the stimulus of the test named beside each, which is how they are
+claimed, and ``make coverage`` must confirm them from the coverage database.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+   * - every (input, output) pair carries a cell
+     - ``harness-all-pairs``
+   * - every class at every output
+     - ``harness-all-pairs``
+   * - each receiver drop reason, and a good cell with reserved tuser bits
+     - ``harness-rx-errors``
+   * - malformed one-beat and three-beat cells, with the receiver resuming
+     - ``harness-rx-errors``
+   * - egress tready low in the middle of a cell
+     - ``harness-backpressure``
+   * - ingress tvalid low between the two beats of a cell
+     - ``harness-backpressure``
+   * - reset with cells in every stage, and the first cycle after reset
+     - ``harness-reset``
+   * - credit cap at 1, 8, 32 and 128, changed under traffic
+     - ``harness-cap-change``
+   * - idle credit used by every class at one output
+     - ``harness-idle-class``
+   * - an output leaving and rejoining the plan
+     - ``harness-egress-stall``
+   * - granted credits returned after ``CREDIT_HOLD_TIME``
+     - ``harness-starvation``
+   * - threshold drops at an oversubscribed input
+     - ``isolation``
+
+Measurements
+------------
+
+The measurement targets run outside ``make test``. Each prints a ``RESULT``
+line with the fabric's figure, the reference model's figure on the same
+traffic and the requirement's target, marked ``met`` or ``MISS``. A miss
+fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Method
+     - Requirement
+   * - ``make throughput``
+     - every pattern at 0.98 on every port, 2,000 warm-up slots, then 20,000
+       measured slots; delivered / offered counts the cells delivered and
+       the cells offered in the measured window; drops are cells offered in
+       the window and never delivered; voids from ``VOID_SENT``
+     - within 1% of offered, no drops
+   * - ``make latency``
+     - 64 single cells between random ports, 100 slots apart, first beat in
+       to first beat out, after 300 slots with idle credits parked, and again
+       after 1,200 quiet slots (longer than ``IDLE_RET_TIME``)
+     - at most 80 cycles
+   * - ``make isolation``
+     - ports 0 and 1 of every IM (16 inputs in the 64-port fabric) at full
+       rate to the last output, the other inputs at uniform 0.6 to every
+       other output; the background alone and then with the hot inputs,
+       1,000 warm-up and 8,000 measured slots each; mean delay of the
+       background cells
+     - background loses nothing, mean delay within 10%
+
+You can shorten a throughput run with ``THROUGHPUT_SLOTS=n``. Results are
+kept in ``build/verif/throughput.txt``.
+
+Results
+~~~~~~~
+
+The 64-port model has not been built (see Builds), so no figure below is a
+64-port figure. The 16-port figures were measured on the RTL in the working
+tree during testbench bring-up, seed 1, with ``CTRL.ENABLE`` written 2,000
+cycles after reset. The 16-port patterns are scaled as described in Traffic
+patterns (hot spot to (src + 8) mod 16, permutation over 4 x 4 modules).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Fabric, 16 ports
+     - Reference model
+     - Measured by
+   * - uniform, delivered / offered
+     - 0.99, no drops
+     - 0.9999, no drops (met)
+     - 1.0000, no drops
+     - ``make throughput MEASURE_PORTS=16``
+   * - ON-OFF burst 10
+     - 0.99, no drops
+     - 0.9743, no drops (miss)
+     - 0.9887, no drops
+     - ``make throughput MEASURE_PORTS=16``
+   * - ON-OFF burst 30
+     - 0.99, no drops
+     - 0.9342, 11,809 drops (miss)
+     - 0.9824, 31 drops
+     - ``make throughput MEASURE_PORTS=16``
+   * - unbalanced 0.6
+     - 0.99, no drops
+     - 1.0000, no drops (met)
+     - 1.0000, no drops
+     - ``make throughput MEASURE_PORTS=16``
+   * - hot spot
+     - 0.99, no drops
+     - 0.9570, 3,223 drops (miss)
+     - 0.9996, no drops
+     - ``make throughput MEASURE_PORTS=16``
+   * - flows into one OM
+     - 0.99, no drops
+     - 0.9999, no drops (met)
+     - 0.9997, no drops
+     - ``make throughput MEASURE_PORTS=16``
+   * - permutation of finding D1
+     - 0.99, no drops
+     - 0.4463, 173,689 drops (miss)
+     - 1.0000, no drops
+     - ``make throughput MEASURE_PORTS=16``
+   * - zero-load latency, idle credits
+     - at most 80 cycles
+     - 47 to 54, mean 51.5 (met)
+     - 2
+     - ``make latency MEASURE_PORTS=16``
+   * - zero-load latency after 1,200 quiet slots
+     - at most 80 cycles
+     - 48 to 54, mean 51.1 (met)
+     - 2
+     - ``make latency MEASURE_PORTS=16``
+   * - isolation, background mean delay
+     - within 10%, no background loss
+     - 70.70 to 70.90 cycles, ratio 1.003, no loss (met)
+     - 2.40 to 2.40 cycles
+     - ``make isolation MEASURE_PORTS=16``
+
+Every throughput run except flows into one OM and the permutation, and the
+isolation run, also fail the void reconciliation (``OM_VOID`` counts twice ``VOID_SENT``).
+The delivered / offered figures count deliveries and offers inside the same
+window, so a backlog that grows during the window lowers them even for the
+reference model, as the bursty patterns show.
+
+Known issues
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Issue
+     - Seen in
+   * - traffic offered right after ``CTRL.ENABLE`` trips the ingress
+       scheduler assertion ``a_no_grant_in_init``
+     - ``harness-enable-after-reset``
+   * - RAM address assertions fire in the first clock of reset with random
+       initial state on seed 2
+     - ``harness-rx-errors HARNESS_SEED=2``
+   * - ``OM_VOID`` counts twice ``VOID_SENT``
+     - ``harness-backpressure``, ``harness-cap-change``,
+       ``harness-egress-stall``, ``harness-random``, ``make throughput``,
+       ``make isolation``
+   * - the permutation of finding D1 runs at 0.45 of offered with
+       threshold and buffer-full drops
+     - ``make throughput``
+   * - throughput misses on ON-OFF bursts and hot spot
+     - ``make throughput``
+   * - the 64-port model exceeds 11 GB and 15 minutes in verilation, so the
+       64-port figures are not measured
+     - ``make throughput``, ``make latency``, ``make isolation``
+
+Known limitations
+-----------------
+
+* Error injection (single-bit and double-bit errors in the memories, plane
+  message loss) is not built, so the error events are only checked to stay
+  at zero.
+* Per-port reset, port disable with cells in flight and drain are not
+  tested, because release 1 does not have them.
+* The reference model has no fabric latency and no egress backpressure
+  other than a stalled port, so its delays are a lower bound and its
+  congestion drops are only indicative under random backpressure.
+* Cover points are claimed from the stimulus, not collected.
+
+Open questions on the specification
+-----------------------------------
+
+* When a cell has both a bad destination and a bad class, which counter
+  counts it? The model counts it as a bad destination, and the tests do not
+  send such cells.
+* When the buffer is full the threshold rule also refuses the cell. The
+  model counts a buffer-full drop whenever no cell is free, and a threshold
+  drop otherwise.
+* Does ``Q_MISMATCH`` count a cell that is also counted in ``HDR_DROP``? Both
+  must stay zero in release 1, so the reconciliation does not depend on it.

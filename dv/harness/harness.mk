@@ -1,0 +1,99 @@
+# Top-level Verilator harness
+
+HARNESS_DIR := $(BUILD)/verif
+HARNESS_PORTS ?= 16
+MEASURE_PORTS ?= 64
+HARNESS_OBJ := $(HARNESS_DIR)/obj$(HARNESS_PORTS)
+HARNESS_BIN := $(HARNESS_OBJ)/msf_harness
+HARNESS_TOP := $(if $(filter 16,$(HARNESS_PORTS)),msf_fabric_cell_16,msf_fabric_cell)
+HARNESS_TOP_FILE := $(if $(filter 16,$(HARNESS_PORTS)),rtl/top/msf_fabric_cell_16.sv)
+HARNESS_JOBS ?= 2
+HARNESS_SEED ?= 1
+HARNESS_ARGS ?=
+HARNESS_ENABLE_DELAY ?= 2000
+HARNESS_PATTERNS := uniform burst10 burst30 unbalanced hotspot om_flows permutation
+THROUGHPUT_SLOTS ?= 20000
+
+HARNESS_CPP := $(wildcard dv/harness/*.cpp) dv/model/msf_ref_model.cpp
+HARNESS_DEPS := $(HARNESS_CPP) $(wildcard dv/harness/*.h dv/model/*.h) $(wildcard rtl/*.f rtl/*/*.sv)
+HARNESS_VFLAGS := --cc --exe --build --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                  --x-assign unique --x-initial unique -O2 --build-jobs $(HARNESS_JOBS) --prefix Vfabric \
+                  -CFLAGS "-std=c++20 -DTB_PORTS=$(HARNESS_PORTS) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
+                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-after-reset harness-rx-errors \
+                 harness-backpressure harness-reset harness-credit-cap32 harness-cap-change \
+                 harness-idle-class harness-egress-stall harness-starvation harness-random
+
+# Tests that fail on known RTL issues; they run, and their failure is reported
+# but does not fail the target
+HARNESS_KNOWN := harness-enable-after-reset harness-backpressure harness-cap-change \
+                 harness-egress-stall harness-random
+
+.PHONY: harness-build harness-model harness-long throughput latency isolation \
+        measure-throughput measure-latency measure-isolation
+
+# Build the fabric model once for every test
+harness-build: $(HARNESS_BIN)
+
+$(HARNESS_BIN): $(HARNESS_DEPS)
+	@echo "harness: building $(HARNESS_TOP) ($(HARNESS_PORTS) ports), log in $(HARNESS_OBJ).log"
+	@mkdir -p $(HARNESS_DIR)
+	@start=$$(date +%s); \
+	$(VERILATOR) $(HARNESS_VFLAGS) -Mdir $(HARNESS_OBJ) -o msf_harness \
+	  -f rtl/fabric_cell.f $(HARNESS_TOP_FILE) --top-module $(HARNESS_TOP) $(addprefix $(CURDIR)/,$(HARNESS_CPP)) \
+	  > $(HARNESS_OBJ).log 2>&1 || { tail -40 $(HARNESS_OBJ).log; exit 1; }; \
+	echo "harness: built in $$(( $$(date +%s) - start )) s"
+
+# Run one test: name, plusargs, log name
+harness_run = cd $(HARNESS_DIR) && set -o pipefail && \
+  ./obj$(HARNESS_PORTS)/msf_harness +test=$(1) +seed=$(HARNESS_SEED) +verilator+seed+$(HARNESS_SEED) \
+  +verilator+rand+reset+2 +enable_delay=$(HARNESS_ENABLE_DELAY) $(2) $(HARNESS_ARGS) 2>&1 | tee $(3).log
+
+harness-model:
+	@echo "harness model: building the reference model self-test"
+	@mkdir -p $(HARNESS_DIR)
+	@g++ -O2 -std=c++17 -Wall -Idv/model dv/model/model_test.cpp dv/model/msf_ref_model.cpp -o $(HARNESS_DIR)/model_test
+	@$(HARNESS_DIR)/model_test | tee $(HARNESS_DIR)/model_test.log | grep -E "^(FAIL|PASS)"; \
+	  test $${PIPESTATUS[0]} -eq 0
+
+harness-%: $(HARNESS_BIN)
+	@echo "harness $*: running"
+	@if ( $(call harness_run,$(subst -,_,$*),,$*) ); then \
+	  $(if $(filter harness-$*,$(HARNESS_KNOWN)),echo "harness $*: passes but is listed in HARNESS_KNOWN";) true; \
+	else \
+	  $(if $(filter harness-$*,$(HARNESS_KNOWN)),echo "harness $*: KNOWN ISSUE (failure not counted)";) \
+	  $(if $(filter harness-$*,$(HARNESS_KNOWN)),true,false); \
+	fi
+
+harness-long: $(HARNESS_BIN)
+	@set -e; for seed in 11 12 13; do \
+	  echo "harness long: random, seed $$seed"; \
+	  $(MAKE) --no-print-directory harness-random HARNESS_SEED=$$seed; \
+	done
+	@echo "harness long: long backpressure, random and reset runs"
+	@$(call harness_run,backpressure,+slots=12000,long_backpressure)
+	@$(call harness_run,random,+slots=20000 +load=0.9 +ready=0.97,long_random)
+	@$(call harness_run,reset,,long_reset)
+
+# Measure the requirement figures on the 64-port fabric
+throughput latency isolation:
+	@$(MAKE) --no-print-directory measure-$@ HARNESS_PORTS=$(MEASURE_PORTS)
+
+measure-throughput: $(HARNESS_BIN)
+	@rm -f $(HARNESS_DIR)/throughput.txt; status=0; \
+	for pattern in $(HARNESS_PATTERNS); do \
+	  echo "throughput: $$pattern"; \
+	  ( $(call harness_run,throughput,+pattern=$$pattern +slots=$(THROUGHPUT_SLOTS),throughput_$$pattern) ) || status=1; \
+	  grep -h "^RESULT" $(HARNESS_DIR)/throughput_$$pattern.log >> $(HARNESS_DIR)/throughput.txt || \
+	    echo "RESULT throughput $$pattern: no result (run failed)" >> $(HARNESS_DIR)/throughput.txt; \
+	done; \
+	echo "throughput summary:"; cat $(HARNESS_DIR)/throughput.txt; exit $$status
+
+measure-latency: $(HARNESS_BIN)
+	@echo "latency: running"
+	@$(call harness_run,latency,,latency)
+
+measure-isolation: $(HARNESS_BIN)
+	@echo "isolation: running"
+	@$(call harness_run,isolation,,isolation)

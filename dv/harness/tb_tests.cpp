@@ -1,0 +1,662 @@
+// Top-level tests
+
+#include "tb_tests.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+
+#include "tb_traffic.h"
+
+namespace tb {
+
+namespace {
+
+using msf::Verdict;
+
+unsigned tuser_of(int dst, int cls) { return (dst & 0xFF) | ((cls & 0x7) << 8); }
+
+void start(Env& env) {
+  env.note("reset");
+  env.power_on();
+  env.enable();
+  env.note("fabric enabled");
+}
+
+void finish(Env& env, bool drops_allowed, int64_t quiet = 4000) {
+  env.note("draining");
+  env.drain(quiet);
+  env.note("reading statistics");
+  env.reconcile(drops_allowed);
+}
+
+void expect_reg(Env& env, uint16_t addr, uint32_t expected, const char* name) {
+  const uint32_t value = env.apb_read(addr);
+  if (value != expected) {
+    char text[160];
+    std::snprintf(text, sizeof text, "%s reads 0x%08x, expected 0x%08x", name, value, expected);
+    env.error(text);
+  }
+}
+
+// Feed the pattern into every input in the mask
+void drive_pattern(Env& env, TrafficGen& gen, uint64_t sources, uint8_t tag = 0) {
+  env.set_generator([&env, &gen, sources, tag](int64_t) {
+    for (int src = 0; src < kPorts; ++src) {
+      Arrival arrival;
+      if (((sources >> src) & 1) && gen.next(src, arrival)) env.send(src, tuser_of(arrival.dst, arrival.cls), Kind::Good, tag);
+    }
+  });
+}
+
+void wait_delivered(Env& env, uint32_t id, int64_t limit) {
+  const int64_t start = env.cycle();
+  while (env.cells[id].state != State::Delivered) {
+    if (env.cycle() - start > limit) {
+      env.error("cell " + std::to_string(id) + " not delivered within " + std::to_string(limit) + " cycles");
+      return;
+    }
+    env.tick();
+  }
+}
+
+struct Window {
+  int64_t first_cycle;
+  int64_t end_cycle;
+  bool holds(int64_t cycle) const { return cycle >= first_cycle && cycle < end_cycle; }
+};
+
+struct Rate {
+  int64_t offered = 0;
+  int64_t delivered = 0;
+  int64_t lost = 0;
+  int64_t model_delivered = 0;
+  int64_t model_lost = 0;
+  double ratio() const { return offered ? static_cast<double>(delivered) / offered : 0.0; }
+  double model_ratio() const { return offered ? static_cast<double>(model_delivered) / offered : 0.0; }
+};
+
+// Count offered and delivered cells of the selected ones in a window
+template <typename Select>
+Rate measure(const Env& env, Window window, Select select) {
+  Rate rate;
+  for (const auto& cell : env.cells) {
+    if (cell.epoch != env.epoch || !select(cell)) continue;
+    const bool good = cell.state == State::InFabric || cell.state == State::Delivered;
+    if (good && window.holds(cell.in_cycle)) {
+      rate.offered++;
+      if (cell.state != State::Delivered) rate.lost++;
+      if (cell.verdict != Verdict::Accepted) rate.model_lost++;
+    }
+    if (cell.state == State::Delivered && window.holds(cell.out_cycle)) rate.delivered++;
+    if (cell.model_slot >= 0 && window.holds(2 * cell.model_slot)) rate.model_delivered++;
+  }
+  return rate;
+}
+
+
+bool test_all_pairs(Env& env, const Args&) {
+  start(env);
+  env.note("queueing one cell from every input to every output");
+  for (int n = 0; n < kPorts; ++n)
+    for (int src = 0; src < kPorts; ++src) env.send(src, tuser_of((src + n) % kPorts, n % kClasses));
+  finish(env, false);
+
+  std::vector<int> pairs(kPorts * kPorts, 0);
+  for (const auto& cell : env.cells)
+    if (cell.state == State::Delivered) pairs[cell.src * kPorts + cell.dst()]++;
+  const int covered = static_cast<int>(std::count(pairs.begin(), pairs.end(), 1));
+  env.note("pairs delivered exactly once: %d of %d", covered, kPorts * kPorts);
+  if (covered != kPorts * kPorts) env.error("not every pair delivered exactly one cell");
+  return true;
+}
+
+bool test_enable_after_reset(Env& env, const Args&) {
+  env.options.enable_delay = 0;
+  start(env);
+  TrafficGen gen(Pattern::Uniform, 0.5, kPorts, kModule, env.rng);
+  drive_pattern(env, gen, ~0ULL);
+  env.note("uniform 0.5 from the first cycle after CTRL.ENABLE");
+  env.run_slots(300);
+  finish(env, false);
+  return true;
+}
+
+bool test_rx_errors(Env& env, const Args&) {
+  start(env);
+
+  // Disable the last two outputs
+  const uint64_t out_mask = ~(3ULL << (kPorts - 2));
+  env.write_reg(reg::PORT_EN_OUT_LO, static_cast<uint32_t>(out_mask));
+  env.write_reg(reg::PORT_EN_OUT_HI, static_cast<uint32_t>(out_mask >> 32));
+  env.model.set_port_en_out(out_mask);
+  env.run_cycles(8);
+
+  env.note("queueing good, bad-destination, bad-class and malformed cells");
+  std::map<std::string, int> made;
+  for (int src = 0; src < kPorts; ++src) {
+    for (int n = 0; n < 48; ++n) {
+      const int kind = env.rng.below(12);
+      const int cls = env.rng.below(kClasses);
+      const int dst = env.rng.below(kPorts - 2);
+      if (kind < 6) {
+        env.send(src, tuser_of(dst, cls) | (env.rng.below(32) << 11));
+        made["good"]++;
+      } else if (kind == 6) {
+        env.send(src, tuser_of(kPorts + env.rng.below(256 - kPorts), cls));
+        made["bad destination"]++;
+      } else if (kind == 7) {
+        env.send(src, tuser_of(kPorts - 2 + env.rng.below(2), cls));
+        made["disabled destination"]++;
+      } else if (kind == 8) {
+        env.send(src, tuser_of(dst, 4 + env.rng.below(4)));
+        made["bad class"]++;
+      } else if (kind == 9) {
+        env.send(src, tuser_of(dst, cls), Kind::MalShort);
+        made["one-beat"]++;
+      } else if (kind == 10) {
+        env.send(src, tuser_of(dst, cls), Kind::MalLong);
+        made["three-beat"]++;
+      } else {
+        env.send(src, tuser_of(dst, cls) | 0xF800);
+        made["reserved bits set"]++;
+      }
+    }
+  }
+  for (const auto& entry : made) env.note("  %-22s %d", entry.first.c_str(), entry.second);
+  finish(env, false);
+
+  // Check the receive-drop interrupt
+  env.note("checking interrupt status and error log");
+  const uint32_t status = env.apb_read(reg::INT_STATUS);
+  if (status != reg::INT_RX_DROP) env.error("INT_STATUS is " + std::to_string(status) + ", expected only RX_DROP");
+  if (env.irq()) env.error("irq_o high with INT_ENABLE clear");
+  env.write_reg(reg::INT_ENABLE, reg::INT_RX_DROP);
+  env.run_cycles(4);
+  if (!env.irq()) env.error("irq_o low with RX_DROP set and enabled");
+  env.write_reg(reg::INT_STATUS, reg::INT_RX_DROP);
+  env.run_cycles(4);
+  expect_reg(env, reg::INT_STATUS, 0, "INT_STATUS after clear");
+  if (env.irq()) env.error("irq_o high after RX_DROP was cleared");
+  expect_reg(env, reg::ERR_FIRST, 0, "ERR_FIRST");
+  expect_reg(env, reg::ERR_COUNT, 0, "ERR_COUNT");
+  return true;
+}
+
+bool test_backpressure(Env& env, const Args& args) {
+  env.options.egress_ready = args.real("ready", 0.6);
+  env.options.ingress_gap = args.real("gap", 0.1);
+  const int64_t slots = args.num("slots", 3000);
+  start(env);
+  TrafficGen gen(Pattern::Uniform, args.real("load", 0.3), kPorts, kModule, env.rng);
+  drive_pattern(env, gen, ~0ULL);
+  env.note("uniform load %.2f, egress ready %.2f, ingress gaps %.2f, %lld slots", gen.load(),
+           env.options.egress_ready, env.options.ingress_gap, static_cast<long long>(slots));
+  env.run_slots(slots);
+  finish(env, false);
+  return true;
+}
+
+bool test_random(Env& env, const Args& args) {
+  env.options.egress_ready = args.real("ready", 0.9);
+  env.options.ingress_gap = args.real("gap", 0.02);
+  const int64_t slots = args.num("slots", 2000);
+  const double load = args.real("load", 0.7);
+  start(env);
+  env.set_generator([&env, load](int64_t) {
+    for (int src = 0; src < kPorts; ++src) {
+      if (!env.rng.chance(load)) continue;
+      const int pick = env.rng.below(100);
+      const int dst = env.rng.below(kPorts);
+      const int cls = env.rng.below(kClasses);
+      if (pick == 0) env.send(src, tuser_of(kPorts + env.rng.below(256 - kPorts), cls));
+      else if (pick == 1) env.send(src, tuser_of(dst, 4 + env.rng.below(4)));
+      else if (pick == 2) env.send(src, tuser_of(dst, cls), env.rng.chance(0.5) ? Kind::MalShort : Kind::MalLong);
+      else env.send(src, tuser_of(dst, cls));
+    }
+  });
+  env.note("random cells at load %.2f with 3%% receiver errors, egress ready %.2f, %lld slots", load,
+           env.options.egress_ready, static_cast<long long>(slots));
+  env.run_slots(slots);
+  finish(env, false);
+  return true;
+}
+
+bool test_reset(Env& env, const Args& args) {
+  start(env);
+  env.write_reg(reg::CREDIT_CAP, 64);
+  TrafficGen gen(Pattern::Uniform, 0.5, kPorts, kModule, env.rng);
+  drive_pattern(env, gen, ~0ULL);
+  env.run_slots(300);
+
+  // Reset in mid-traffic, in the middle of a cell
+  env.run_cycles(1 + env.rng.below(2));
+  env.set_generator(nullptr);
+  const int64_t lost_delivered = env.delivered_total;
+  env.note("asserting rst_ni in mid-traffic after %lld deliveries", static_cast<long long>(lost_delivered));
+  env.assert_reset();
+  env.run_cycles(5);
+  env.release_reset();
+
+  // Start an APB read and offer a cell in the first cycle after rst_ni rises
+  env.note("rst_ni released; APB read and ingress cell in the first cycle");
+  const uint32_t first = env.send(5, tuser_of(17 % kPorts, 2));
+  bool slverr = false;
+  int waits = 0;
+  const uint32_t id = env.apb_read(reg::ID, &slverr, &waits);
+  if (id != reg::ID_VALUE || slverr)
+    env.error("APB read of ID started in the first cycle after reset returned " + std::to_string(id) +
+              (slverr ? " with pslverr" : ""));
+  if (waits < 2) env.error("APB read started in reset completed after only " + std::to_string(waits) + " wait states");
+  env.note("first APB read completed after %d wait states", waits);
+
+  env.run_cycles(40);
+  if (env.cells[first].in_cycle >= 0) env.error("cell offered after reset was accepted with CTRL.ENABLE clear");
+  expect_reg(env, reg::CTRL, 0, "CTRL after reset");
+  expect_reg(env, reg::CREDIT_CAP, 128, "CREDIT_CAP after reset");
+  for (int p = 0; p < kPorts; ++p) {
+    if (env.read_stat(p, msf::EV_RX_CELL) || env.read_stat(p, msf::EV_TX_CELL))
+      env.error("statistics of port " + std::to_string(p) + " not zero after reset");
+  }
+
+  env.enable();
+  env.run_cycles(8);
+  if (env.cells[first].in_cycle < 0) env.error("cell held over reset was not accepted after enable");
+  drive_pattern(env, gen, ~0ULL);
+  env.run_slots(300);
+  finish(env, false);
+  return true;
+}
+
+bool test_credit_cap32(Env& env, const Args&) {
+  env.power_on();
+  env.write_reg(reg::CREDIT_CAP, 32);
+  env.model.set_credit_cap(32);
+  env.enable();
+  env.note("cap 32, waiting for idle credits to be parked");
+  env.run_slots(400);
+
+  constexpr int kOut = 7;
+  env.note("eight class-1 cells from every input to output %d", kOut);
+  for (int n = 0; n < 8; ++n)
+    for (int src = 0; src < kPorts; ++src) env.send(src, tuser_of(kOut, 1));
+  env.drain();
+
+  // Run a long flow from an input that spent its idle credit
+  env.note("300-cell flow from input %d to output %d", kPorts - 1, kOut);
+  const int64_t begin = env.cycle();
+  uint32_t last = 0;
+  for (int n = 0; n < 300; ++n) last = env.send(kPorts - 1, tuser_of(kOut, 2));
+  wait_delivered(env, last, 40000);
+  env.note("flow done in %lld cycles", static_cast<long long>(env.cycle() - begin));
+  finish(env, false);
+  return true;
+}
+
+bool test_cap_change(Env& env, const Args&) {
+  start(env);
+  TrafficGen gen(Pattern::Uniform, 0.3, kPorts, kModule, env.rng);
+  drive_pattern(env, gen, ~0ULL);
+  struct Step {
+    int64_t slots;
+    uint16_t addr;
+    uint32_t value;
+  };
+  const Step steps[] = {{300, reg::CREDIT_CAP, 8},    {300, reg::IDLE_LIMIT, 2},  {300, reg::CREDIT_CAP, 128},
+                        {300, reg::IDLE_LIMIT, 64},   {300, reg::CREDIT_CAP, 32}, {300, reg::CREDIT_CAP, 1},
+                        {300, reg::CREDIT_CAP, 128}};
+  for (const auto& step : steps) {
+    env.run_slots(step.slots);
+    env.note("writing 0x%04x = %u under traffic", step.addr, step.value);
+    env.write_reg(step.addr, step.value);
+    if (step.addr == reg::CREDIT_CAP) env.model.set_credit_cap(static_cast<int>(step.value));
+  }
+  env.run_slots(300);
+  finish(env, false);
+  return true;
+}
+
+bool test_idle_class(Env& env, const Args& args) {
+  start(env);
+  env.run_slots(200);
+  constexpr int kOut = 20 % kPorts;
+  env.note("one cell per input and class to output %d", kOut);
+  for (int cls = 0; cls < kClasses; ++cls)
+    for (int src = 0; src < kPorts; ++src) env.send(src, tuser_of(kOut, cls));
+  env.drain();
+
+  // Stream class 0 from one input at 0.98
+  const int64_t slots = args.num("slots", 3000);
+  env.note("class-0 stream at 0.98 from input 3 to output %d for %lld slots", kOut, static_cast<long long>(slots));
+  env.set_generator([&env](int64_t) {
+    if (env.rng.chance(0.98)) env.send(3, tuser_of(kOut, 0), Kind::Good, 1);
+  });
+  const int64_t begin = env.cycle();
+  env.run_slots(slots);
+  const Window window{begin + slots * 2 / 3, env.cycle()};
+  finish(env, false);
+
+  const Rate rate = measure(env, window, [](const CellRec& cell) { return cell.tag == 1; });
+  env.note("stream delivered / offered over the last third: %.4f (%lld / %lld)", rate.ratio(),
+           static_cast<long long>(rate.delivered), static_cast<long long>(rate.offered));
+  if (rate.ratio() < 0.99) env.error("class-0 stream after idle-credit use runs below 99% of offered");
+  return true;
+}
+
+bool test_egress_stall(Env& env, const Args& args) {
+  start(env);
+  TrafficGen gen(Pattern::Uniform, 0.98, kPorts, kModule, env.rng);
+  drive_pattern(env, gen, ~0ULL);
+  env.run_slots(1500);
+
+  constexpr int kPort = 10;
+  env.note("stalling egress %d for 20 slots", kPort);
+  env.stall_egress(kPort, true);
+  env.run_slots(20);
+  env.stall_egress(kPort, false);
+  env.run_slots(1000);
+  const int64_t begin = env.cycle();
+  env.run_slots(args.num("slots", 3000));
+  const Window window{begin, env.cycle()};
+  finish(env, false);
+
+  const Rate rate = measure(env, window, [](const CellRec& cell) { return cell.dst() == kPort; });
+  env.note("output %d delivered / offered after the stall: %.4f (%lld / %lld)", kPort, rate.ratio(),
+           static_cast<long long>(rate.delivered), static_cast<long long>(rate.offered));
+  if (rate.ratio() < 0.99) env.error("stalled output did not return to its offered rate");
+  return true;
+}
+
+bool test_starvation(Env& env, const Args& args) {
+  env.power_on();
+  env.write_reg(reg::CREDIT_HOLD_TIME, 512);
+  env.enable();
+
+  constexpr int kStarved = kModule;
+  constexpr int kOut = kPorts * 5 / 8;
+  constexpr int kOther = kOut + 1;
+  int others[7];
+  for (int n = 0; n < 7; ++n) others[n] = (kStarved + 1 + 2 * n) % kPorts;
+  int64_t slot_count = 0;
+  env.set_generator([&env, &others, &slot_count](int64_t) {
+    for (int src : others)
+      if (env.rng.chance(0.12)) env.send(src, tuser_of(kOut, 1), Kind::Good, 1);
+    if (slot_count < 100) env.send(kStarved, tuser_of(kOut, 3), Kind::Good, 2);
+    else if (env.rng.chance(0.98)) env.send(kStarved, tuser_of(kOther, 0), Kind::Good, 3);
+    slot_count++;
+  });
+  env.note("input %d: 100 class-3 cells to output %d, then class 0 at 0.98 to output %d", kStarved, kOut, kOther);
+  env.run_slots(600);
+  const int64_t begin = env.cycle();
+  env.run_slots(args.num("slots", 3000));
+  const Window window{begin, env.cycle()};
+  finish(env, false, 12000);
+
+  const Rate rate = measure(env, window, [](const CellRec& cell) { return cell.tag == 1; });
+  env.note("other inputs to output %d, delivered / offered: %.4f (%lld / %lld)", kOut, rate.ratio(),
+           static_cast<long long>(rate.delivered), static_cast<long long>(rate.offered));
+  if (rate.ratio() < 0.99) env.error("output starved while one input holds class-3 credits");
+  return true;
+}
+
+bool test_regs(Env& env, const Args&) {
+  env.power_on();
+  env.note("reset values");
+  struct Reset {
+    uint16_t addr;
+    uint32_t value;
+    const char* name;
+  };
+  const uint64_t ports = kPorts == 64 ? ~0ULL : (1ULL << kPorts) - 1;
+  const uint32_t ports_lo = static_cast<uint32_t>(ports);
+  const uint32_t ports_hi = static_cast<uint32_t>(ports >> 32);
+  const Reset resets[] = {
+      {reg::ID, reg::ID_VALUE, "ID"},           {reg::VERSION, reg::VERSION_VALUE, "VERSION"},
+      {reg::BUILD, kModule * 0x00010101u, "BUILD"},         {reg::CTRL, 0, "CTRL"},
+      {reg::CREDIT_CAP, 128, "CREDIT_CAP"},      {reg::IDLE_LIMIT, 64, "IDLE_LIMIT"},
+      {reg::IDLE_RET_TIME, 1024, "IDLE_RET_TIME"}, {reg::CREDIT_HOLD_TIME, 4096, "CREDIT_HOLD_TIME"},
+      {reg::THRESH_SHIFT, 0, "THRESH_SHIFT"},    {reg::RESYNC_INTERVAL, 8, "RESYNC_INTERVAL"},
+      {reg::ALLOC_WEIGHT, 0x00010101, "ALLOC_WEIGHT"}, {reg::CREDIT_WEIGHT, 0x00010101, "CREDIT_WEIGHT"},
+      {reg::PORT_EN_IN_LO, ports_lo, "PORT_EN_IN_LO"}, {reg::PORT_EN_IN_HI, ports_hi, "PORT_EN_IN_HI"},
+      {reg::PORT_EN_OUT_LO, ports_lo, "PORT_EN_OUT_LO"}, {reg::PORT_EN_OUT_HI, ports_hi, "PORT_EN_OUT_HI"},
+      {reg::INT_STATUS, 0, "INT_STATUS"},        {reg::INT_ENABLE, 0, "INT_ENABLE"},
+      {reg::ERR_FIRST, 0, "ERR_FIRST"},          {reg::ERR_COUNT, 0, "ERR_COUNT"},
+  };
+  for (const auto& entry : resets) {
+    int waits = 0;
+    bool slverr = false;
+    const uint32_t value = env.apb_read(entry.addr, &slverr, &waits);
+    char text[160];
+    if (value != entry.value || slverr) {
+      std::snprintf(text, sizeof text, "%s reads 0x%08x (pslverr %d), expected 0x%08x", entry.name, value, slverr,
+                    entry.value);
+      env.error(text);
+    }
+    if (waits != 1) {
+      std::snprintf(text, sizeof text, "%s read took %d wait states, expected one", entry.name, waits);
+      env.error(text);
+    }
+  }
+
+  env.note("refused accesses");
+  bool slverr = false;
+  for (uint16_t addr : {uint16_t{0x000C}, uint16_t{0x0034}, uint16_t{0x0100}, uint16_t{0x3000}, uint16_t{0x8000}}) {
+    env.apb_read(addr, &slverr);
+    if (!slverr) env.error("read of unmapped address " + std::to_string(addr) + " (decimal) completed without pslverr");
+  }
+  if (env.apb_write(0x0100, 1)) env.error("write to unmapped address 0x100 completed without pslverr");
+  if (env.apb_write(reg::ID, 0)) env.error("write to ID completed without pslverr");
+  if (env.apb_write(reg::stat(3, 0), 5)) env.error("write to a statistics counter completed without pslverr");
+  expect_reg(env, reg::ID, reg::ID_VALUE, "ID after a write");
+  for (uint32_t cap : {0u, 129u, 255u}) {
+    if (env.apb_write(reg::CREDIT_CAP, cap)) env.error("CREDIT_CAP " + std::to_string(cap) + " accepted");
+  }
+  expect_reg(env, reg::CREDIT_CAP, 128, "CREDIT_CAP after refused writes");
+
+  env.note("writable fields, reserved bits and byte strobes");
+  env.write_reg(reg::CREDIT_CAP, 1);
+  expect_reg(env, reg::CREDIT_CAP, 1, "CREDIT_CAP");
+  env.write_reg(reg::CREDIT_CAP, 128);
+  env.write_reg(reg::THRESH_SHIFT, 0xFFFFFFFF);
+  expect_reg(env, reg::THRESH_SHIFT, 0xF, "THRESH_SHIFT");
+  env.write_reg(reg::IDLE_RET_TIME, 0xFFFF1234);
+  expect_reg(env, reg::IDLE_RET_TIME, 0x1234, "IDLE_RET_TIME");
+  env.write_reg(reg::IDLE_LIMIT, 0xFFFFFFFF);
+  expect_reg(env, reg::IDLE_LIMIT, 0x7F, "IDLE_LIMIT");
+  env.write_reg(reg::CTRL, 0xFFFFFFFE);
+  expect_reg(env, reg::CTRL, 0, "CTRL");
+  if (!env.apb_write(reg::ALLOC_WEIGHT, 0x05060708, 0x2)) env.error("ALLOC_WEIGHT write refused");
+  expect_reg(env, reg::ALLOC_WEIGHT, 0x00010701, "ALLOC_WEIGHT after a byte-1 write");
+  if (!env.apb_write(reg::CREDIT_WEIGHT, 0x05060708, 0xC)) env.error("CREDIT_WEIGHT write refused");
+  expect_reg(env, reg::CREDIT_WEIGHT, 0x00060101, "CREDIT_WEIGHT after a byte-2/3 write");
+  env.write_reg(reg::PORT_EN_IN_LO, 0x12345678);
+  expect_reg(env, reg::PORT_EN_IN_LO, 0x12345678 & ports_lo, "PORT_EN_IN_LO");
+  env.write_reg(reg::PORT_EN_IN_HI, 0x12345678);
+  expect_reg(env, reg::PORT_EN_IN_HI, 0x12345678 & ports_hi, "PORT_EN_IN_HI");
+  env.write_reg(reg::PORT_EN_IN_LO, 0xFFFFFFFF);
+  env.write_reg(reg::PORT_EN_IN_HI, 0xFFFFFFFF);
+
+  env.note("interrupts");
+  env.write_reg(reg::INT_ENABLE, 0xFFFFFFFF);
+  expect_reg(env, reg::INT_ENABLE, 0x1FF, "INT_ENABLE");
+  env.run_cycles(4);
+  if (env.irq()) env.error("irq_o high with no status bit set");
+  env.write_reg(reg::INT_TEST, reg::INT_SEQ_GAP);
+  env.run_cycles(4);
+  expect_reg(env, reg::INT_STATUS, reg::INT_SEQ_GAP, "INT_STATUS after INT_TEST");
+  if (!env.irq()) env.error("irq_o low with an enabled status bit set");
+  env.write_reg(reg::INT_ENABLE, 0);
+  env.run_cycles(4);
+  if (env.irq()) env.error("irq_o high with the status bit disabled");
+  env.write_reg(reg::INT_STATUS, reg::INT_SEQ_GAP);
+  expect_reg(env, reg::INT_STATUS, 0, "INT_STATUS after write-1-to-clear");
+  env.write_reg(reg::ERR_CLEAR, 1);
+
+  env.note("statistics read timing");
+  int worst = 0;
+  for (int ev : {0, 16, 31}) {
+    for (int index : {0, kPorts / 2 + 5, kPorts - 1}) {
+      int waits = 0;
+      const uint32_t value = env.apb_read(reg::stat(index, ev), nullptr, &waits);
+      worst = std::max(worst, waits);
+      if (value) env.error("statistics counter not zero after reset");
+    }
+  }
+  env.note("worst statistics read: %d wait states", worst);
+  if (worst > 8) env.error("statistics read took more than eight wait states");
+  return true;
+}
+
+
+bool test_throughput(Env& env, const Args& args) {
+  Pattern pattern = Pattern::Uniform;
+  const std::string name = args.str("pattern", "uniform");
+  if (!parse_pattern(name, pattern)) throw Fatal("unknown pattern " + name);
+  const double load = args.real("load", 0.98);
+  const int64_t warm = args.num("warm", 2000);
+  const int64_t slots = args.num("slots", 20000);
+
+  start(env);
+  TrafficGen gen(pattern, load, kPorts, kModule, env.rng);
+  drive_pattern(env, gen, ~0ULL);
+  env.note("pattern %s at load %.2f: %lld warm-up slots, %lld measured", name.c_str(), load,
+           static_cast<long long>(warm), static_cast<long long>(slots));
+  env.run_slots(warm);
+  const int64_t begin = env.cycle();
+  for (int64_t done = 0; done < slots; done += 2000) {
+    env.run_slots(std::min<int64_t>(2000, slots - done));
+    env.note("  %lld slots, %lld delivered", static_cast<long long>(done + std::min<int64_t>(2000, slots - done)),
+             static_cast<long long>(env.delivered_total));
+  }
+  const Window window{begin, env.cycle()};
+  finish(env, true, 6000);
+
+  const Rate rate = measure(env, window, [](const CellRec&) { return true; });
+  const bool met = rate.lost == 0 && rate.ratio() >= 0.99;
+  std::printf("RESULT throughput %-12s offered %8lld delivered/offered %.4f drops %6lld voids %6lld | model %.4f drops %6lld | target >= 0.99, no drops: %s\n",
+              name.c_str(), static_cast<long long>(rate.offered), rate.ratio(), static_cast<long long>(rate.lost),
+              static_cast<long long>(env.last_voids), rate.model_ratio(), static_cast<long long>(rate.model_lost),
+              met ? "met" : "MISS");
+  if (!met) env.error("throughput target missed on pattern " + name);
+  return true;
+}
+
+bool test_latency(Env& env, const Args& args) {
+  const int count = static_cast<int>(args.num("cells", 64));
+  start(env);
+  env.run_slots(300);
+
+  auto run_phase = [&](const char* phase) {
+    std::vector<int64_t> fabric;
+    std::vector<int64_t> model;
+    for (int n = 0; n < count; ++n) {
+      const int src = env.rng.below(kPorts);
+      const int dst = env.rng.below(kPorts);
+      const uint32_t id = env.send(src, tuser_of(dst, env.rng.below(kClasses)));
+      wait_delivered(env, id, 4000);
+      const CellRec& cell = env.cells[id];
+      if (cell.state == State::Delivered) {
+        fabric.push_back(cell.out_cycle - cell.in_cycle);
+        model.push_back(2 * (cell.model_slot - cell.arrive_slot) + 2);
+      }
+      env.run_slots(100);
+    }
+    if (fabric.empty()) return;
+    double mean = 0;
+    for (int64_t value : fabric) mean += value;
+    mean /= fabric.size();
+    const int64_t worst = *std::max_element(fabric.begin(), fabric.end());
+    const int64_t best = *std::min_element(fabric.begin(), fabric.end());
+    const int64_t model_worst = *std::max_element(model.begin(), model.end());
+    const bool met = worst <= 80;
+    std::printf("RESULT latency %-18s cells %3zu min %3lld mean %6.1f max %3lld cycles | model %lld | target <= 80: %s\n",
+                phase, fabric.size(), static_cast<long long>(best), mean, static_cast<long long>(worst),
+                static_cast<long long>(model_worst), met ? "met" : "MISS");
+    if (!met) env.error(std::string("zero-load latency target missed, ") + phase);
+  };
+
+  env.note("zero-load cells with idle credits in place");
+  run_phase("idle-credits");
+  env.note("quiet for 1,200 slots, longer than IDLE_RET_TIME");
+  env.run_slots(1200);
+  run_phase("after-quiet");
+  finish(env, false);
+  return true;
+}
+
+bool test_isolation(Env& env, const Args& args) {
+  const int64_t warm = args.num("warm", 1000);
+  const int64_t slots = args.num("slots", 8000);
+  static constexpr int kHotOut = kPorts - 1;
+  uint64_t hot = 0;
+  for (int module = 0; module < kModule; ++module) hot |= 3ULL << (module * kModule);
+  const uint64_t background = ~hot & (kPorts == 64 ? ~0ULL : (1ULL << kPorts) - 1);
+
+  auto run_phase = [&](bool with_hot, double& mean, double& model_mean) {
+    start(env);
+    Rng background_rng(env.options.seed * 7 + 1);
+    TrafficGen gen(Pattern::Uniform, 0.6, kPorts, kModule, background_rng);
+    gen.exclude_output(kHotOut);
+    env.set_generator([&env, &gen, background, hot, with_hot](int64_t) {
+      for (int src = 0; src < kPorts; ++src) {
+        Arrival arrival;
+        if (((background >> src) & 1) && gen.next(src, arrival)) env.send(src, tuser_of(arrival.dst, arrival.cls), Kind::Good, 1);
+        if (with_hot && ((hot >> src) & 1)) env.send(src, tuser_of(kHotOut, env.rng.below(kClasses)), Kind::Good, 2);
+      }
+    });
+    env.note("background 0.6 on %d inputs%s", kPorts - 2 * kModule, with_hot ? ", two inputs per IM at full rate to the last output" : "");
+    env.run_slots(warm);
+    const int64_t begin = env.cycle();
+    env.run_slots(slots);
+    const Window window{begin, env.cycle()};
+    finish(env, with_hot, 6000);
+
+    int64_t count = 0;
+    int64_t lost = 0;
+    double sum = 0;
+    double model_sum = 0;
+    for (const auto& cell : env.cells) {
+      if (cell.epoch != env.epoch || cell.tag != 1 || !window.holds(cell.in_cycle)) continue;
+      if (cell.state != State::Delivered) {
+        lost++;
+        continue;
+      }
+      count++;
+      sum += cell.out_cycle - cell.in_cycle;
+      model_sum += 2 * (cell.model_slot - cell.arrive_slot) + 2;
+    }
+    mean = count ? sum / count : 0;
+    model_mean = count ? model_sum / count : 0;
+    env.note("background cells %lld, lost %lld, mean delay %.2f cycles (model %.2f)", static_cast<long long>(count),
+             static_cast<long long>(lost), mean, model_mean);
+    if (lost) env.error("background flows lost cells");
+  };
+
+  double base = 0;
+  double base_model = 0;
+  double loaded = 0;
+  double loaded_model = 0;
+  run_phase(false, base, base_model);
+  run_phase(true, loaded, loaded_model);
+  const double ratio = base > 0 ? loaded / base : 0;
+  const bool met = base > 0 && ratio <= 1.10;
+  std::printf("RESULT isolation mean background delay %.2f -> %.2f cycles, ratio %.3f | model %.2f -> %.2f | target <= 1.10: %s\n",
+              base, loaded, ratio, base_model, loaded_model, met ? "met" : "MISS");
+  if (!met) env.error("isolation target missed");
+  return true;
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& test_list() {
+  static const std::vector<TestEntry> tests = {
+      {"all_pairs", test_all_pairs},       {"enable_after_reset", test_enable_after_reset},       {"rx_errors", test_rx_errors},     {"backpressure", test_backpressure},
+      {"random", test_random},             {"reset", test_reset},             {"credit_cap32", test_credit_cap32},
+      {"cap_change", test_cap_change},     {"idle_class", test_idle_class},   {"egress_stall", test_egress_stall},
+      {"starvation", test_starvation},     {"regs", test_regs},               {"throughput", test_throughput},
+      {"latency", test_latency},           {"isolation", test_isolation},
+  };
+  return tests;
+}
+
+}  // namespace tb
