@@ -3,4 +3,5 @@
 -f rtl/central.f
 -f rtl/output.f
 -f rtl/regs.f
+rtl/top/msf_occ_check.sv
 rtl/top/msf_fabric_cell.sv

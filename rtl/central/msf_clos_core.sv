@@ -3,23 +3,496 @@
 module msf_clos_core
   import msf_pkg::*;
 #(
-  parameter cfg_t        CFG       = CFG_64,
-  parameter type         link_t    = msf_pkg::link_t,
-  parameter type         req_msg_t = msf_pkg::req_msg_t,
-  parameter type         crd_msg_t = msf_pkg::crd_msg_t,
-  localparam int unsigned P        = CFG.n * CFG.k,
-  localparam int unsigned CP       = CFG.m * CFG.k
+    parameter  cfg_t        CFG       = CFG_64,
+    parameter  type         link_t    = msf_pkg::link_t,
+    parameter  type         req_msg_t = msf_pkg::req_msg_t,
+    parameter  type         crd_msg_t = msf_pkg::crd_msg_t,
+    localparam int unsigned P         = CFG.n * CFG.k,
+    localparam int unsigned CP        = CFG.m * CFG.k
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  output tb_t                           tb_o,
-  input  link_t    [P-1:0]              launch_i,
-  output link_t    [CP-1:0]             cp_in_o,
-  input  link_t    [CP-1:0]             cp_out_i,
-  output link_t    [CFG.k-1:0][CFG.m-1:0] om_in_o,
-  input  req_msg_t [P-1:0]              req_i,
-  output req_msg_t [CFG.k-1:0][CFG.n-1:0] om_req_o,
-  input  crd_msg_t [CFG.k-1:0][CFG.n-1:0] om_crd_i,
-  output crd_msg_t [P-1:0]              crd_o
+    input  logic                            clk_i,
+    // Assertions sample rst_ni through disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                            rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    output tb_t                             tb_o,
+    input  link_t    [    P-1:0]            launch_i,
+    output link_t    [   CP-1:0]            cp_in_o,
+    input  link_t    [   CP-1:0]            cp_out_i,
+    output link_t    [CFG.k-1:0][CFG.m-1:0] om_in_o,
+    input  req_msg_t [    P-1:0]            req_i,
+    output req_msg_t [CFG.k-1:0][CFG.n-1:0] om_req_o,
+    input  crd_msg_t [CFG.k-1:0][CFG.n-1:0] om_crd_i,
+    output crd_msg_t [    P-1:0]            crd_o
 );
+
+  localparam int unsigned K = CFG.k;
+  localparam int unsigned KM = CFG.k * CFG.m;
+  localparam int unsigned SEL_W = K > 1 ? $clog2(K) : 1;
+  localparam int unsigned TAU_W = $clog2(KM);
+
+  typedef logic [SEL_W-1:0] sel_t;
+  typedef sel_t [K-1:0] perm_t;
+  typedef perm_t [KM-1:0] perm_tbl_t;
+  typedef logic [TAU_W-1:0] tau_t;
+
+  // Schedule tables, one permutation per slot of the k m slot period
+  function automatic perm_tbl_t im_fwd_table();
+    perm_tbl_t tbl;
+    for (int unsigned tau = 0; tau < KM; tau++) begin
+      for (int unsigned s = 0; s < K; s++) begin
+        tbl[tau][s] = sel_t'(im_to_cim(s, tau, CFG.k, CFG.m));
+      end
+    end
+    return tbl;
+  endfunction
+
+  function automatic perm_tbl_t cim_fwd_table();
+    perm_tbl_t tbl;
+    for (int unsigned tau = 0; tau < KM; tau++) begin
+      for (int unsigned i = 0; i < K; i++) begin
+        tbl[tau][i] = sel_t'(cim_to_out(i, tau, CFG.k));
+      end
+    end
+    return tbl;
+  endfunction
+
+  function automatic perm_tbl_t com_fwd_table();
+    perm_tbl_t tbl;
+    for (int unsigned tau = 0; tau < KM; tau++) begin
+      for (int unsigned p = 0; p < K; p++) begin
+        tbl[tau][p] = sel_t'(com_to_om(p, tau, CFG.k));
+      end
+    end
+    return tbl;
+  endfunction
+
+  function automatic perm_tbl_t invert(input perm_tbl_t fwd);
+    perm_tbl_t tbl;
+    tbl = '0;
+    for (int unsigned tau = 0; tau < KM; tau++) begin
+      for (int unsigned x = 0; x < K; x++) begin
+        tbl[tau][fwd[tau][x]] = sel_t'(x);
+      end
+    end
+    return tbl;
+  endfunction
+
+  localparam perm_tbl_t IM_FWD = im_fwd_table();
+  localparam perm_tbl_t CIM_FWD = cim_fwd_table();
+  localparam perm_tbl_t COM_FWD = com_fwd_table();
+  localparam perm_tbl_t IM_INV = invert(IM_FWD);
+  localparam perm_tbl_t CIM_INV = invert(CIM_FWD);
+  localparam perm_tbl_t COM_INV = invert(COM_FWD);
+
+  function automatic perm_t identity();
+    perm_t sel;
+    for (int unsigned x = 0; x < K; x++) sel[x] = sel_t'(x);
+    return sel;
+  endfunction
+
+  localparam perm_t IDENTITY = identity();
+
+  tb_t tb_q;
+  tb_t tb_next;
+  tau_t tau_next;
+  tau_t tau_now;
+  tau_t tau_com;
+
+  perm_t im_sel_q;
+  perm_t cim_sel_q;
+  perm_t com_sel_q;
+
+  // Index order is [module][port]: im_q[i][r] leaves IM(i) for CIM(r),
+  // cim_q[r][p] enters central point (r,p), com_in_q[r][p] is COM(r) input p
+  // and com_q[r][j] leaves COM(r) for OM(j).
+  link_t [K-1:0][K-1:0] launch_by_im;
+  link_t [K-1:0][K-1:0] im_q;
+  link_t [K-1:0][K-1:0] cim_in;
+  link_t [K-1:0][K-1:0] cim_q;
+  link_t [K-1:0][K-1:0] cp_out_by_com;
+  link_t [K-1:0][K-1:0] com_in_q;
+  link_t [K-1:0][K-1:0] com_q;
+  logic [K-1:0][K-1:0] launch_vld;
+  logic [K-1:0][K-1:0] im_vld;
+  logic [K-1:0][K-1:0] cim_in_vld;
+  logic [K-1:0][K-1:0] cim_vld;
+  logic [K-1:0][K-1:0] cp_out_vld;
+  logic [K-1:0][K-1:0] com_in_vld;
+  logic [K-1:0][K-1:0] com_vld;
+
+  perm_t lane_im_inv_q;
+  perm_t lane_im_fwd_q;
+  perm_t lane_cim_inv_q;
+  perm_t lane_cim_fwd_q;
+  perm_t lane2_cim_inv_q;
+  perm_t lane2_im_fwd_q;
+
+  req_msg_t [K-1:0][K-1:0] req_by_im;
+  req_msg_t [K-1:0][K-1:0] req_im_q;
+  req_msg_t [K-1:0][K-1:0] req_cim_in;
+  req_msg_t [K-1:0][K-1:0] req_cim_q;
+  crd_msg_t [K-1:0][K-1:0] crd_lane;
+  crd_msg_t [K-1:0][K-1:0] crd_cim_in;
+  crd_msg_t [K-1:0][K-1:0] crd_cim_q;
+  crd_msg_t [K-1:0][K-1:0] crd_im_in;
+  crd_msg_t [K-1:0][K-1:0] crd_im_q;
+  logic [K-1:0][K-1:0] req_vld;
+  logic [K-1:0][K-1:0] req_im_vld;
+  logic [K-1:0][K-1:0] req_cim_in_vld;
+  logic [K-1:0][K-1:0] req_cim_vld;
+  logic [K-1:0][K-1:0] crd_cim_in_vld;
+  logic [K-1:0][K-1:0] crd_cim_vld;
+  logic [K-1:0][K-1:0] crd_im_in_vld;
+  logic [K-1:0][K-1:0] crd_im_vld;
+
+  // Advance the time base
+  always_comb begin
+    tb_next = tb_q;
+    tb_next.ph = ~tb_q.ph;
+    if (tb_q.ph) begin
+      tb_next.slot = tb_q.slot + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tb_q <= '0;
+    end else begin
+      tb_q <= tb_next;
+    end
+  end
+
+  assign tb_o = tb_q;
+
+  // Select each stage's permutation one cycle ahead
+  // The IM stage works on the slot of its own cycle, the CIM stage on the slot
+  // of the cycle before, and the COM stage on the service slot of the cycle
+  // before, which is VOMQ_OUT_OFS slots older.
+  assign tau_next = tau_t'(tb_next.slot);
+  assign tau_now = tau_t'(tb_q.slot);
+  assign tau_com = tau_t'(tb_q.slot - SLOT_W_MAX'(VOMQ_OUT_OFS));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      im_sel_q  <= IM_INV[0];
+      cim_sel_q <= CIM_INV[0];
+      com_sel_q <= COM_INV[tau_t'(0-VOMQ_OUT_OFS)];
+    end else begin
+      im_sel_q  <= IM_INV[tau_next];
+      cim_sel_q <= CIM_INV[tau_now];
+      com_sel_q <= COM_INV[tau_com];
+    end
+  end
+
+  // View the port arrays by module and position
+  assign launch_by_im  = launch_i;
+  assign cp_out_by_com = cp_out_i;
+  assign req_by_im     = req_i;
+
+  // Swap module and port between stages
+  always_comb begin
+    for (int unsigned a = 0; a < K; a++) begin
+      for (int unsigned b = 0; b < K; b++) begin
+        launch_vld[a][b] = launch_by_im[a][b].vld;
+        cp_out_vld[a][b] = cp_out_by_com[a][b].vld;
+        cim_in[a][b]     = im_q[b][a];
+        cim_in_vld[a][b] = im_vld[b][a];
+      end
+    end
+  end
+
+  // Cross the IM, CIM and COM, one register each
+  // The COM input register has a fixed select, so it reduces to flops.
+  for (genvar a = 0; a < K; a++) begin : g_module
+    msf_clos_xbar #(
+        .data_t(link_t),
+        .PORTS (K)
+    ) u_im (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (1'b1),
+        .sel_i (im_sel_q),
+        .vld_i (launch_vld[a]),
+        .data_i(launch_by_im[a]),
+        .vld_o (im_vld[a]),
+        .data_o(im_q[a])
+    );
+
+    msf_clos_xbar #(
+        .data_t(link_t),
+        .PORTS (K)
+    ) u_cim (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (1'b1),
+        .sel_i (cim_sel_q),
+        .vld_i (cim_in_vld[a]),
+        .data_i(cim_in[a]),
+        .vld_o (cim_vld[a]),
+        .data_o(cim_q[a])
+    );
+
+    msf_clos_xbar #(
+        .data_t(link_t),
+        .PORTS (K)
+    ) u_com_in (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (1'b1),
+        .sel_i (IDENTITY),
+        .vld_i (cp_out_vld[a]),
+        .data_i(cp_out_by_com[a]),
+        .vld_o (com_in_vld[a]),
+        .data_o(com_in_q[a])
+    );
+
+    msf_clos_xbar #(
+        .data_t(link_t),
+        .PORTS (K)
+    ) u_com (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (1'b1),
+        .sel_i (com_sel_q),
+        .vld_i (com_in_vld[a]),
+        .data_i(com_in_q[a]),
+        .vld_o (com_vld[a]),
+        .data_o(com_q[a])
+    );
+  end
+
+  // Drive the stage outputs with their reset valid bits
+  always_comb begin
+    for (int unsigned a = 0; a < K; a++) begin
+      for (int unsigned b = 0; b < K; b++) begin
+        cp_in_o[a*K+b]     = cim_q[a][b];
+        cp_in_o[a*K+b].vld = cim_vld[a][b];
+        om_in_o[a][b]      = com_q[b][a];
+        om_in_o[a][b].vld  = com_vld[b][a];
+      end
+    end
+  end
+
+  // Hold lane selects for the slot and the slot after
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_im_inv_q   <= IM_INV[0];
+      lane_im_fwd_q   <= IM_FWD[0];
+      lane_cim_inv_q  <= CIM_INV[0];
+      lane_cim_fwd_q  <= CIM_FWD[0];
+      lane2_cim_inv_q <= CIM_INV[0];
+      lane2_im_fwd_q  <= IM_FWD[0];
+    end else if (!tb_q.ph) begin
+      lane_im_inv_q  <= IM_INV[tau_now];
+      lane_im_fwd_q  <= IM_FWD[tau_now];
+      lane_cim_inv_q <= CIM_INV[tau_now];
+      lane_cim_fwd_q <= CIM_FWD[tau_now];
+    end else begin
+      lane2_cim_inv_q <= lane_cim_inv_q;
+      lane2_im_fwd_q  <= lane_im_fwd_q;
+    end
+  end
+
+  // Route the lanes between stages
+  // OM(j) puts the credit for port s on lane im_to_cim(s), and CIM(r) sends
+  // what arrives on its output j back to input cim_inv(j).
+  always_comb begin
+    for (int unsigned a = 0; a < K; a++) begin
+      for (int unsigned b = 0; b < K; b++) begin
+        req_vld[a][b]        = req_by_im[a][b].b.vld;
+        req_cim_in[a][b]     = req_im_q[b][a];
+        req_cim_in_vld[a][b] = req_im_vld[b][a];
+        crd_lane[a][b]       = om_crd_i[a][lane_im_inv_q[b]];
+        crd_cim_in[a][b]     = crd_lane[b][a];
+        crd_cim_in_vld[a][b] = crd_lane[b][a].b.vld;
+        crd_im_in[a][b]      = crd_cim_q[b][a];
+        crd_im_in_vld[a][b]  = crd_cim_vld[b][a];
+      end
+    end
+  end
+
+  // Carry requests through IM and CIM, straight through the COM, and credits
+  // back through CIM and IM
+  // A message is taken at the end of its slot and held for the whole next
+  // slot, so each of the two steps adds exactly one slot.
+  for (genvar a = 0; a < K; a++) begin : g_lane
+    msf_clos_xbar #(
+        .data_t    (req_msg_t),
+        .PORTS     (K),
+        .RESET_DATA(1'b1)
+    ) u_req_im (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (tb_q.ph),
+        .sel_i (lane_im_inv_q),
+        .vld_i (req_vld[a]),
+        .data_i(req_by_im[a]),
+        .vld_o (req_im_vld[a]),
+        .data_o(req_im_q[a])
+    );
+
+    msf_clos_xbar #(
+        .data_t    (req_msg_t),
+        .PORTS     (K),
+        .RESET_DATA(1'b1)
+    ) u_req_cim (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (tb_q.ph),
+        .sel_i (lane2_cim_inv_q),
+        .vld_i (req_cim_in_vld[a]),
+        .data_i(req_cim_in[a]),
+        .vld_o (req_cim_vld[a]),
+        .data_o(req_cim_q[a])
+    );
+
+    msf_clos_xbar #(
+        .data_t    (crd_msg_t),
+        .PORTS     (K),
+        .RESET_DATA(1'b1)
+    ) u_crd_cim (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (tb_q.ph),
+        .sel_i (lane_cim_fwd_q),
+        .vld_i (crd_cim_in_vld[a]),
+        .data_i(crd_cim_in[a]),
+        .vld_o (crd_cim_vld[a]),
+        .data_o(crd_cim_q[a])
+    );
+
+    msf_clos_xbar #(
+        .data_t    (crd_msg_t),
+        .PORTS     (K),
+        .RESET_DATA(1'b1)
+    ) u_crd_im (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .en_i  (tb_q.ph),
+        .sel_i (lane2_im_fwd_q),
+        .vld_i (crd_im_in_vld[a]),
+        .data_i(crd_im_in[a]),
+        .vld_o (crd_im_vld[a]),
+        .data_o(crd_im_q[a])
+    );
+  end
+
+  // Deliver lane r of CIM(r) output j to OM(j), and IM(i) output s to port
+  // i n + s
+  always_comb begin
+    for (int unsigned a = 0; a < K; a++) begin
+      for (int unsigned b = 0; b < K; b++) begin
+        om_req_o[a][b]         = req_cim_q[b][a];
+        om_req_o[a][b].b.vld   = req_cim_vld[b][a];
+        crd_o[a*CFG.n+b]       = crd_im_q[a][b];
+        crd_o[a*CFG.n+b].b.vld = crd_im_vld[a][b];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Elaboration checks
+  initial begin
+    if (CFG.n != CFG.k || CFG.m != CFG.k) $fatal(1, "msf_clos_core: n = k = m required");
+    if ((KM & (KM - 1)) != 0 || (1 << SLOT_W_MAX) % KM != 0) begin
+      $fatal(1, "msf_clos_core: k m must be a power of two dividing the slot period");
+    end
+    if (VOMQ_IN_OFS != 1 || OM_IN_OFS != VOMQ_OUT_OFS + 1 || LANE_LAT != 2) begin
+      $fatal(1, "msf_clos_core: pipeline offsets do not match the stage registers");
+    end
+  end
+
+  function automatic logic is_perm(input perm_t sel);
+    logic [K-1:0] seen;
+    seen = '0;
+    for (int unsigned x = 0; x < K; x++) seen[sel[x]] = 1'b1;
+    return &seen;
+  endfunction
+
+  // Every stage is a permutation in every cycle
+  a_im_perm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) is_perm(im_sel_q))
+  else $error("msf_clos_core: IM select is not a permutation");
+
+  a_cim_perm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) is_perm(cim_sel_q))
+  else $error("msf_clos_core: CIM select is not a permutation");
+
+  a_com_perm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) is_perm(com_sel_q))
+  else $error("msf_clos_core: COM select is not a permutation");
+
+  a_lane_perm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) is_perm(
+      lane_im_inv_q
+  ) && is_perm(
+      lane_im_fwd_q
+  ) && is_perm(
+      lane_cim_inv_q
+  ) && is_perm(
+      lane_cim_fwd_q
+  ) && is_perm(
+      lane2_cim_inv_q
+  ) && is_perm(
+      lane2_im_fwd_q
+  ))
+  else $error("msf_clos_core: lane select is not a permutation");
+
+  // Both beats of a cell take the same path
+  a_cim_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tb_q.ph |-> cim_sel_q == $past(
+      cim_sel_q
+  ))
+  else $error("msf_clos_core: CIM select changed inside a cell");
+
+  a_com_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tb_q.ph |-> com_sel_q == $past(
+      com_sel_q
+  ))
+  else $error("msf_clos_core: COM select changed inside a cell");
+
+  a_im_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tb_q.ph |-> im_sel_q == $past(im_sel_q))
+  else $error("msf_clos_core: IM select changed inside a cell");
+
+  // Track the central points each input visits in every k m slots
+  logic [P-1:0][CP-1:0] visited_q;
+  logic [P-1:0][CP-1:0] visited_next;
+  logic                 visit_twice;
+  logic                 visit_all;
+
+  always_comb begin
+    visited_next = visited_q;
+    visit_twice  = 1'b0;
+    for (int unsigned r = 0; r < K; r++) begin
+      for (int unsigned p = 0; p < K; p++) begin
+        visit_twice |= visited_q[32'(cim_sel_q[p])*CFG.n+32'(im_sel_q[r])][r*K+p];
+        visited_next[32'(cim_sel_q[p])*CFG.n+32'(im_sel_q[r])][r*K+p] = 1'b1;
+      end
+    end
+    visit_all = 1'b1;
+    for (int unsigned port = 0; port < P; port++) begin
+      visit_all &= &visited_next[port];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      visited_q <= '0;
+    end else if (tb_q.ph) begin
+      visited_q <= tau_now == tau_t'(KM - 1) ? '0 : visited_next;
+    end
+  end
+
+  a_visit_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tb_q.ph |-> !visit_twice)
+  else $error("msf_clos_core: an input visited a central point twice in one frame");
+
+  a_visit_all :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tb_q.ph && tau_now == tau_t'(KM - 1) |-> visit_all)
+  else $error("msf_clos_core: an input missed a central point in a frame");
+`endif
+
 endmodule

@@ -156,6 +156,18 @@ module msf_fabric_cell
     .occ_slot_o(alloc_occ_slot)
   );
 
+  // Allocator and VOMQ bank occupancy cross-check
+  msf_occ_check #(
+    .CFG(CFG)
+  ) u_occ_check (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .alloc_occ_i     (alloc_occ),
+    .alloc_occ_slot_i(alloc_occ_slot),
+    .cp_occ_i        (cp_occ),
+    .cp_occ_slot_i   (cp_occ_slot)
+  );
+
   // Ingress and egress ports
   for (genvar port = 0; port < P; port++) begin : g_port
     msf_ingress_rx #(

@@ -1,0 +1,181 @@
+Clos core
+=========
+
+``msf_clos_core`` holds the time base of the fabric and the three
+bufferless stages: the IM and CIM crossbars in front of the VOMQ banks, the
+COM crossbar behind them, and the request and credit lanes of the plane. It
+has no arbitration. Every connection is a permutation chosen by the slot
+number, so the core only steers and registers.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``tb_o``
+     - out
+     - time base (real slot and phase), driven from flops
+   * - ``launch_i[P]``
+     - in
+     - launch bus of every port, indexed i n + s
+   * - ``cp_in_o[CP]``
+     - out
+     - cell into central point (r,p), indexed r k + p
+   * - ``cp_out_i[CP]``
+     - in
+     - cell out of central point (r,p), indexed r k + p
+   * - ``om_in_o[k][m]``
+     - out
+     - cell into OM j from COM r, indexed [j][r]
+   * - ``req_i[P]``
+     - in
+     - request message of every port, held for the slot
+   * - ``om_req_o[k][n]``
+     - out
+     - request messages at OM j, indexed [j][lane], lane = CIM r
+   * - ``om_crd_i[k][n]``
+     - in
+     - credit message of OM j for port s of IM (j - slot) mod k, indexed [j][s]
+   * - ``crd_o[P]``
+     - out
+     - credit message at every port, indexed i n + s
+
+Time base
+---------
+
+The slot counter is ``SLOT_W_MAX`` (10) bits wide and the phase toggles
+every cycle. Both reset to zero, so the first cycle after reset is phase 0
+of slot 0. ``tb_o`` comes straight from the counter flops and is the real
+slot of every unit.
+
+Schedule tables
+---------------
+
+The core never computes the schedule itself. At elaboration it calls
+``im_to_cim``, ``cim_to_out`` and ``com_to_om`` from ``msf_pkg`` for every
+slot of the k m slot period and every input, and inverts the results into
+select tables. At run time a table is indexed with the low bits of the slot
+counter, which is slot mod k m. A change of those functions therefore
+changes every crossbar and lane. The functions must be periodic in k m
+slots, and k m must be a power of two that divides 1,024. An elaboration
+check stops the build otherwise, and also when n, k and m differ.
+
+Cell path
+---------
+
+Every stage of every module is one instance of ``msf_clos_xbar``, a k x k
+crossbar whose outputs are each a k:1 multiplexer followed by a register,
+with a reset valid bit per output. The core holds four such instances per
+module index for the cells (IM, CIM, COM input and COM) and four for the
+lanes. The selects are registered one cycle ahead from the tables, so the
+data path of a stage is one multiplexer. The COM input register uses the
+identity select, which reduces to plain flops.
+
+.. list-table:: Cell timing
+   :header-rows: 1
+
+   * - Stage
+     - Input
+     - Select for
+     - Output
+   * - IM(i)
+     - ``launch_i`` in real slot T
+     - slot T
+     - IM register, one cycle later
+   * - CIM(r)
+     - IM register
+     - slot T (the slot of the beat's IM cycle)
+     - ``cp_in_o`` in real slot T + ``VOMQ_IN_OFS``, first beat in phase 0
+   * - COM input
+     - ``cp_out_i`` in real slot S + ``VOMQ_OUT_OFS``
+     - none
+     - COM input register, one cycle later
+   * - COM(r)
+     - COM input register
+     - service slot S
+     - ``om_in_o`` in real slot S + ``OM_IN_OFS``, first beat in phase 0
+
+IM(i) connects port (i,s) to CIM im_to_cim(s, T), CIM(r) connects input i
+to output cim_to_out(i, T), and COM(r) connects input p to OM
+com_to_om(p, S). Both beats of a cell take the same path, because the select
+of a stage changes only between the two beats of different cells. The
+offsets in ``msf_pkg`` must satisfy ``VOMQ_IN_OFS`` = 1,
+``OM_IN_OFS`` = ``VOMQ_OUT_OFS`` + 1 and ``LANE_LAT`` = 2, which is what the
+registers give. The core checks this at elaboration.
+
+The valid bit of every cell register is reset. The header and beats are
+not, so a consumer must qualify ``sop`` and the payload with ``vld``.
+
+Request and credit lanes
+------------------------
+
+A lane carries one message per slot, held for both cycles. Each lane
+register takes its input at the end of phase 1 and holds it for the whole
+next slot, so each of the two lane stages adds one slot.
+
+.. list-table:: Lane timing
+   :header-rows: 1
+
+   * - Direction
+     - Sent in real slot X
+     - Stage 1, held in slot X + 1
+     - Stage 2, held in slot X + 2
+   * - Request
+     - ``req_i[i n + s]``
+     - IM(i) output r = im_to_cim(s, X)
+     - CIM(r) output j = cim_to_out(i, X), on ``om_req_o[j][r]``
+   * - Credit
+     - ``om_crd_i[j][s]``
+     - CIM(r) input i with cim_to_out(i, X) = j, on lane r = im_to_cim(s, X)
+     - IM(i) output, on ``crd_o[i n + s]``
+
+A request therefore reaches OM (i + X) mod k, and OM j receives the
+messages of all ports of IM (j - X) mod k in the same slot. The COM passes
+the lanes straight through, so the lane number at the OM is the CIM the
+message crossed. Messages keep their source id, so the OM can read the
+sender from the message itself. A credit that OM j sends for port s of
+IM (j - X) mod k arrives at that port. Both lane stages use the selects of
+slot X, which are held in a second register for the second stage.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``a_im_perm``, ``a_cim_perm``, ``a_com_perm``, ``a_lane_perm``
+     - every stage select, cell and lane, is a permutation in every cycle
+   * - ``a_im_beats``, ``a_cim_beats``, ``a_com_beats``
+     - the select does not change between the two beats of a cell
+   * - ``a_visit_once``, ``a_visit_all``
+     - every input port reaches every central point exactly once in each
+       k m slot period
+
+Size
+----
+
+The cell stages hold four registers of P link words (357 bits each) at the
+IM, CIM, COM input and COM output, about 91,000 flops at 64 ports. This is
+the cost of registering every crossbar stage at 480 MHz. One cell crossbar
+instance holds k link words (2,856 flops at k = 8), so the core can be laid
+out as a set of small blocks. The lanes hold two registers of P messages in
+each direction.
+
+Verification
+------------
+
+``make unit-clos_core`` runs ``tb_clos_core``, which drives the 64-port,
+16-port and proof builds side by side for 3,000 slots each, past the wrap of
+the slot counter. The testbench writes out the schedule from the slot
+schedule table with its own arithmetic, tags every beat with its slot,
+source and phase, drives random valid bits on the launch buses and bank
+outputs, and checks every output beat of every slot against that model. It
+does the same for every request and credit lane, and it checks the time
+base. About 690,000 cell beats and 384,000 lane slots are checked in the
+64-port build.

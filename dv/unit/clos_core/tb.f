@@ -1,0 +1,4 @@
+-f rtl/common.f
+rtl/central/msf_clos_xbar.sv
+rtl/central/msf_clos_core.sv
+dv/unit/clos_core/tb_clos_core.sv

@@ -1,0 +1,4 @@
+-f rtl/common.f
+rtl/regs/msf_stats.sv
+rtl/regs/msf_regs.sv
+dv/unit/regs/tb_regs.sv
