@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/output.f
+dv/unit/om/tb_om.sv

@@ -1,0 +1,648 @@
+// Output module control block
+
+module msf_om_ctrl
+  import msf_pkg::*;
+#(
+    parameter  cfg_t        CFG             = CFG_64,
+    parameter  type         om_out_status_t = msf_pkg::om_out_status_t,
+    parameter  type         om_ev_t         = msf_pkg::om_ev_t,
+    parameter  int unsigned J_IDX           = 0,
+    localparam int unsigned LANES           = CFG.m,
+    localparam int unsigned OUTS            = CFG.n,
+    localparam int unsigned BANKS           = CFG.om_banks,
+    localparam int unsigned ROWS            = CFG.om_bank_rows,
+    localparam int unsigned LANE_W          = LANES > 1 ? $clog2(LANES) : 1,
+    localparam int unsigned OUT_W           = OUTS > 1 ? $clog2(OUTS) : 1,
+    localparam int unsigned BANK_W          = BANKS > 1 ? $clog2(BANKS) : 1,
+    localparam int unsigned ROW_W           = ROWS > 1 ? $clog2(ROWS) : 1
+) (
+    input  logic                                   clk_i,
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                   rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  tb_t                                    tb_i,
+    // Arriving headers, phase 0 of slot A
+    input  logic           [LANES-1:0]             in_vld_i,
+    input  logic           [LANES-1:0]             in_sop_i,
+    input  hdr_t           [LANES-1:0]             in_hdr_i,
+    // Corrected headers to store, phase 1 of slot A
+    output hdr_t           [LANES-1:0]             store_hdr_o,
+    // Bank writes in slot A + 3
+    output logic           [BANKS-1:0]             wr_en_o,
+    output logic           [BANKS-1:0][ ROW_W-1:0] wr_row_o,
+    output logic           [BANKS-1:0][LANE_W-1:0] wr_lane_o,
+    // Bank reads, phase 1 of slot R
+    output logic           [BANKS-1:0]             rd_en_o,
+    output logic           [BANKS-1:0][ ROW_W-1:0] rd_row_o,
+    output logic           [ OUTS-1:0]             rd_out_vld_o,
+    output logic           [ OUTS-1:0][BANK_W-1:0] rd_out_bank_o,
+    output logic           [ OUTS-1:0][ CLS_W-1:0] rd_out_cls_o,
+    // Read checks from the bank side, one cycle each
+    input  logic           [ OUTS-1:0]             chk_corr_i,
+    input  logic           [ OUTS-1:0]             chk_uncorr_i,
+    input  logic           [ OUTS-1:0]             chk_hdr_drop_i,
+    input  logic           [ OUTS-1:0]             chk_mismatch_i,
+    input  logic           [ OUTS-1:0]             eg_rdy_i,
+    output om_out_status_t [ OUTS-1:0]             status_o,
+    output om_ev_t                                 ev_o
+);
+
+  localparam int unsigned PLAN_W = $clog2(CFG.credit_cap_max + LANES + 16);
+  localparam int unsigned RANK_W = $clog2(LANES + 1);
+  localparam int unsigned FREE_W = $clog2(ROWS + 1);
+  localparam int unsigned OCC_W = $clog2(CFG.credit_cap_max + LANES + 1) + 1;
+  localparam int unsigned EV_W = 4;
+  localparam int unsigned EARLIEST = 4;
+
+  typedef logic [PLAN_W-1:0] plan_t;
+
+  // Address queue entry
+  typedef struct packed {
+    logic              dead;  // no cell, allocation failed
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+    logic [CLS_W-1:0]  cls;
+    plan_t             plan;
+  } entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
+
+  typedef enum logic [2:0] {
+    ARR_NONE,
+    ARR_WRITE,
+    ARR_VOID,
+    ARR_DROP,
+    ARR_ROUTE_BAD,
+    ARR_MODULE_BAD,
+    ARR_META_BAD
+  } arr_kind_e;
+
+  // Lane state down the write pipeline
+  typedef struct packed {
+    logic              wr;
+    logic [OUT_W-1:0]  out;
+    logic [CLS_W-1:0]  cls;
+    plan_t             plan;
+    logic [RANK_W-1:0] rank;
+  } lane_t;
+
+  logic  slot_end;
+  logic  phase0;
+  plan_t slot_now;
+
+  assign slot_end = tb_i.ph;
+  assign phase0   = !tb_i.ph;
+  assign slot_now = tb_i.slot[PLAN_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Header intake, phase 0 of slot A
+
+  route_t [LANES-1:0] dec_route;
+  meta_t  [LANES-1:0] dec_meta;
+  logic   [LANES-1:0] dec_route_ok;
+  logic   [LANES-1:0] dec_meta_ok;
+  logic   [LANES-1:0] dec_corr;
+
+  logic   [LANES-1:0] hd_vld_q;
+  route_t [LANES-1:0] hd_route_q;
+  meta_t  [LANES-1:0] hd_meta_q;
+  logic   [LANES-1:0] hd_route_ok_q;
+  logic   [LANES-1:0] hd_meta_ok_q;
+  logic   [LANES-1:0] hd_corr_q;
+
+  for (genvar a = 0; a < LANES; a++) begin : g_in
+    msf_hdr_dec u_dec (
+        .hdr_i     (in_hdr_i[a]),
+        .route_o   (dec_route[a]),
+        .meta_o    (dec_meta[a]),
+        .route_ok_o(dec_route_ok[a]),
+        .meta_ok_o (dec_meta_ok[a]),
+        .corr_o    (dec_corr[a])
+    );
+
+    msf_hdr_enc u_enc (
+        .route_i(hd_route_q[a]),
+        .meta_i (hd_meta_q[a]),
+        .hdr_o  (store_hdr_o[a])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hd_vld_q      <= '0;
+      hd_route_q    <= '0;
+      hd_meta_q     <= '0;
+      hd_route_ok_q <= '0;
+      hd_meta_ok_q  <= '0;
+      hd_corr_q     <= '0;
+    end else if (phase0) begin
+      hd_vld_q      <= in_vld_i & in_sop_i;
+      hd_route_q    <= dec_route;
+      hd_meta_q     <= dec_meta;
+      hd_route_ok_q <= dec_route_ok;
+      hd_meta_ok_q  <= dec_meta_ok;
+      hd_corr_q     <= dec_corr & in_vld_i & in_sop_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Classify and plan, phase 1 of slot A
+
+  arr_kind_e [LANES-1:0]             kind;
+  lane_t     [LANES-1:0]             cl_lane;
+  logic      [ OUTS-1:0][RANK_W-1:0] arr_count;
+  logic      [ OUTS-1:0][RANK_W-1:0] in_freed;
+  plan_t     [ OUTS-1:0]             ahead_q;
+  plan_t     [ OUTS-1:0]             ahead_d;
+  plan_t                             earliest;
+
+  assign earliest = slot_now + plan_t'(EARLIEST);
+
+  always_comb begin
+    for (int a = 0; a < LANES; a++) begin
+      logic [PORT_W-1:0] dst;
+      dst = hd_route_q[a].dst;
+      if (!hd_vld_q[a]) begin
+        kind[a] = ARR_NONE;
+      end else if (!hd_route_ok_q[a]) begin
+        kind[a] = ARR_ROUTE_BAD;
+      end else if (hd_route_q[a].vd) begin
+        kind[a] = ARR_VOID;
+      end else if (32'(dst >> OUT_W) != J_IDX) begin
+        kind[a] = ARR_MODULE_BAD;
+      end else if (hd_route_q[a].drp) begin
+        kind[a] = ARR_DROP;
+      end else if (!hd_meta_ok_q[a]) begin
+        kind[a] = ARR_META_BAD;
+      end else begin
+        kind[a] = ARR_WRITE;
+      end
+    end
+  end
+
+  // Rank each write among earlier writes to the same output
+  always_comb begin
+    arr_count = '0;
+    in_freed  = '0;
+    for (int a = 0; a < LANES; a++) begin
+      logic [OUT_W-1:0] out;
+      out             = hd_route_q[a].dst[OUT_W-1:0];
+      cl_lane[a].wr   = (kind[a] == ARR_WRITE);
+      cl_lane[a].out  = out;
+      cl_lane[a].cls  = hd_route_q[a].cls;
+      cl_lane[a].rank = arr_count[out];
+      cl_lane[a].plan = earliest + ahead_q[out] + plan_t'(arr_count[out]);
+      if (kind[a] == ARR_WRITE) begin
+        arr_count[out] = arr_count[out] + RANK_W'(1);
+      end
+      if (kind[a] == ARR_DROP || kind[a] == ARR_META_BAD) begin
+        in_freed[out] = in_freed[out] + RANK_W'(1);
+      end
+    end
+    for (int d = 0; d < OUTS; d++) begin
+      ahead_d[d] = (ahead_q[d] + plan_t'(arr_count[d]) == '0) ? '0 :
+          ahead_q[d] + plan_t'(arr_count[d]) - plan_t'(1);
+    end
+  end
+
+  // Lane state for slots A + 1, A + 2 and A + 3
+  lane_t [LANES-1:0] s1_q;
+  lane_t [LANES-1:0] s2_q;
+  lane_t [LANES-1:0] wb_q;
+  logic [LANES-1:0] wb_ok_q;
+  logic [LANES-1:0][BANK_W-1:0] wb_bank_q;
+  logic [LANES-1:0] wb_second_q;
+  logic [BANKS-1:0] wb_first_mask_q;
+  logic [BANKS-1:0] wb_second_mask_q;
+
+  logic [LANES-1:0] pick_wr;
+  logic [LANES-1:0] pick_ok;
+  logic [LANES-1:0][BANK_W-1:0] pick_bank;
+  logic [LANES-1:0] pick_second;
+  logic [LANES-1:0][PLAN_W-1:0] pick_plan;
+  logic [BANKS-1:0] pick_first_mask;
+  logic [BANKS-1:0] pick_second_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q          <= '0;
+      s1_q             <= '0;
+      s2_q             <= '0;
+      wb_q             <= '0;
+      wb_ok_q          <= '0;
+      wb_bank_q        <= '0;
+      wb_second_q      <= '0;
+      wb_first_mask_q  <= '0;
+      wb_second_mask_q <= '0;
+    end else if (slot_end) begin
+      ahead_q          <= ahead_d;
+      s1_q             <= cl_lane;
+      s2_q             <= s1_q;
+      wb_q             <= s2_q;
+      wb_ok_q          <= pick_ok;
+      wb_bank_q        <= pick_bank;
+      wb_second_q      <= pick_second;
+      wb_first_mask_q  <= pick_first_mask;
+      wb_second_mask_q <= pick_second_mask;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank allocation, slots A + 1 and A + 2
+
+  logic [BANKS-1:0][FREE_W-1:0] free_rows;
+  logic [LANES-1:0] s1_wr;
+  plan_t [LANES-1:0] s1_plan;
+  logic [LANES-1:0] s2_wr;
+  plan_t [LANES-1:0] s2_plan;
+
+  always_comb begin
+    for (int a = 0; a < LANES; a++) begin
+      s1_wr[a]   = s1_q[a].wr;
+      s1_plan[a] = s1_q[a].plan;
+      s2_wr[a]   = s2_q[a].wr;
+      s2_plan[a] = s2_q[a].plan;
+    end
+  end
+
+  msf_om_alloc #(
+      .CFG   (CFG),
+      .PLAN_W(PLAN_W)
+  ) u_alloc (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tb_i              (tb_i),
+      .arr_wr_i          (s1_wr),
+      .arr_plan_i        (s1_plan),
+      .free_i            (free_rows),
+      .pick_wr_o         (pick_wr),
+      .pick_ok_o         (pick_ok),
+      .pick_bank_o       (pick_bank),
+      .pick_second_o     (pick_second),
+      .pick_plan_o       (pick_plan),
+      .pick_first_mask_o (pick_first_mask),
+      .pick_second_mask_o(pick_second_mask)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Free rows, pops in phase 1 of slot A + 2 and phase 0 of slot A + 3
+
+  logic [BANKS-1:0] row_pop;
+  logic [BANKS-1:0][ROW_W-1:0] row_out;
+  logic [BANKS-1:0][ROW_W-1:0] first_row_q;
+  logic [BANKS-1:0] row_corr;
+  logic [BANKS-1:0] row_fatal;
+  logic [BANKS-1:0] row_push;
+  logic [BANKS-1:0][ROW_W-1:0] row_push_row;
+
+  assign row_pop = slot_end ? pick_first_mask : wb_second_mask_q;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_rows
+    msf_om_rows #(
+        .CFG(CFG)
+    ) u_rows (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .pop_i     (row_pop[b]),
+        .row_o     (row_out[b]),
+        .corr_o    (row_corr[b]),
+        .fatal_o   (row_fatal[b]),
+        .push_i    (row_push[b]),
+        .push_row_i(row_push_row[b]),
+        .free_o    (free_rows[b])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_row_q <= '0;
+    end else if (phase0) begin
+      first_row_q <= row_out;
+    end
+  end
+
+  // Steer the writes of slot A + 3, first writes in phase 0
+  always_comb begin
+    wr_en_o   = phase0 ? wb_first_mask_q : wb_second_mask_q;
+    wr_row_o  = row_out;
+    wr_lane_o = '0;
+    for (int a = 0; a < LANES; a++) begin
+      if (wb_q[a].wr && wb_ok_q[a] && (wb_second_q[a] == !phase0)) begin
+        wr_lane_o[wb_bank_q[a]] = LANE_W'(a);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Address queues, pushed at the end of slot A + 3
+
+  localparam int unsigned PUSH_W = $clog2(LANES + 1);
+
+  logic [OUTS-1:0][PUSH_W-1:0] push_cnt;
+  entry_t [OUTS-1:0][LANES-1:0] push_entry;
+  entry_t [OUTS-1:0] head;
+  logic [OUTS-1:0] head_vld;
+  logic [OUTS-1:0] aq_pop_q;
+  logic [OUTS-1:0] aq_corr;
+  logic [OUTS-1:0] aq_fatal;
+  logic [LANES-1:0] alloc_fail;
+
+  always_comb begin
+    push_cnt   = '0;
+    push_entry = '0;
+    for (int a = 0; a < LANES; a++) begin
+      entry_t entry;
+      alloc_fail[a] = wb_q[a].wr && !wb_ok_q[a];
+      entry.dead    = !wb_ok_q[a];
+      entry.bank    = wb_bank_q[a];
+      entry.row     = wb_second_q[a] ? row_out[wb_bank_q[a]] : first_row_q[wb_bank_q[a]];
+      entry.cls     = wb_q[a].cls;
+      entry.plan    = wb_q[a].plan;
+      if (wb_q[a].wr) begin
+        push_entry[wb_q[a].out][wb_q[a].rank[LANE_W-1:0]] = entry;
+        push_cnt[wb_q[a].out] = push_cnt[wb_q[a].out] + PUSH_W'(1);
+      end
+    end
+  end
+
+  for (genvar d = 0; d < OUTS; d++) begin : g_aq
+    msf_om_aq #(
+        .CFG    (CFG),
+        .ENTRY_W(ENTRY_W)
+    ) u_aq (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .slot_end_i  (slot_end),
+        .push_cnt_i  (push_cnt[d]),
+        .push_entry_i(push_entry[d]),
+        .pop_i       (aq_pop_q[d]),
+        .head_o      (head[d]),
+        .head_vld_o  (head_vld[d]),
+        .corr_o      (aq_corr[d]),
+        .fatal_o     (aq_fatal[d])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read scheduler, phase 0 of slot R
+
+  logic [OUTS-1:0] planned_q;
+  logic [OUTS-1:0] rd_vld_q;
+  logic [OUTS-1:0][BANK_W-1:0] rd_bank_q;
+  logic [OUTS-1:0][ROW_W-1:0] rd_row_q;
+  logic [OUTS-1:0][CLS_W-1:0] rd_cls_q;
+  logic [OUTS-1:0] rd_vld;
+  logic [OUTS-1:0] pop;
+  logic [OUTS-1:0] leave;
+  logic [OUTS-1:0] leave_q;
+  logic [OUTS-1:0][OCC_W-1:0] occ_q;
+
+  always_comb begin
+    logic [BANKS-1:0] taken;
+    rd_vld = '0;
+    pop    = '0;
+    leave  = '0;
+    taken  = wb_second_mask_q;
+
+    // Planned reads own their bank cycle
+    for (int d = 0; d < OUTS; d++) begin
+      if (planned_q[d] && head_vld[d] && head[d].dead) begin
+        pop[d]   = 1'b1;
+        leave[d] = 1'b1;
+      end else if (planned_q[d] && head_vld[d] && head[d].plan == slot_now) begin
+        if (eg_rdy_i[d]) begin
+          rd_vld[d] = 1'b1;
+          pop[d]    = 1'b1;
+          taken[head[d].bank] = 1'b1;
+        end else begin
+          leave[d] = 1'b1;
+        end
+      end
+    end
+
+    // Outputs off the plan take spare bank cycles, starting from a rotating output
+    for (int i = 0; i < OUTS; i++) begin
+      logic [OUT_W-1:0] d;
+      d = OUT_W'(i) + tb_i.slot[OUT_W-1:0];
+      if (!planned_q[d] && head_vld[d]) begin
+        if (head[d].dead) begin
+          pop[d] = 1'b1;
+        end else if (eg_rdy_i[d] && !taken[head[d].bank]) begin
+          rd_vld[d] = 1'b1;
+          pop[d]    = 1'b1;
+          taken[head[d].bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_vld_q  <= '0;
+      rd_bank_q <= '0;
+      rd_row_q  <= '0;
+      rd_cls_q  <= '0;
+      aq_pop_q  <= '0;
+      leave_q   <= '0;
+    end else if (phase0) begin
+      rd_vld_q <= rd_vld;
+      aq_pop_q <= pop;
+      leave_q  <= leave;
+      for (int d = 0; d < OUTS; d++) begin
+        rd_bank_q[d] <= head[d].bank;
+        rd_row_q[d]  <= head[d].row;
+        rd_cls_q[d]  <= head[d].cls;
+      end
+    end else begin
+      rd_vld_q <= '0;
+      aq_pop_q <= '0;
+      leave_q  <= '0;
+    end
+  end
+
+  // Bank reads in phase 1 of slot R, and the rows go back to their banks
+  always_comb begin
+    rd_en_o      = '0;
+    rd_row_o     = '0;
+    row_push     = '0;
+    row_push_row = '0;
+    for (int d = 0; d < OUTS; d++) begin
+      if (rd_vld_q[d]) begin
+        rd_en_o[rd_bank_q[d]]      = 1'b1;
+        rd_row_o[rd_bank_q[d]]     = rd_row_q[d];
+        row_push[rd_bank_q[d]]     = 1'b1;
+        row_push_row[rd_bank_q[d]] = rd_row_q[d];
+      end
+    end
+  end
+
+  assign rd_out_vld_o  = rd_vld_q;
+  assign rd_out_bank_o = rd_bank_q;
+  assign rd_out_cls_o  = rd_cls_q;
+
+  // ---------------------------------------------------------------------------
+  // Occupancy, plan state and status per output
+
+  logic [OUTS-1:0][RANK_W-1:0] fail_count;
+  logic [OUTS-1:0][4:0] freed_acc_q;
+  logic [OUTS-1:0][4:0] freed_now;
+
+  always_comb begin
+    fail_count = '0;
+    for (int a = 0; a < LANES; a++) begin
+      if (alloc_fail[a]) begin
+        fail_count[wb_q[a].out] = fail_count[wb_q[a].out] + RANK_W'(1);
+      end
+    end
+    for (int d = 0; d < OUTS; d++) begin
+      freed_now[d] = 5'(rd_vld_q[d]) + (slot_end ? 5'(in_freed[d]) + 5'(fail_count[d]) : 5'd0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occ_q       <= '0;
+      planned_q   <= '1;
+      freed_acc_q <= '0;
+      status_o    <= '0;
+    end else begin
+      for (int d = 0; d < OUTS; d++) begin
+        occ_q[d] <= occ_q[d] + (slot_end ? OCC_W'(arr_count[d]) - OCC_W'(fail_count[d]) : '0)
+            - OCC_W'(rd_vld_q[d]);
+      end
+      if (slot_end) begin
+        freed_acc_q <= '0;
+        for (int d = 0; d < OUTS; d++) begin
+          if (leave_q[d]) begin
+            planned_q[d] <= 1'b0;
+          end else if (!planned_q[d] && occ_q[d] == '0) begin
+            planned_q[d] <= 1'b1;
+          end
+          status_o[d].freed <= 4'(freed_acc_q[d] + freed_now[d]);
+          status_o[d].empty <= (occ_q[d] == '0);
+          status_o[d].stop  <= !planned_q[d] && (occ_q[d] != '0);
+        end
+      end else begin
+        for (int d = 0; d < OUTS; d++) begin
+          freed_acc_q[d] <= freed_acc_q[d] + freed_now[d];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events, summed over the slot
+
+  typedef struct packed {
+    logic [EV_W+1:0] corr;
+    logic [EV_W+1:0] uncorr;
+    logic [EV_W+1:0] hdr_drop;
+    logic [EV_W+1:0] void_drop;
+    logic [EV_W+1:0] mismatch;
+    logic            fatal;
+  } ev_sum_t;
+
+  ev_sum_t ev_acc_q;
+  ev_sum_t ev_now;
+  ev_sum_t ev_total;
+
+  function automatic logic [EV_W-1:0] saturate(input logic [EV_W+1:0] value);
+    return (value > (EV_W + 2)'(15)) ? EV_W'(15) : value[EV_W-1:0];
+  endfunction
+
+  always_comb begin
+    ev_now = '0;
+    for (int a = 0; a < LANES; a++) begin
+      if (slot_end) begin
+        ev_now.corr += (EV_W + 2)'(hd_corr_q[a]);
+        ev_now.void_drop += (EV_W + 2)'(kind[a] == ARR_VOID);
+        ev_now.hdr_drop  += (EV_W + 2)'(kind[a] == ARR_ROUTE_BAD || kind[a] == ARR_MODULE_BAD ||
+                                         kind[a] == ARR_META_BAD);
+        ev_now.fatal |= (kind[a] == ARR_ROUTE_BAD) || (kind[a] == ARR_MODULE_BAD) || alloc_fail[a];
+      end
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      ev_now.corr += (EV_W + 2)'(row_corr[b]);
+      ev_now.fatal |= row_fatal[b];
+    end
+    for (int d = 0; d < OUTS; d++) begin
+      ev_now.corr += (EV_W + 2)'(aq_corr[d]) + (EV_W + 2)'(chk_corr_i[d]);
+      ev_now.uncorr += (EV_W + 2)'(chk_uncorr_i[d]);
+      ev_now.hdr_drop += (EV_W + 2)'(chk_hdr_drop_i[d]);
+      ev_now.mismatch += (EV_W + 2)'(chk_mismatch_i[d]);
+      ev_now.fatal |= aq_fatal[d];
+    end
+    ev_total.corr      = ev_acc_q.corr + ev_now.corr;
+    ev_total.uncorr    = ev_acc_q.uncorr + ev_now.uncorr;
+    ev_total.hdr_drop  = ev_acc_q.hdr_drop + ev_now.hdr_drop;
+    ev_total.void_drop = ev_acc_q.void_drop + ev_now.void_drop;
+    ev_total.mismatch  = ev_acc_q.mismatch + ev_now.mismatch;
+    ev_total.fatal     = ev_acc_q.fatal | ev_now.fatal;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_acc_q <= '0;
+      ev_o     <= '0;
+    end else if (slot_end) begin
+      ev_acc_q        <= '0;
+      ev_o.ecc_corr   <= saturate(ev_total.corr);
+      ev_o.ecc_uncorr <= saturate(ev_total.uncorr);
+      ev_o.hdr_drop   <= saturate(ev_total.hdr_drop);
+      ev_o.void_drop  <= saturate(ev_total.void_drop);
+      ev_o.q_mismatch <= saturate(ev_total.mismatch);
+      ev_o.plane_err  <= '0;
+      ev_o.fatal      <= ev_total.fatal;
+    end else begin
+      ev_acc_q <= ev_total;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // The allocator works on exactly the lanes of slot A
+  a_pick_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_end |-> pick_wr == s2_wr)
+  else $error("msf_om_ctrl: allocator lanes out of step");
+
+  a_pick_plans :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_end |-> pick_plan == s2_plan)
+  else $error("msf_om_ctrl: allocator plans out of step");
+
+  for (genvar d = 0; d < OUTS; d++) begin : g_out_chk
+    a_plan_not_missed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        phase0 && planned_q[d] && head_vld[d] && !head[d].dead
+        |-> head[d].plan - slot_now < plan_t'(CFG.credit_cap_max + LANES + EARLIEST + 1))
+    else $error("msf_om_ctrl: output %0d holds a planned cell past its slot", d);
+
+    a_ahead_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(ahead_q[d]) <= CFG.credit_cap_max + LANES)
+    else $error("msf_om_ctrl: output %0d planned beyond its credit window", d);
+
+    a_occ_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(occ_q[d]) <= CFG.credit_cap_max)
+    else $error("msf_om_ctrl: output %0d holds more cells than its credits", d);
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_chk
+    a_one_read_per_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !phase0 |-> $onehot0(
+        rd_vld_q & bank_users(rd_bank_q, BANK_W'(b))
+    ))
+    else $error("msf_om_ctrl: two reads in bank %0d", b);
+
+    a_no_read_on_second_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !phase0 |-> !(rd_en_o[b] && wr_en_o[b]))
+    else $error("msf_om_ctrl: read and second write in bank %0d", b);
+  end
+
+  function automatic logic [OUTS-1:0] bank_users(input logic [OUTS-1:0][BANK_W-1:0] banks,
+                                                 input logic [BANK_W-1:0] bank);
+    logic [OUTS-1:0] users;
+    for (int d = 0; d < OUTS; d++) users[d] = (banks[d] == bank);
+    return users;
+  endfunction
+`endif
+
+endmodule
