@@ -197,6 +197,12 @@ after ``rst_ni`` rises is held with ``pready_o`` low until the fabric is out
 of reset and then completes normally. A transfer offered in the first cycle
 after reset is not accepted, because ``CTRL.ENABLE`` resets to zero.
 
+After reset the units clear their tables for 2,048 cycles. ``STATUS.INIT_DONE``
+is set when they are done. Until then ``tready`` stays low even if you have
+set ``CTRL.ENABLE``, and the outputs issue no credits. You can write every
+register during this time, and a write to ``CTRL.ENABLE`` takes effect when
+``STATUS.INIT_DONE`` sets.
+
 Release 1 has a single reset domain. Per-port reset under traffic is
 specified in the known-issues list as not built.
 
@@ -233,11 +239,16 @@ up to eight.
      - RO
      - build
      - [7:0] n, [15:8] k, [23:16] m
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] INIT_DONE: the units have cleared their tables after reset
    * - 0x0010
      - ``CTRL``
      - RW
      - 0
-     - [0] ENABLE: ingress accepts cells
+     - [0] ENABLE: ingress accepts cells once ``STATUS.INIT_DONE`` is set
    * - 0x0014
      - ``CREDIT_CAP``
      - RW

@@ -9,6 +9,7 @@
 #define MSF_ID                0x0000u
 #define MSF_VERSION           0x0004u
 #define MSF_BUILD             0x0008u
+#define MSF_STATUS            0x000Cu
 #define MSF_CTRL              0x0010u
 #define MSF_CREDIT_CAP        0x0014u
 #define MSF_IDLE_LIMIT        0x0018u
@@ -56,6 +57,9 @@
 /* Class weights for classes 1 to 3 in ALLOC_WEIGHT and CREDIT_WEIGHT */
 #define MSF_WEIGHT(cls, w)    (((uint32_t)(w) & 0xFFu) << (8u * ((uint32_t)(cls) - 1u)))
 #define MSF_WEIGHT_GET(v, cls) (((uint32_t)(v) >> (8u * ((uint32_t)(cls) - 1u))) & 0xFFu)
+
+/* STATUS fields */
+#define MSF_STATUS_INIT_DONE  (1u << 0)
 
 /* Interrupt bits of INT_STATUS, INT_ENABLE and INT_TEST */
 #define MSF_INT_ECC_UNCORR    (1u << 0)

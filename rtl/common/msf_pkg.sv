@@ -76,6 +76,9 @@ package msf_pkg;
   localparam int unsigned OM_IN_OFS = 4;  // service slot S reaches the OM in S + 4
   localparam int unsigned LANE_LAT = 2;  // plane message sent in X arrives in X + 2
 
+  // Cycles after reset in which units clear their tables, longest of all
+  localparam int unsigned INIT_CYCLES = 2048;
+
   // Time base
   typedef struct packed {
     logic [SLOT_W_MAX-1:0] slot;

@@ -42,6 +42,7 @@ module msf_regs
   localparam logic [15:0] ADDR_ID = 16'h0000;
   localparam logic [15:0] ADDR_VERSION = 16'h0004;
   localparam logic [15:0] ADDR_BUILD = 16'h0008;
+  localparam logic [15:0] ADDR_STATUS = 16'h000C;
   localparam logic [15:0] ADDR_CTRL = 16'h0010;
   localparam logic [15:0] ADDR_CREDIT_CAP = 16'h0014;
   localparam logic [15:0] ADDR_IDLE_LIMIT = 16'h0018;
@@ -122,6 +123,8 @@ module msf_regs
   logic [10:0] stat_addr_q;
 
   logic ctrl_en_q;
+  logic init_done_q;
+  logic [$clog2(INIT_CYCLES)-1:0] init_count_q;
   logic [7:0] credit_cap_q;
   logic [6:0] idle_limit_q;
   logic [15:0] idle_ret_time_q;
@@ -202,6 +205,10 @@ module msf_regs
       end
       ADDR_BUILD: begin
         rd_value = BUILD_VALUE;
+        wr_ok    = 1'b0;
+      end
+      ADDR_STATUS: begin
+        rd_value = 32'(init_done_q);
         wr_ok    = 1'b0;
       end
       ADDR_CTRL:             rd_value = 32'(ctrl_en_q);
@@ -293,6 +300,17 @@ module msf_regs
   assign pslverr_o   = pslverr_q;
   assign stat_rd_o   = stat_rd_q;
   assign stat_addr_o = stat_addr_q;
+
+  // Hold traffic off while the units clear their tables after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_count_q <= '0;
+      init_done_q  <= 1'b0;
+    end else if (!init_done_q) begin
+      init_count_q <= init_count_q + 1'b1;
+      init_done_q  <= &init_count_q;
+    end
+  end
 
   // Write the configuration registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -557,9 +575,12 @@ module msf_regs
     if (!rst_ni) begin
       cfg_o <= '0;
     end else begin
-      cfg_o.fabric_en <= ctrl_en_q;
-      cfg_o.credit_cap <= credit_cap_q;
-      cfg_o.idle_limit       <= idle_limit_q < 7'(credit_cap_q >> 1) ? idle_limit_q
+      // Present a zero cap until every unit has cleared its tables, so that no
+      // credit message reaches a port that would still discard it.
+      cfg_o.fabric_en <= ctrl_en_q && init_done_q;
+      cfg_o.credit_cap <= init_done_q ? credit_cap_q : '0;
+      cfg_o.idle_limit       <= !init_done_q ? '0
+                              : idle_limit_q < 7'(credit_cap_q >> 1) ? idle_limit_q
                                                                      : 7'(credit_cap_q >> 1);
       cfg_o.idle_ret_time <= idle_ret_time_q;
       cfg_o.credit_hold_time <= credit_hold_time_q;

@@ -288,8 +288,9 @@ module msf_fabric_cell
       .plane_err_o(crd_plane_err[om])
     );
 
+    // Pass the OM's slot-wide events in one cycle, since statistics count cycles
     always_comb begin
-      om_ev[om] = om_unit_ev[om];
+      om_ev[om] = tb.ph ? '0 : om_unit_ev[om];
       om_ev[om].plane_err = crd_plane_err[om];
     end
   end

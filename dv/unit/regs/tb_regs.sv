@@ -114,6 +114,7 @@ module tb_regs;
     add_reg('h0000, 32'h4D534643, '0, 0);
     add_reg('h0004, 32'h00010000, '0, 0);
     add_reg('h0008, {8'd0, 8'(CFG.m), 8'(CFG.k), 8'(CFG.n)}, '0, 0);
+    add_reg('h000C, 0, '0, 0);
     add_reg('h0010, 0, 32'h1, 1);
     add_reg('h0014, 128, 32'hFF, 1);
     add_reg('h0018, 64, 32'h7F, 1);
@@ -215,15 +216,29 @@ module tb_regs;
     end
   endtask
 
+  // Count cycles since reset for the table-clearing window
+  int unsigned init_edges;
+  bit cfg_live;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_edges = 0;
+    end else if (init_edges < INIT_CYCLES + 2) begin
+      init_edges++;
+    end
+    model['h000C] = 32'(init_edges >= INIT_CYCLES);
+    cfg_live = init_edges >= INIT_CYCLES + 1;
+  end
+
   // Configuration outputs follow the registers
   task automatic check_cfg();
     logic [7:0] cap;
     logic [6:0] idle;
     @(negedge clk);
     @(negedge clk);
-    cap  = model['h0014][7:0];
+    cap  = cfg_live ? model['h0014][7:0] : 8'd0;
     idle = model['h0018][6:0] < 7'(cap >> 1) ? model['h0018][6:0] : 7'(cap >> 1);
-    if (cfg.fabric_en != model['h0010][0]) $fatal(1, "cfg fabric_en");
+    if (cfg.fabric_en != (model['h0010][0] && cfg_live)) $fatal(1, "cfg fabric_en");
     if (cfg.credit_cap != cap) $fatal(1, "cfg credit_cap");
     if (cfg.idle_limit != idle) $fatal(1, "cfg idle_limit %0d expected %0d", cfg.idle_limit, idle);
     if (cfg.idle_ret_time != model['h001C][15:0]) $fatal(1, "cfg idle_ret_time");
@@ -598,7 +613,6 @@ module tb_regs;
     end
     begin
       logic [15:0] bad[] = '{
-          16'h000C,
           16'h0034,
           16'h0050,
           16'h008C,
