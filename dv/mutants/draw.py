@@ -38,7 +38,7 @@ TESTS = [
     (r"rtl/ingress/msf_(ingress_sched|isched_)", "unit-ingress_sched"),
     (r"rtl/central/msf_(slot_alloc|alloc_)", "unit-slot_alloc"),
     (r"rtl/central/msf_vomq_", "unit-vomq_bank"),
-    (r"rtl/central/msf_clos_", "test-allpairs"),
+    (r"rtl/central/msf_clos_", "unit-clos_core"),
     (r"rtl/output/msf_om", "unit-om"),
     (r"rtl/output/msf_credit_", "unit-credit_sched"),
     (r"rtl/output/msf_egress", "unit-egress"),

@@ -22,11 +22,18 @@ run_one() {
   mkdir -p "$work"
   rsync -a --exclude build --exclude .git "$root/" "$work/src/"
 
-  # Check the drawn line is still there
-  local current
-  current=$(sed -n "${line}p" "$work/src/$file" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
-  if [ "$current" != "$old" ]; then
-    echo "$id GONE $file:$line" > "$work/result"
+  # Find the drawn line, following it if edits above have moved it
+  line=$(OLD="$old" LINE="$line" python3 - "$work/src/$file" <<'PY'
+import os, sys
+lines = [text.strip() for text in open(sys.argv[1]).read().split("\n")]
+want, at = os.environ["OLD"], int(os.environ["LINE"])
+hits = [number + 1 for number, text in enumerate(lines) if text == want]
+print(min(hits, key=lambda hit: abs(hit - at)) if hits else 0)
+PY
+)
+  if [ "$line" = 0 ]; then
+    echo "$id GONE $file" > "$work/result"
+    echo "mutants: $id GONE ($file)"
     return
   fi
 
