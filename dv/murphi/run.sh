@@ -1,0 +1,119 @@
+#!/usr/bin/env bash
+# Protocol model runs
+
+set -u
+
+if [ $# -ne 1 ]; then
+  echo "usage: $0 <builddir>" >&2
+  exit 2
+fi
+
+here=$(cd "$(dirname "$0")" && pwd)
+build=$1
+limit=300
+failures=0
+known=0
+
+# Check the tools
+for tool in rumur cc timeout; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "model: $tool not found" >&2
+    exit 1
+  fi
+done
+mkdir -p "$build"
+
+# Run one configuration of a model
+#   run_model NAME SOURCE EXPECT OVERRIDE...
+# EXPECT is "pass" or the exact error message of a known counterexample.
+# Each OVERRIDE is "CONST value" and must match one constant of SOURCE.
+run_model() {
+  local name=$1
+  local source=$2
+  local expect=$3
+  shift 3
+  local model="$build/$name.m"
+  local log="$build/$name.log"
+
+  cp "$here/$source" "$model"
+  local override
+  for override in "$@"; do
+    local const=${override%% *}
+    local value=${override#* }
+    if ! grep -q "^  $const: " "$model"; then
+      echo "model $name: no constant $const in $source"
+      failures=$((failures + 1))
+      return
+    fi
+    sed -i "s/^  $const: [^;]*;/  $const: $value;/" "$model"
+  done
+
+  echo "model $name: generating and compiling"
+  if ! rumur --threads 2 --deadlock-detection stuck "$model" --output "$build/$name.c" \
+    > "$build/$name.gen.log" 2>&1; then
+    echo "model $name: FAIL, rumur rejected the model"
+    tail -5 "$build/$name.gen.log"
+    failures=$((failures + 1))
+    return
+  fi
+  if ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread > "$build/$name.cc.log" 2>&1; then
+    echo "model $name: FAIL, verifier did not compile"
+    tail -5 "$build/$name.cc.log"
+    failures=$((failures + 1))
+    return
+  fi
+
+  echo "model $name: checking (limit ${limit}s)"
+  local start=$SECONDS
+  timeout "$limit" "$build/$name" > "$log" 2>&1
+  local rc=$?
+  local took=$((SECONDS - start))
+  local states
+  states=$(grep -A2 "State Space Explored" "$log" | tail -1 | sed 's/^[[:space:]]*//')
+  local error
+  error=$(grep -A2 "error trace for the error" "$log" | tail -1 | sed 's/^[[:space:]]*//')
+
+  if [ "$rc" -eq 124 ]; then
+    echo "model $name: FAIL, still running after ${limit}s"
+    failures=$((failures + 1))
+  elif [ "$expect" = "pass" ]; then
+    if [ "$rc" -eq 0 ] && grep -q "No error found" "$log"; then
+      echo "model $name: pass in ${took}s, $states"
+      grep "cover " "$log" | sed "s/^[[:space:]]*/model $name:   /"
+    else
+      echo "model $name: FAIL (exit $rc) ${error:-see $log}"
+      grep "not hit" "$log" | sed "s/^[[:space:]]*/model $name:   /"
+      failures=$((failures + 1))
+    fi
+  elif [ "$error" = "$expect" ]; then
+    echo "model $name: KNOWN ISSUE reproduced in ${took}s: $error"
+    known=$((known + 1))
+  else
+    echo "model $name: FAIL, expected the known error \"$expect\", got \"${error:-none}\""
+    failures=$((failures + 1))
+  fi
+}
+
+# Request and credit plane
+run_model plane_classes plane.m pass \
+  "NSRC 1" "LANE_CAP 1"
+run_model plane_lane plane.m pass \
+  "NSRC 1" "NCLS 1"
+run_model plane_sources plane.m pass \
+  "NCLS 1" "LANE_CAP 1" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "CELL_BUDGET 1" "HOLD_BUDGET 0"
+run_model plane_flush_idle plane.m "OM: returned credits beyond granted" \
+  "NSRC 1" "LANE_CAP 1" "FLUSH_IDLE 1"
+run_model plane_port_reset plane.m "OM: requested count moved backwards" \
+  "NSRC 1" "LANE_CAP 1" "PORT_RESET 1"
+
+# Allocator and port pipeline
+run_model pipeline_order pipeline.m pass \
+  "SIDE_CELLS 0" "DROPS 0" "CHECK_PROGRESS 0"
+run_model pipeline_choice pipeline.m pass \
+  "OTHER_CELLS 0"
+
+echo "model: $failures failed, $known known issues reproduced"
+if [ "$failures" -ne 0 ]; then
+  exit 1
+fi
+echo "model: passed"
