@@ -283,7 +283,7 @@ module msf_credit_lane
     iw          = word;
     budget      = budget_i[req_op_q.im][req_op_q.out][req_op_q.cls];
     granted     = cw.allow - CTR_W'(budget);
-    parked      = iw.park + CTR_W'(park_pend_i[req_op_q.im][req_op_q.out]);
+    parked      = iw.park + CTR_W'(park_pend_i[req_op_q.im][N_W'(req_op_q.out)]);
     holding     = parked - iw.used - iw.back;
     change      = '0;
     delta       = '0;
@@ -472,7 +472,7 @@ module msf_credit_lane
     end else begin
       out       = SUB_W'(32'(crd_op_q.ctr) - GrantCtrs);
       budget    = '0;
-      value     = iw.park + CTR_W'(park_pend_i[crd_op_q.im][out]);
+      value     = iw.park + CTR_W'(park_pend_i[crd_op_q.im][N_W'(out)]);
       last_sent = iw.sent;
       iw.sent   = value;
       crd_wdata = iw;
@@ -555,6 +555,12 @@ module msf_credit_lane
   assign up_delta_o[1] = up_crd_delta;
 
 `ifndef SYNTHESIS
+  // Check the clear fits the fabric's reset hold
+  initial begin
+    assert (Depth <= INIT_CYCLES)
+    else $fatal(1, "msf_credit_lane: table clear longer than INIT_CYCLES");
+  end
+
   a_budget_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     up_vld_o[0] && up_vld_o[1] && up_im_o[0] == up_im_o[1] && up_out_o[0] == up_out_o[1]

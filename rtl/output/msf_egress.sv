@@ -304,6 +304,12 @@ module msf_egress
   end
 
 `ifndef SYNTHESIS
+  // Check the clear fits the fabric's reset hold
+  initial begin
+    assert (FlowCount <= INIT_CYCLES)
+    else $fatal(1, "msf_egress: table clear longer than INIT_CYCLES");
+  end
+
   a_second_beat_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_vld_q |-> second_beat)
   else $error("msf_egress %0d: second beat missing", PORT_IDX);
