@@ -9,7 +9,10 @@ VFLAGS_COMMON := --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial 
 
 UNIT_TESTS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 
-.PHONY: all ci lint test elab model mutants mutants-all unit-tests $(addprefix unit-,$(UNIT_TESTS)) clean
+ELAB_TOPS ?= msf_fabric_cell_16
+export ELAB_TOPS
+
+.PHONY: all ci lint lint-64 elab-64 test elab model mutants mutants-all unit-tests $(addprefix unit-,$(UNIT_TESTS)) clean
 
 all: lint test elab
 
@@ -17,7 +20,16 @@ all: lint test elab
 ci: lint test elab mutants
 
 # Lint -----------------------------------------------------------------------
-LINT_TOPS := msf_fabric_cell_64 msf_fabric_cell_16
+# The 64-port build needs about 9 GB and over ten minutes in each tool, so CI
+# checks the 16-port build and lint-64 / elab-64 run the full size on demand.
+LINT_TOPS ?= msf_fabric_cell_16
+
+lint-64:
+	@$(MAKE) --no-print-directory lint LINT_TOPS=msf_fabric_cell_64
+
+elab-64:
+	@mkdir -p $(BUILD)/elab
+	@ELAB_TOPS=msf_fabric_cell_64 bash syn/elab.sh $(BUILD)/elab
 
 lint:
 	@set -e; for top in $(LINT_TOPS); do \

@@ -28,9 +28,16 @@ Findings
        one eighth of line rate.
      - critical
      - IM rotation (s + t + f) with the frame number f, so every input
-       visits every central point.
-     - ``make perf`` (permutation pattern); ``make throughput`` (permutation
-       pattern); the visit assertion in ``msf_clos_core``
+       visits every central point. This is not enough: in a frame all inputs
+       bound for one OM share one diagonal of central points, a VOMQ takes
+       up to k cells in one frame, and the hold of 1 + k q slots then
+       throttles each single flow. The rotation (s + t + f + i) lifts this
+       permutation to 0.91 but drops the transpose IP(i,s) to OP(s,i) to
+       0.24, and every rotation of that family has such a permutation. The
+       miss is listed.
+     - ``make perf`` (permutation 0.24 of offered, still open);
+       ``make throughput`` (permutation, still open); the visit assertion in
+       ``msf_clos_core`` and ``make unit-clos_core``
    * - D2
      - Letting a cell enter a fuller VOMQ whenever its departure still
        follows its predecessor's ratchets VOMQ depth and throughput falls to
@@ -59,8 +66,8 @@ Findings
      - critical
      - Cells sent on idle credits are not requested. The use travels in the
        idle-used counter per (source, output), which is resynchronized.
-     - top-level test of one cell per source per class followed by a class-0
-       stream; outstanding-credit assertion in ``msf_credit_sched``
+     - ``harness-idle-class``; outstanding-credit assertion in
+       ``msf_credit_sched``
    * - D5
      - A double-bit header error left a cell's output unknown, a lost
        returned message or a port reset leaked credits, and an output could
@@ -80,24 +87,25 @@ Findings
      - SECDED on every pointer and state memory. Every dequeue checks
        destination and class against its queue. The egress drops repeated
        or old sequence numbers.
-     - ``make unit-voq_mgr`` (mismatch injection); ``make unit-om``;
-       ``make unit-egress`` (repeat and old numbers). Injection at the top
-       level is *planned*.
+     - ``make unit-voq_mgr`` (mismatch and state-memory injection);
+       ``make unit-om``; ``make unit-egress`` (repeat and old numbers).
+       Injection at the top level is *planned*.
    * - D7
      - An output whose egress stalled for a few slots left the plan and
        never came back under load, running at about 57 percent.
      - major
      - While off the plan the output's credit scheduler issues no credits
        until its queue empties, then the output plans again.
-     - ``make unit-om`` (stall and release under load); top-level egress
-       stall test
+     - ``make unit-om`` (stall and release under load);
+       ``harness-egress-stall``
    * - D8
      - With the cap at 32, idle credits parked at 32 sources that never used
        them stopped a 33rd source's flow; lowering the cap did the same.
      - major
      - Idle credits at most half the cap. A port returns an idle credit
        unused for a programmable time while its output is starved.
-     - ``make unit-credit_sched`` (cap 32); top-level cap tests
+     - ``make unit-credit_sched`` (cap 32); ``harness-credit-cap32``;
+       ``harness-cap-change``
    * - D9
      - ON-OFF bursts of mean 30 at 0.98 load need more than the 1,024-cell
        ingress buffer even in an ideal output-queued switch.
@@ -117,7 +125,9 @@ Findings
        4.16 ns slot.
      - major
      - Banks ranked from the previous slot's counts, then a find-first chain.
-     - ``make unit-om``; timing in ``make synth`` is *planned*
+     - ``make unit-om``; timing in ``make synth`` is *planned*. A generic
+       synthesis of the bank allocator alone gave about 171,000 gates, far
+       over the leaf budget, which is listed.
    * - D12
      - One VOQ state table would need an enqueue, a launch, a credit update
        and a request update every slot, four read-modify-writes against two.
@@ -153,7 +163,7 @@ Second reading of the plan
      - A port returns the granted credits of a VOQ whose credited head has
        not launched for ``CREDIT_HOLD_TIME`` slots and requests them again,
        so the output serves the other sources meanwhile.
-     - top-level starvation test; ``make unit-ingress_sched``
+     - ``harness-starvation``; ``make unit-ingress_sched`` (hold case)
    * - R2
      - Cell-by-cell credits interleave jumbo packets of 144 cells, so the
        packet build would need a reassembly memory far beyond the cap.
@@ -180,7 +190,8 @@ Second reading of the plan
      - major
      - Ports report launchable flows as well as cells, and the allocator
        subtracts its grants with q of one or more from the flows.
-     - ``make unit-slot_alloc``; void counts in ``make throughput``
+     - ``make unit-slot_alloc`` (held flow in flight); void counts in
+       ``make throughput``
    * - R5
      - An idle credit returned on a timeout is never parked again, or a
        flushed cell's returned credit parks a second one, and later lone

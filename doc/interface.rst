@@ -145,6 +145,12 @@ above or is disabled in ``PORT_EN_OUT`` (bad destination), when its class is
 including the next beat with ``tlast`` set, and then expects a new cell. A
 first beat with ``tlast`` set is a malformed one-beat cell.
 
+Every dropped cell is counted once. A malformed cell counts as malformed
+only. A well-formed cell with both a bad destination and a bad class counts
+as a bad destination. A cell refused while no buffer cell is free counts as
+buffer-full, and otherwise as a threshold drop. A dequeued cell counted as a
+queue mismatch is not also counted as a header drop.
+
 An accepted cell is delivered exactly once on the egress port of its
 destination, or counted in one drop counter. Cells of one (source,
 destination, class) leave in the order they arrived. Cells of different

@@ -429,10 +429,46 @@ tuser.
 Zero-load latency
 -----------------
 
-.. list-table:: Zero-load path of a cell holding an idle credit
+The table follows a lone cell whose port holds an idle credit for its
+output, from its first beat at the ingress to its first beat at the egress.
+Stages set by a pipeline offset are exact. The others are taken from the
+unit chapters, and w is the VOMQ wait of 1 to k slots.
+
+.. list-table:: Zero-load path
    :header-rows: 1
 
    * - Stage
      - Cycles
-   * - to be measured by ``make latency``
+     - Set by
+   * - receiver, both beats and the header build
+     - 3
+     - ``msf_ingress_rx``
+   * - buffer write and enqueue report
+     - 3 to 4
+     - ``msf_voq_mgr``, slot alignment
+   * - credited cell counted in the report
+     - 2
+     - ``msf_ingress_sched``
+   * - report to launch
+     - 14
+     - ``RPT_AHEAD``
+   * - launch to VOMQ bank
+     - 2
+     - ``VOMQ_IN_OFS``
+   * - VOMQ wait, read and COM
+     - 2 w + 6
+     - ``vomq_wait``, ``VOMQ_OUT_OFS``, ``OM_IN_OFS``
+   * - OM write, planned read and egress FIFO
+     - 12
+     - ``msf_om``
+   * - egress output register
+     - 2 to 3
+     - ``msf_egress``
+   * - total
+     - about 45 + 2 w
      -
+
+That gives 47 to 53 cycles at k = 4 and 47 to 61 cycles at k = 8, against
+the requirement of 80. ``make latency`` measured 47 to 54 cycles (mean 51.5)
+on the 16-port build, with the idle credits in place and again after a quiet
+period longer than ``IDLE_RET_TIME``.

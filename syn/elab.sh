@@ -7,7 +7,7 @@ mkdir -p "$out"
 command -v yosys >/dev/null || { echo "elab: yosys not found"; exit 1; }
 
 # Check both shipped builds, the 16-port one flattened for loops across units
-for top in msf_fabric_cell_64 msf_fabric_cell_16; do
+for top in ${ELAB_TOPS:-msf_fabric_cell_16}; do
   echo "elab: reading $top"
   flat=""
   if [ "$top" = msf_fabric_cell_16 ]; then
@@ -21,6 +21,8 @@ for top in msf_fabric_cell_64 msf_fabric_cell_16; do
       select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr;
       $flat
       check -assert;
+      opt_expr -mux_undef;
+      opt_clean;
       write_rtlil $out/$top.il;
       stat -top $top" > "$out/$top.stdout" 2>&1; then
     echo "elab: $top failed"

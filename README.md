@@ -37,7 +37,7 @@ two-cycle slot, so each port moves one 64-byte cell per slot.
 The test command is
 
 ```
-make ci
+make -j4 JOBS=2 ci
 ```
 
 which runs `make lint`, `make test`, `make elab` and `make mutants`.
@@ -52,6 +52,45 @@ Verilator 5.052, Yosys with `read_slang`, and slang must be on `PATH`.
 | `make mutants` | the mutant rows of units whose own tests pass |
 | `make model` | the two Murphi protocol models (outside CI) |
 | `make perf` | the slot-level performance model (outside CI) |
+
+## Features
+
+- Cell build with 64 AXI4-Stream ingress and egress ports of 256 bits,
+  APB4 registers, interrupt and statistics counters (`CFG_64`), and the same
+  RTL at 16 ports (`CFG_16`) and at the proof size (`CFG_PROOF`).
+- Slot schedule of the Clos core from the functions in `msf_pkg`, with every
+  stage a permutation in every slot (asserted).
+- Slot allocator with exact VOMQ occupancy, in-flight subtraction, class 0
+  strict and weighted classes 1 to 3, shortest VOMQ with round-robin ties,
+  and the hold-down per flow at the ingress.
+- End-to-end credits with a cap of up to 128 per output, idle credits,
+  increment and absolute plane messages, credit-hold and idle returns.
+- Shared OM buffer in single-port banks with planned departures and a
+  write-bank allocator, with the off-plan stop of the credit scheduler.
+- SECDED on every cell memory, header routing fields stored twice,
+  sequence check per (source, class) at the egress.
+
+## Measured results
+
+All top-level figures are from the 16-port build. The 64-port harness does
+not fit this machine's memory (see doc/known_issues.rst).
+
+| Figure | Target | Result | Measured by |
+|---|---|---|---|
+| zero-load latency, idle credits in place | at most 80 cycles | 47 to 54 cycles | `make latency MEASURE_PORTS=16` |
+| zero-load latency after a quiet period | at most 80 cycles | 48 to 54 cycles | `make latency MEASURE_PORTS=16` |
+| isolation, background mean delay | within 10% | ratio 1.003, no loss | `make isolation MEASURE_PORTS=16` |
+| throughput, uniform 0.98 | within 1%, no drops | 0.9999, no drops | `make throughput MEASURE_PORTS=16` |
+| throughput, diagonal 0.6 | within 1%, no drops | 1.0000, no drops | `make throughput MEASURE_PORTS=16` |
+| throughput, flows into one OM | within 1%, no drops | 0.9999, no drops | `make throughput MEASURE_PORTS=16` |
+| throughput, ON-OFF bursts of 10 | within 1%, no drops | 0.9743 (miss) | `make throughput MEASURE_PORTS=16` |
+| throughput, ON-OFF bursts of 30 | within 1%, no drops | 0.9342 with drops (miss; the reference model drops too) | `make throughput MEASURE_PORTS=16` |
+| throughput, hot spot | within 1%, no drops | 0.9570 with drops (miss) | `make throughput MEASURE_PORTS=16` |
+| throughput, permutation of review finding D1 | within 1%, no drops | 0.4463 with drops (miss) | `make throughput MEASURE_PORTS=16` |
+
+The slot-level model (`make perf`) gives the 64-port figures of the same
+patterns in doc/perf_model.rst. Synthesis and layout have not been run, so
+no clock or area figure is claimed.
 
 ## Status
 
