@@ -102,13 +102,13 @@ them, so such a change can only come from the protocol itself.
      - 2
      - 1
      - flush also drops cells riding an idle credit
-     - known issue 1
+     - counterexample 1
    * - ``plane_port_reset``
      - 1
      - 2
      - 1
      - port 0 may reset its counters once
-     - known issue 2
+     - counterexample 2
 
 The cap is 2, so the idle limit is 1. Every pass reaches each of the covers
 that its configuration allows (output at its cap, a cell on an idle credit,
@@ -257,7 +257,7 @@ returns the credits of flushed cells through the returned counter, but the
 OM accepts a returned change only up to what it has granted less what it
 counts as returned, and an idle credit was never granted. The change is
 discarded as a plane error and the credit stays outstanding for good. This
-is known issue 1 (``plane_flush_idle``). The shortest case is:
+is counterexample 1 (``plane_flush_idle``). The shortest case is:
 
 * state: one port, no cells, nothing outstanding,
 * messages: the OM parks an idle credit and the port sees it, a class-0 cell
