@@ -28,6 +28,11 @@ Targets missed
        in the model 0.988, 0.964 and 0.926 for bursts of 10, bursts of 30 and
        diagonal (``make perf``). Bursts of 30 also overflow the reference
        model's 1,024-cell buffer (review finding D9).
+   * - Hot spot at 16 ports
+     - 0.957 of offered against 0.9996 in the reference model. The outputs
+       sit at their credit cap only 3 to 5 percent of the time, so the cap is
+       not the limit. The cause in the allocator and hold-down path is not
+       found yet.
    * - Throughput of many flows into one OM at 64 ports
      - 0.955 in the model (``make perf``). The plane carries one counter per
        message and meets each OM every k slots, which limits the credit rate
@@ -88,6 +93,26 @@ Not built
    * - ``make synth`` and ``make pnr`` with ASAP7 macros
      - Not run. No timing or area figure is claimed, so the 480 MHz target
        is unchecked for every unit.
+
+Protocol counterexamples
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - A dropped cell that rode an idle credit leaks that credit
+     - ``make model`` (counterexample 1). The port returns the credit through
+       the returned counter of its class, but the OM accepts returns only up
+       to granted less returned, so the output's outstanding count stays one
+       too high for good. In the cell build this needs a header error or a
+       queue mismatch on an idle-credited cell. The fix is a return path for
+       idle-credited cells, tested by a directed case of one idle-credited
+       cell with a header error.
+   * - A reset of one port's counters breaks the plane
+     - ``make model`` (counterexample 2). Per-port reset is not built, and it
+       needs the handshake of review case R3.
 
 Weaknesses found by reasoning
 -----------------------------
