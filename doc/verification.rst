@@ -479,6 +479,27 @@ Known issues
        64-port figures are not measured
      - ``make throughput``, ``make latency``, ``make isolation``
 
+Planned tests for later builds
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - jumbo interleave (packet build)
+     - sixteen sources each send one 9,216-byte packet to one output and
+       class; every packet is reassembled without the reassembly memory
+       overflowing and without a timeout (review case R2)
+   * - per-port reset under traffic
+     - an ingress port is reset while the OMs run; no output issues beyond
+       its cap, no credit is lost for good, no cell of a flow overtakes an
+       older one, and no good cell is dropped as old at the egress (review
+       case R3)
+   * - idle-credited cell with a header error
+     - the credit of a dropped cell that rode an idle credit returns to its
+       output (plane model counterexample 1)
+
 Known limitations
 -----------------
 
