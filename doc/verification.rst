@@ -382,10 +382,11 @@ Results
 ~~~~~~~
 
 The 64-port model has not been built (see Builds), so no figure below is a
-64-port figure. The 16-port figures were measured on the RTL in the working
-tree during testbench bring-up, seed 1, with ``CTRL.ENABLE`` written 2,000
-cycles after reset. The 16-port patterns are scaled as described in Traffic
-patterns (hot spot to (src + 8) mod 16, permutation over 4 x 4 modules).
+64-port figure. The 16-port figures were measured on the final RTL, seed 1,
+with ``CTRL.ENABLE`` written 2,000 cycles after reset and taking effect when
+``STATUS.INIT_DONE`` sets. The 16-port patterns are scaled as described in
+Traffic patterns (hot spot to (src + 8) mod 16, permutation over 4 x 4
+modules).
 
 .. list-table::
    :header-rows: 1
@@ -397,37 +398,37 @@ patterns (hot spot to (src + 8) mod 16, permutation over 4 x 4 modules).
      - Measured by
    * - uniform, delivered / offered
      - 0.99, no drops
-     - 0.9999, no drops (met)
-     - 1.0000, no drops
+     - 1.0001, no drops (met)
+     - 1.0001, no drops
      - ``make throughput MEASURE_PORTS=16``
    * - ON-OFF burst 10
      - 0.99, no drops
-     - 0.9743, no drops (miss)
-     - 0.9887, no drops
+     - 0.9745, no drops (miss)
+     - 0.9890, no drops
      - ``make throughput MEASURE_PORTS=16``
    * - ON-OFF burst 30
      - 0.99, no drops
-     - 0.9342, 11,809 drops (miss)
-     - 0.9824, 31 drops
+     - 0.9338, 12,098 drops (miss)
+     - 0.9827, 31 drops
      - ``make throughput MEASURE_PORTS=16``
    * - unbalanced 0.6
      - 0.99, no drops
-     - 1.0000, no drops (met)
-     - 1.0000, no drops
+     - 1.0002, no drops (met)
+     - 1.0001, no drops
      - ``make throughput MEASURE_PORTS=16``
    * - hot spot
      - 0.99, no drops
-     - 0.9570, 3,223 drops (miss)
-     - 0.9996, no drops
+     - 0.9569, 3,482 drops (miss)
+     - 0.9997, no drops
      - ``make throughput MEASURE_PORTS=16``
    * - flows into one OM
      - 0.99, no drops
-     - 0.9999, no drops (met)
-     - 0.9997, no drops
+     - 1.0000, no drops (met)
+     - 0.9998, no drops
      - ``make throughput MEASURE_PORTS=16``
    * - permutation of finding D1
      - 0.99, no drops
-     - 0.4463, 173,689 drops (miss)
+     - 0.4463, 173,714 drops (miss)
      - 1.0000, no drops
      - ``make throughput MEASURE_PORTS=16``
    * - zero-load latency, idle credits
@@ -442,15 +443,15 @@ patterns (hot spot to (src + 8) mod 16, permutation over 4 x 4 modules).
      - ``make latency MEASURE_PORTS=16``
    * - isolation, background mean delay
      - within 10%, no background loss
-     - 70.70 to 70.90 cycles, ratio 1.003, no loss (met)
+     - 70.70 to 70.89 cycles, ratio 1.003, no loss (met)
      - 2.40 to 2.40 cycles
      - ``make isolation MEASURE_PORTS=16``
 
-Every throughput run except flows into one OM and the permutation, and the
-isolation run, also fail the void reconciliation (``OM_VOID`` counts twice ``VOID_SENT``).
-The delivered / offered figures count deliveries and offers inside the same
-window, so a backlog that grows during the window lowers them even for the
-reference model, as the bursty patterns show.
+Every run reconciles every accepted cell with the drop counters, and the
+voids sent equal the voids discarded. The delivered / offered figures count
+deliveries and offers inside the same window, so a backlog that grows during
+the window lowers them even for the reference model, as the bursty patterns
+show.
 
 Known issues
 ~~~~~~~~~~~~
@@ -460,23 +461,16 @@ Known issues
 
    * - Issue
      - Seen in
-   * - traffic offered right after ``CTRL.ENABLE`` trips the ingress
-       scheduler assertion ``a_no_grant_in_init``
-     - ``harness-enable-after-reset``
    * - RAM address assertions fire in the first clock of reset with random
        initial state on seed 2
      - ``harness-rx-errors HARNESS_SEED=2``
-   * - ``OM_VOID`` counts twice ``VOID_SENT``
-     - ``harness-backpressure``, ``harness-cap-change``,
-       ``harness-egress-stall``, ``harness-random``, ``make throughput``,
-       ``make isolation``
    * - the permutation of finding D1 runs at 0.45 of offered with
        threshold and buffer-full drops
      - ``make throughput``
    * - throughput misses on ON-OFF bursts and hot spot
      - ``make throughput``
-   * - the 64-port model exceeds 11 GB and 15 minutes in verilation, so the
-       64-port figures are not measured
+   * - the 64-port model runs out of memory in verilation, so the 64-port
+       figures are not measured
      - ``make throughput``, ``make latency``, ``make isolation``
 
 Planned tests for later builds

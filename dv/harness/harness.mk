@@ -27,8 +27,7 @@ HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-aft
 
 # Tests that fail on known RTL issues; they run, and their failure is reported
 # but does not fail the target
-HARNESS_KNOWN := harness-enable-after-reset harness-backpressure harness-cap-change \
-                 harness-egress-stall harness-random
+HARNESS_KNOWN :=
 
 .PHONY: harness-build harness-model harness-long throughput latency isolation \
         measure-throughput measure-latency measure-isolation

@@ -72,21 +72,22 @@ Verilator 5.052, Yosys with `read_slang`, and slang must be on `PATH`.
 
 ## Measured results
 
-All top-level figures are from the 16-port build. The 64-port harness does
+All top-level figures are from the 16-port build, seed 1, 20,000 slots after
+warm-up at 0.98 load for throughput. The 64-port harness does
 not fit this machine's memory (see doc/known_issues.rst).
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | zero-load latency, idle credits in place | at most 80 cycles | 47 to 54 cycles | `make latency MEASURE_PORTS=16` |
 | zero-load latency after a quiet period | at most 80 cycles | 48 to 54 cycles | `make latency MEASURE_PORTS=16` |
-| isolation, background mean delay | within 10% | ratio 1.003, no loss | `make isolation MEASURE_PORTS=16` |
-| throughput, uniform 0.98 | within 1%, no drops | 0.9999, no drops | `make throughput MEASURE_PORTS=16` |
-| throughput, diagonal 0.6 | within 1%, no drops | 1.0000, no drops | `make throughput MEASURE_PORTS=16` |
-| throughput, flows into one OM | within 1%, no drops | 0.9999, no drops | `make throughput MEASURE_PORTS=16` |
-| throughput, ON-OFF bursts of 10 | within 1%, no drops | 0.9743 (miss) | `make throughput MEASURE_PORTS=16` |
-| throughput, ON-OFF bursts of 30 | within 1%, no drops | 0.9342 with drops (miss; the reference model drops too) | `make throughput MEASURE_PORTS=16` |
-| throughput, hot spot | within 1%, no drops | 0.9570 with drops (miss) | `make throughput MEASURE_PORTS=16` |
-| throughput, permutation of review finding D1 | within 1%, no drops | 0.4463 with drops (miss) | `make throughput MEASURE_PORTS=16` |
+| isolation, background mean delay | within 10% | 70.70 to 70.89 cycles, ratio 1.003, no loss | `make isolation MEASURE_PORTS=16` |
+| throughput, uniform 0.98 | within 1%, no drops | 1.0001, no drops | `make throughput MEASURE_PORTS=16` |
+| throughput, diagonal 0.6 | within 1%, no drops | 1.0002, no drops | `make throughput MEASURE_PORTS=16` |
+| throughput, flows into one OM | within 1%, no drops | 1.0000, no drops | `make throughput MEASURE_PORTS=16` |
+| throughput, ON-OFF bursts of 10 | within 1%, no drops | 0.9745, no drops (miss; reference model 0.9890) | `make throughput MEASURE_PORTS=16` |
+| throughput, ON-OFF bursts of 30 | within 1%, no drops | 0.9338, 12,098 drops (miss; reference model 0.9827, 31 drops) | `make throughput MEASURE_PORTS=16` |
+| throughput, hot spot | within 1%, no drops | 0.9569, 3,482 drops (miss; reference model 0.9997) | `make throughput MEASURE_PORTS=16` |
+| throughput, permutation of review finding D1 | within 1%, no drops | 0.4463, 173,714 drops (miss; reference model 1.0000) | `make throughput MEASURE_PORTS=16` |
 
 The slot-level model (`make perf`) gives the 64-port figures of the same
 patterns in doc/perf_model.rst. Synthesis and layout have not been run, so
