@@ -9,6 +9,8 @@ namespace tb::reg {
 constexpr uint16_t ID = 0x0000;
 constexpr uint16_t VERSION = 0x0004;
 constexpr uint16_t BUILD = 0x0008;
+constexpr uint16_t STATUS = 0x000C;
+constexpr int INIT_CYCLES = 2048;
 constexpr uint16_t CTRL = 0x0010;
 constexpr uint16_t CREDIT_CAP = 0x0014;
 constexpr uint16_t IDLE_LIMIT = 0x0018;

@@ -438,9 +438,14 @@ bool test_regs(Env& env, const Args&) {
     }
   }
 
+  env.note("table clear after reset");
+  if (env.apb_read(reg::STATUS) != 0) env.error("STATUS.INIT_DONE set before the table clear can have ended");
+  env.run_cycles(reg::INIT_CYCLES + 16);
+  if (env.apb_read(reg::STATUS) != 1) env.error("STATUS.INIT_DONE clear after the table clear");
+
   env.note("refused accesses");
   bool slverr = false;
-  for (uint16_t addr : {uint16_t{0x000C}, uint16_t{0x0034}, uint16_t{0x0100}, uint16_t{0x3000}, uint16_t{0x8000}}) {
+  for (uint16_t addr : {uint16_t{0x0034}, uint16_t{0x0100}, uint16_t{0x3000}, uint16_t{0x8000}}) {
     env.apb_read(addr, &slverr);
     if (!slverr) env.error("read of unmapped address " + std::to_string(addr) + " (decimal) completed without pslverr");
   }
