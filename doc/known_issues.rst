@@ -62,9 +62,14 @@ Tests failing or not run
        Verilator elaborates 64 distinct copies. The harness runs the 16-port
        build in ``make test``. Passing the index as a constant input instead
        would let the copies share one model.
-   * - Tests listed in ``HARNESS_KNOWN``
-     - They run in ``make test`` and print ``KNOWN ISSUE`` when they fail.
-       See the verification chapter for each case.
+   * - CI time
+     - ``.ci/run`` takes well over its ten-minute aim. The 16-port harness
+       build takes about 8 minutes, the OM unit test about 7, and each of
+       the 30 mutants rebuilds its unit test.
+   * - Mutants M04 and M15
+     - Waived as equivalent (``dv/mutants/waivers.tsv``). Each adds a loop
+       pass that writes an index outside its declared range, which the
+       language discards. The argument was not run through eqy.
    * - Random initial state on seed 2
      - RAM address assertions fire in the first clock of reset
        (``harness-rx-errors HARNESS_SEED=2``).
