@@ -56,8 +56,10 @@ Tests failing or not run
 
    * - Item
      - Reason
-   * - Top-level harness at 64 ports
-     - Verilation of the 64-port fabric ran out of memory (signal 9 at about
+   * - Top-level harness, lint and elaboration at 64 ports
+     - ``make lint-64`` and ``make elab-64`` were stopped after ten minutes
+       at about 9 GB each without finishing. Verilation of the 64-port
+       harness ran out of memory (signal 9 at about
        11 GB), because every unit instance has its own index parameter and
        Verilator elaborates 64 distinct copies. The harness runs the 16-port
        build in ``make test``. Passing the index as a constant input instead

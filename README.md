@@ -46,9 +46,10 @@ Verilator 5.052, Yosys with `read_slang`, and slang must be on `PATH`.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the 64-port and 16-port builds |
+| `make lint` | Verilator `-Wall` and slang on the 16-port build |
+| `make lint-64`, `make elab-64` | the same checks on the 64-port build, outside CI; neither has completed on this machine (see doc/known_issues.rst) |
 | `make test` | unit testbenches and the short top-level set |
-| `make elab` | Yosys elaboration; fails on latches, loops, undriven or multiply driven nets |
+| `make elab` | Yosys elaboration of the 16-port build; fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the mutant rows of units whose own tests pass |
 | `make model` | the two Murphi protocol models (outside CI) |
 | `make perf` | the slot-level performance model (outside CI) |
