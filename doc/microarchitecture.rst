@@ -364,7 +364,8 @@ When a cell is enqueued and its VOQ has no cell waiting for a credit, the
 port uses the idle credit it holds for the output, if any, and counts it as
 idle used. Otherwise the cell is requested. Granted credits go to the oldest
 uncredited cells of the VOQ, so every VOQ holds its credited cells at the
-head. A grant beyond the uncredited cells is returned at once.
+head. Because a port accepts a change of granted credits only up to what it
+has requested, a grant never exceeds the uncredited cells.
 
 A port holds an idle credit for an output while parked less used less
 returned is one. It returns the idle credit through the idle-returned
