@@ -2,11 +2,36 @@ Slot-level performance model
 ============================
 
 The performance model (``dv/perf/perf_model.cpp``) is a small C++ program
-that runs the cell fabric slot by slot at n = k = m = 8. It is a design aid
-for the schedule and the allocator ranking. It never supplies expected
-values to an RTL test. You run it with ``make perf``, which builds it into
-``build/perf`` and prints the results table. Every figure on this page comes
-from ``make perf`` unless the text names ``make perf PERF_ARGS=--all``.
+that runs the cell fabric slot by slot at n = k = m = 8, or at 4 with
+``--ports=16``. It is a design aid for the schedule and the allocator
+ranking. It never supplies expected values to an RTL test. You run it with
+``make perf``, which builds it into ``build/perf`` and prints the results
+table. Every figure on this page names the ``PERF_ARGS`` it was run with.
+
+.. list-table:: Model options (``make perf PERF_ARGS="..."``)
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``--ports=16``, ``--ports=64``
+     - fabric size, 64 by default
+   * - ``--harness``
+     - the patterns of the Verilator harness, in all four classes
+   * - ``--classes=4``
+     - every cell, or every burst, in a random class instead of class 1
+   * - ``--rank=NAME``, ``--sched=NAME``
+     - run one allocator ranking and IM rotation only, named as in the
+       result table
+   * - ``--pattern=NAME``, ``--no-isolation``
+     - run one pattern, or leave out the isolation pair
+   * - ``--diag``
+     - add a line per run that splits the port-slots by outcome
+   * - ``--fallback-q=N``, ``--fallback-flows=N``, ``--fallback-single``
+     - bounds of the fallback ranking: the deepest VOMQ a lone flow may
+       enter (1), the reported flows a port needs (3), and a fallback only
+       for a pair with one launchable cell
+   * - ``--all``
+     - every ranking with the rotations (s + t + f) and (s + t + f + i)
 
 What the model contains
 -----------------------
@@ -21,27 +46,29 @@ slots are unbounded integers, so the model has no slot counter wrap.
 * Reports: every real slot Y each port reports, per (OM, class), its
   launchable cells and flows saturating at 3, for logical slot Y + 7, with
   the grants received up to Y - 1.
-* Allocator: the exact occupancy of all 512 VOMQs, service before arrival,
-  the in-flight subtraction of the last two decisions, the VOMQ limit of
-  32, class 0 strict, and the ranking under test. The grant reaches the port
-  in real slot T - 5.
+* Allocator: the exact occupancy of all k m k VOMQs, service before
+  arrival, the in-flight subtraction of the last two decisions, the VOMQ
+  limit of 32, class 0 strict, classes 1 to 3 in turn (weights of 1), and
+  the ranking under test. The grant reaches the port in real slot T - 5.
 * Port: the VOQ pick by round-robin among credited flows that are not held,
   the release slot T + 1 + k q, and a void when no flow qualifies.
 * VOMQs and OM: every VOMQ is served in its scheduled slot. The model checks
   that every cell leaves exactly in T + w + k q, that the allocator's q
   equals the VOMQ length at entry, and that order holds per (source, output,
   class). Each output sends one cell per slot in arrival order.
-* Credits: a cap of 128 per output, one credit per output per slot, idle
-  credits one per source up to 64 per output, and increment messages on the
-  request and credit plane, one per port per OM every k slots, each carrying
-  one counter, with ``LANE_LAT`` of 2. Idle credits are not returned and
+* Credits: a cap of 128 per output, one credit per output per slot (class 0
+  first, then classes 1 to 3 in turn), idle credits one per source up to 64
+  per output, and increment messages on the request and credit plane, one
+  per port per OM every k slots, each carrying one counter, with
+  ``LANE_LAT`` of 2. Idle credits are not returned and
   credits are not reclaimed (``IDLE_RET_TIME`` and ``CREDIT_HOLD_TIME`` are
   left out).
 * Reference: an ideal output-queued switch with unbounded queues sees the
   same arrivals and gives the "OQ delay" column.
 
-Traffic runs in class 1. Every pattern offers 0.98 per port, except the
-isolation case.
+Traffic runs in class 1 unless ``--harness`` or ``--classes=4`` is given.
+Every pattern offers 0.98 per port, except the isolation case, which runs
+at 64 ports only.
 
 .. list-table:: Patterns
    :header-rows: 1
@@ -66,6 +93,17 @@ isolation case.
    * - isolation
      - inputs 0 to 15 at full rate into output 0, the other 48 inputs at 0.6
        uniform over outputs 1 to 63, run with and without the hot inputs
+   * - burst10, burst30 (``--harness``)
+     - as onoff10 and onoff30, with a random class per burst
+   * - unbalanced (``--harness``)
+     - 0.6 of the load of input u to output u, the rest uniform
+   * - hotspot_far (``--harness``)
+     - half of the load of input u to output (u + N / 2) mod N, the rest
+       uniform (the harness's hotspot)
+   * - om_flows (``--harness``)
+     - every port of IM i uniformly to the outputs of OM (i + 3) mod k
+   * - permutation (``--harness``)
+     - as perm
 
 Each run has 5,000 warm-up slots and measures 20,000 slots. "deliv/off" is
 cells leaving the outputs over cells offered in the measured slots. "drops"
@@ -74,171 +112,303 @@ at the ingress to departure from the output, for cells that arrived after
 the warm-up. "VOMQ" is the mean VOMQ occupancy over all 512 VOMQs and
 "voids" is voids per grant.
 
+With ``--diag`` each run adds a line that splits the measured port-slots.
+"grant" is the share with a grant, "q>0" the share granted into a non-empty
+VOMQ. A port-slot without a grant is counted as "empty" (no cell at the
+ingress), "no credit" (cells, none credited), "held" (credited cells, none
+launchable), "in flight" (launchable cells, all taken by the two grants in
+flight), "2nd-flow rule" (a launchable lone flow kept out of a non-empty
+VOMQ) or "VOMQ full". "fallback" is the share of port-slots granted through
+the fallback rule below. The backlog and credited cells are per port, the
+outstanding credits per output, all as means over the slots.
+
 Results
 -------
 
-The rows below use the ``im_to_cim`` of ``msf_pkg`` (IM rotation
-(s + t + f)). "shortest" is the ranking of the architecture, and
-"2nd-flow" is the ranking that the RTL implements: a pair whose VOMQ holds
-cells (q of one or more) is feasible only while the port reports at least
-two launchable flows for it after the grants in flight.
+Three allocator rankings are compared. All use the ``im_to_cim`` of
+``msf_pkg`` (IM rotation (s + t + f)) unless a row names another.
 
-.. list-table:: ``make perf``, IM rotation (s + t + f)
+* "shortest" is the ranking of the architecture: the shortest feasible
+  VOMQ in the chosen class.
+* "2nd-flow" adds the second-flow rule: a pair whose VOMQ holds cells is
+  feasible only while the port reports at least two launchable flows for it
+  after the grants in flight. The RTL implemented this rule before the
+  fallback was added.
+* "fallback" is the ranking of the RTL (``LONE_Q_MAX`` of 1 and
+  ``FALLBACK_FLOWS`` of 3 in ``msf_alloc_port``). When no pair passes the
+  second-flow rule, a lone flow may enter a VOMQ that holds at most one
+  cell, provided the port reports at least three launchable flows in all.
+
+Cause of the misses at 16 ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 16-port fabric lost hot-spot and burst cells because the second-flow
+rule left ports without a grant while they held credited, launchable cells.
+The harness draws every cell or burst in one of four classes, so the hot
+output of a port is fed by four flows in four (OM, class) pairs, each
+usually the only flow of its pair. Such a flow may enter only an empty
+VOMQ, and at 0.98 load the VOMQs of an OM are busy most of the time.
+
+``make perf-rtl`` builds the 16-port harness with probes bound into every
+``msf_alloc_port`` and ``msf_voq_mgr`` (``dv/perf/probe``), runs the
+throughput test and splits the port-slots of the measured window
+(``dv/perf/probe_summary.py``). The table puts these figures beside the
+model on the same patterns (``make perf PERF_ARGS="--ports=16 --harness
+--diag"``), both with the 2nd-flow allocator.
+
+.. list-table:: 16 ports, 2nd-flow, share of port-slots
    :header-rows: 1
 
    * - Pattern
-     - Ranking
-     - deliv/off
-     - drops
-     - mean delay
-     - max delay
-     - OQ delay
-     - VOMQ
-     - voids
-   * - uniform
-     - 2nd-flow
-     - 1.0002
-     - 0
-     - 65.5
-     - 592
-     - 23.9
-     - 0.814
-     - 0.0002
-   * - onoff10
-     - 2nd-flow
-     - 0.9876
-     - 0
-     - 464.9
-     - 5,623
-     - 289.7
-     - 0.748
-     - 0.0002
-   * - onoff30
-     - 2nd-flow
-     - 0.9642
-     - 23,381
-     - 865.7
-     - 8,480
-     - 519.7
-     - 0.694
-     - 0.0002
-   * - diagonal
-     - 2nd-flow
-     - 0.9264
-     - 92,174
-     - 185.5
-     - 2,635
-     - 12.1
-     - 0.905
-     - 0.0000
+     - Source
+     - Granted
+     - Lone flow kept out, VOMQ not empty
+     - Other reasons
+     - Backlog per port (cells)
+     - Drops
    * - hotspot
-     - 2nd-flow
-     - 1.0000
-     - 0
-     - 74.4
-     - 1,298
-     - 18.9
-     - 0.844
+     - RTL
+     - 0.9378
+     - 0.0622
+     - 0.0000
+     - 539
+     - 2,859 threshold drops in the window, no buffer-full drop
+   * - hotspot_far
+     - model
+     - 0.9378
+     - 0.0622
+     - 0.0000
+     - 596
+     - 4,997
+   * - burst10
+     - RTL
+     - 0.9561
+     - 0.0438
      - 0.0001
-   * - one_om
-     - 2nd-flow
-     - 0.9546
-     - 27,520
-     - 670.9
-     - 1,806
-     - 22.2
-     - 0.935
-     - 0.0000
-   * - perm
-     - 2nd-flow
-     - 0.2392
-     - 954,210
-     - 1,715.0
-     - 4,107
-     - 1.0
-     - 0.179
-     - 0.0000
-   * - transpose
-     - 2nd-flow
-     - 0.8934
-     - 133,682
-     - 92.7
-     - 3,710
-     - 1.0
-     - 0.538
-     - 0.0000
+     - 459
+     - none
+   * - burst10
+     - model
+     - 0.9476
+     - 0.0522
+     - 0.0001
+     - 633
+     - 1,241
+   * - burst30
+     - RTL
+     - 0.9150
+     - 0.0814
+     - 0.0035
+     - 809
+     - 11,148 threshold drops in the window, no buffer-full drop
+   * - permutation
+     - RTL
+     - 0.4373
+     - 0.5575
+     - 0.0051
+     - 599
+     - 156,273 threshold drops in the window, no buffer-full drop
+   * - permutation
+     - model
+     - 0.4373
+     - 0.5578
+     - 0.0049
+     - 592
+     - 173,711
+
+Ports offer 0.98 cells per slot. A port granted in 0.938 of its slots falls
+behind by about 0.04 cells a slot, and its backlog grows to the dynamic
+threshold, so the RTL drops cells as threshold drops. No port-slot went
+without a grant for want of credits or for the VOMQ limit, and almost none
+for a held flow or a grant in flight. The outputs held all 128 credits
+because the credited cells waited at the ingress (108 per port in the
+model), not in the fabric. That matches the observation that the outputs
+are rarely at the cap with cells in flight.
+
+Fallback rule
+~~~~~~~~~~~~~
+
+The fallback uses those idle slots. It is limited to VOMQs of one cell, so a
+lone flow is held for 1 + k slots at most, and to ports that report at least
+three flows, so that other flows can fill the held slots. The table gives
+the bounds that were run, each with ``--rank=fallback`` (and ``--harness``
+for hotspot_far).
+
+.. list-table:: Fallback bounds, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Bounds (``PERF_ARGS``)
+     - hotspot_far, 16 ports
+     - hotspot_far, 64 ports
+     - diagonal, 64 ports, one class
+   * - ``--fallback-q=32 --fallback-flows=0``
+     - 0.9925 (0)
+     - 0.5408 (575,963)
+     - 0.8798 (142,352)
+   * - ``--fallback-q=2 --fallback-flows=0``
+     - 0.9978 (0)
+     - 0.9754 (601)
+     - 0.8840 (135,902)
+   * - ``--fallback-q=1 --fallback-flows=0``
+     - 0.9988 (0)
+     - 0.9902 (0)
+     - 0.8903 (124,855)
+   * - ``--fallback-q=1 --fallback-flows=4``
+     - 0.9922 (0)
+     - 0.9920 (0)
+     - 0.9264 (92,174)
+   * - ``--fallback-q=32 --fallback-flows=0 --fallback-single``
+     - 0.9603 (3,713)
+     - 0.9764 (373)
+     - 0.9213 (92,658)
+   * - ``--fallback-q=1 --fallback-flows=3`` (RTL)
+     - 0.9976 (0)
+     - 0.9911 (0)
+     - 0.9264 (92,174)
+
+Without a depth bound lone flows ratchet into deep VOMQs at 64 ports. With
+the depth bound alone, diagonal loses because its ports have only two
+flows. A bound of four flows gives up some of the 16-port gain.
+
+.. list-table:: 16 ports, harness patterns, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Pattern
+     - RTL, fallback, ``make perf-rtl``
+     - RTL, 2nd-flow, ``make perf-rtl``
+     - model, fallback
+     - model, 2nd-flow
+     - model, shortest
    * - uniform
+     - 1.0000 (0)
+     - 1.0001 (0)
+     - 0.9996 (0)
+     - 0.9997 (0)
+     - 1.0000 (0)
+   * - burst10
+     - 0.9844 (0)
+     - 0.9745 (0)
+     - 0.9828 (0)
+     - 0.9667 (1,241)
+     - 0.9728 (292)
+   * - burst30
+     - 0.9529 (5,779)
+     - 0.9338 (12,098)
+     - 0.9228 (18,563)
+     - 0.9007 (26,942)
+     - 0.9065 (25,622)
+   * - unbalanced
+     - 1.0001 (0)
+     - 1.0002 (0)
+     - 1.0001 (0)
+     - 1.0001 (0)
+     - 0.4754 (164,267)
+   * - hotspot (hotspot_far)
+     - 0.9971 (0)
+     - 0.9569 (3,482)
+     - 0.9976 (0)
+     - 0.9568 (4,997)
+     - 0.5378 (144,825)
+   * - om_flows
+     - 1.0000 (0)
+     - 1.0000 (0)
+     - 1.0001 (0)
+     - 1.0001 (0)
+     - 1.0001 (0)
+   * - permutation
+     - 0.6917 (93,823)
+     - 0.4463 (173,714)
+     - 0.6911 (95,239)
+     - 0.4461 (173,711)
+     - 0.7259 (85,340)
+
+The model columns come from ``make perf PERF_ARGS="--ports=16 --harness
+--diag"``. The RTL 2nd-flow column is the fabric before the fallback, and
+its uniform, unbalanced and om_flows figures come from ``make throughput
+MEASURE_PORTS=16``. The RTL fallback column was measured on the committed
+design with only ``msf_alloc_port`` replaced. With the fallback the RTL
+meets the target on hot spot. It misses burst10 at 0.9844 without drops,
+against 0.9890 in the harness's reference model, burst30 at 0.9529 against
+0.9827 with 31 drops in the reference model, and the permutation.
+
+The same probed build passed the harness tests regs, all_pairs,
+enable_after_reset, rx_errors, backpressure, reset, credit_cap32,
+cap_change, idle_class, egress_stall, starvation and random on seed 1, and
+measured the zero-load latency at 47 to 54 cycles and the isolation ratio
+at 1.003 (70.85 to 71.07 cycles, no background loss).
+
+.. list-table:: 64 ports, harness patterns (``PERF_ARGS="--harness --rank=NAME --no-isolation"``), delivered over offered (drops)
+   :header-rows: 1
+
+   * - Pattern
+     - fallback
+     - 2nd-flow
+   * - uniform
+     - 1.0000 (0)
+     - 1.0000 (0)
+   * - burst10
+     - 0.9779 (0)
+     - 0.9606 (10,425)
+   * - burst30
+     - 0.9091 (99,967)
+     - 0.8918 (125,055)
+   * - unbalanced
+     - 0.9999 (0)
+     - 0.9999 (0)
+   * - hotspot_far
+     - 0.9911 (0)
+     - 0.9711 (2,237)
+   * - om_flows
+     - 0.4699 (664,929)
+     - 0.4699 (664,929)
+   * - permutation
+     - 0.2391 (956,272)
+     - 0.2389 (954,580)
+
+.. list-table:: 64 ports, one class, ``make perf``, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Pattern
+     - fallback
+     - 2nd-flow
      - shortest
-     - 1.0009
-     - 0
-     - 66.7
-     - 613
-     - 23.9
-     - 1.248
-     - 0.0004
+   * - uniform
+     - 1.0002 (0)
+     - 1.0002 (0)
+     - 1.0009 (0)
    * - onoff10
-     - shortest
-     - 0.9901
-     - 0
-     - 433.3
-     - 5,654
-     - 289.7
-     - 1.170
-     - 0.0005
+     - 0.9905 (0)
+     - 0.9876 (0)
+     - 0.9901 (0)
    * - onoff30
-     - shortest
-     - 0.9700
-     - 16,580
-     - 840.9
-     - 8,763
-     - 519.7
-     - 1.160
-     - 0.0006
+     - 0.9703 (14,854)
+     - 0.9642 (23,381)
+     - 0.9700 (16,580)
    * - diagonal
-     - shortest
-     - 0.8798
-     - 142,352
-     - 595.7
-     - 2,941
-     - 12.1
-     - 0.905
-     - 0.0026
+     - 0.9264 (92,174)
+     - 0.9264 (92,174)
+     - 0.8798 (142,352)
    * - hotspot
-     - shortest
-     - 0.5586
-     - 550,342
-     - 912.0
-     - 10,073
-     - 18.9
-     - 4.552
-     - 0.0018
+     - 1.0001 (0)
+     - 1.0000 (0)
+     - 0.5586 (550,342)
    * - one_om
-     - shortest
-     - 0.9546
-     - 27,520
-     - 670.9
-     - 1,806
-     - 22.2
-     - 0.935
-     - 0.0000
+     - 0.9546 (27,520)
+     - 0.9546 (27,520)
+     - 0.9546 (27,520)
    * - perm
-     - shortest
-     - 0.2410
-     - 951,989
-     - 2,176.6
-     - 2,324
-     - 1.0
-     - 0.234
-     - 0.0000
+     - 0.2392 (954,210)
+     - 0.2392 (954,210)
+     - 0.2410 (951,989)
    * - transpose
-     - shortest
-     - 0.5648
-     - 545,792
-     - 795.4
-     - 4,070
-     - 1.0
-     - 0.448
-     - 0.0000
+     - 0.8934 (133,682)
+     - 0.8934 (133,682)
+     - 0.5648 (545,792)
+
+The fallback is never below the 2nd-flow ranking by more than 0.0001 in
+these runs. At 64 ports it misses burst10 with four classes (0.9779 without
+drops), the bursts of 30, diagonal, one_om and om_flows, the permutation
+and the transpose.
 
 .. list-table:: ``make perf``, isolation (background mean delay in slots)
    :header-rows: 1
@@ -249,6 +419,12 @@ two launchable flows for it after the grants in flight.
      - Without
      - Change
      - Background drops
+   * - (s + t + f)
+     - fallback
+     - 17.88
+     - 17.82
+     - +0.3 %
+     - 0
    * - (s + t + f)
      - 2nd-flow
      - 17.47
@@ -261,52 +437,38 @@ two launchable flows for it after the grants in flight.
      - 19.51
      - +2.9 %
      - 0
-   * - (s + t + f + i)
-     - 2nd-flow
-     - 17.47
-     - 17.43
-     - +0.2 %
-     - 0
 
-Against the targets (no drops and delivered within 1 % of offered at 0.98,
-background delay within 10 %), the shipped configuration meets uniform,
-hotspot and isolation. It misses onoff10 (0.9876 with no drop, so the
-backlog still grows over the window), onoff30 (drops, which the ideal
-output-queued switch with the same buffer and cap also has by the design
-review's estimate), diagonal (0.9264), one_om (0.9546) and the permutation
-(0.2392). These misses are known issues.
-
-Why the patterns miss
----------------------
+Why the other patterns miss
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The permutation fails as the concern stated before the model was run. With
 the rotation (s + t + f), the ports bound for one OM satisfy i - s = const,
 so during a frame they all meet central points on one diagonal r - p. A VOMQ
-can then take up to 8 cells in a frame and needs 64 slots to drain, and the
-hold of 1 + k q slots stops each single flow.
+can then take up to k cells in a frame and needs k x k slots to drain, and
+the hold of 1 + k q slots stops each single flow.
 
-Diagonal and hotspot load a single flow per input with 0.4 to 0.6 of line
-rate. Under the hold-down rule such a flow runs only while it finds its VOMQ
-empty, because one cell entering a VOMQ with q = 1 stops the flow for 9
-slots. The "2nd-flow" rule keeps a lone flow out of non-empty VOMQs, which
-lifts hotspot from 0.5586 to 1.0000 and diagonal from 0.8798 to 0.9264.
+Diagonal loads a single flow per input with 0.4 to 0.6 of line rate. Under
+the hold-down rule such a flow runs only while it finds its VOMQ empty,
+because one cell entering a VOMQ with q = 1 stops the flow for 9 slots. The
+fallback does not apply there, because those ports report only two flows.
 
 one_om does not change with the ranking or the IM rotation. Each port sends
 to the 8 outputs of one OM, and it meets that OM on the plane once every k
 slots with one counter per message, so each of its 8 request counters moves
 once every 64 slots, and the credits come back the same way. Credited
-cells, not the allocator, limit this pattern.
+cells, not the allocator, limit this pattern. With four classes (om_flows
+at 64 ports) each port has 32 counters for that OM and the pattern falls to
+0.4699 with every ranking. The 16-port fabric meets the target.
 
-Alternatives tried
-------------------
+Alternatives tried for the permutation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first four rows below come from ``make perf``. The first-fit and
-exact-departure rows come from the same model with all rankings enabled,
-which ``make perf PERF_ARGS=--all`` selects. They were taken from a run of
-an earlier build of the model whose other rows match ``make perf`` exactly,
-and have not yet been repeated with the command as shipped.
+The rows below come from ``make perf`` with ``--sched=NAME`` and
+``--rank=NAME``. The first-fit and exact-departure rows come from an
+earlier build of the model with ``--all``, whose other rows match ``make
+perf`` exactly, and have not been repeated with the command as shipped.
 
-.. list-table:: Alternatives, delivered over offered
+.. list-table:: Alternatives at 64 ports, one class, delivered over offered
    :header-rows: 1
 
    * - Alternative
@@ -323,10 +485,17 @@ and have not yet been repeated with the command as shipped.
      - 0.9546
      - 0.2410
      - 0.5648
-   * - (s + t + f), 2nd-flow (RTL)
+   * - (s + t + f), 2nd-flow
      - 1.0002
      - 0.9264
      - 1.0000
+     - 0.9546
+     - 0.2392
+     - 0.8934
+   * - (s + t + f), fallback (RTL)
+     - 1.0002
+     - 0.9264
+     - 1.0001
      - 0.9546
      - 0.2392
      - 0.8934
@@ -344,6 +513,20 @@ and have not yet been repeated with the command as shipped.
      - 0.9546
      - 0.9063
      - 0.2392
+   * - (s + t + f + i), fallback
+     - 1.0002
+     - 0.9504
+     - 1.0001
+     - 0.9546
+     - 0.9063
+     - 0.2392
+   * - (s + t + (f xor i)), fallback
+     - 1.0002
+     - 0.9055
+     - 1.0000
+     - 0.9546
+     - 0.8753
+     - 0.4704
    * - (s + t + f), first fit without the shortest rule
      - 0.6411
      - 0.7315
@@ -359,13 +542,58 @@ and have not yet been repeated with the command as shipped.
      - 0.5547
      - 0.5714
 
-The IM rotation (s + t + f + i) mod m keeps every stage a permutation and
-still takes each input through every central point once per k m slots. It
-lifts the permutation from 0.2392 to 0.9063 and diagonal to 0.9504, but the
-ports that share a diagonal during a frame are then those with equal s, so
-the transpose IP(i,s) to OP(s, i) falls to 0.2392. Every rotation of this
-family has such a bad admissible permutation, because within a frame the
-feeders of a central point always form one of k fixed lines of inputs.
+The (s + t + f + i) shortest and 2nd-flow rows are from ``make perf``
+before the fallback was added. The IM rotation (s + t + f + i) mod m keeps
+every stage a permutation and still takes each input through every central
+point once per k m slots. It lifts the permutation to 0.9063 and diagonal
+to 0.9504, but the ports that share a diagonal during a frame are then
+those with equal s, so the transpose IP(i,s) to OP(s, i) falls to 0.2392.
+Every rotation of the form (s + t + f + g(i)) has such a bad admissible
+permutation, because within a frame the feeders of a central point always
+form one of k fixed lines of inputs.
+
+The rotation (s + t + (f xor i)) changes the line of inputs that share a
+diagonal from frame to frame. The ports of the permutation then never share
+one, and those of the transpose share one fully in one frame of every k and
+partly in the others. The permutation rises to 0.8753, but the transpose
+falls to 0.4704 and diagonal to 0.9055.
+
+.. list-table:: Rotations with the fallback, permutation and transpose, delivered over offered
+   :header-rows: 1
+
+   * - IM rotation
+     - permutation, 16 ports, harness
+     - perm, 16 ports, one class
+     - transpose, 16 ports
+     - permutation, 64 ports, harness
+     - diagonal, 16 ports
+   * - (s + t + f)
+     - 0.6911
+     - 0.4465
+     - 0.8189
+     - 0.2391
+     - 0.8498
+   * - (s + t + f + i)
+     - 0.9238
+     - 0.8240
+     - 0.4465
+     - 0.8666
+     - 0.8823
+   * - (s + t + (f xor i))
+     - 0.9135
+     - 0.8264
+     - 0.6059
+     - 0.8679
+     - 0.8444
+
+The other harness patterns stay within 0.006 of the (s + t + f) rows at 16
+and 64 ports with either rotation (``PERF_ARGS="--harness
+--sched=NAME --rank=fallback"``). No rule tried meets the target on every
+pattern. The permutation itself stays below 0.93 with every rotation,
+because with four flows per port at 0.98 load the hold of 1 + k q slots
+still stops flows whenever their VOMQs hold cells. A rotation that depends
+on i would also need a slice-dependent row shift in ``msf_slot_alloc`` and
+a change of ``im_to_cim`` in ``msf_pkg``.
 
 The exact-departure rule let a flow launch whenever its cell would leave
 after its predecessor, with the allocator picking the flow itself (an
@@ -377,8 +605,12 @@ preference carries uniform and bursty traffic.
 Known gaps of the model
 -----------------------
 
-The model runs one class. It returns no idle credits, reclaims no credits,
-sends no absolute plane messages and models no errors. It keeps its own
+The model runs one class unless ``--harness`` or ``--classes=4`` is given.
+Its credit schedulers then take class 0 first and classes 1 to 3 in turn,
+without weights or per-source budgets. It returns no idle credits, reclaims
+no credits, sends no absolute plane messages and models no errors. It is
+pessimistic on bursts of 30 at 16 ports (0.9228 against 0.9529 in the RTL
+with the fallback), and the cause of that gap was not looked for. It keeps its own
 slot numbers unbounded. The RTL matches its allocator only in the rules
 listed above, and the pipeline of the ports is taken from the offsets, not
 from the RTL.

@@ -105,10 +105,20 @@ all of the following hold:
   least two.
 
 The last rule keeps the only launchable flow of a pair out of a VOMQ that
-holds cells, because the flow would then be held for 1 + k q slots. The
-performance model (``make perf``) shows what it gains. A pair with more
-than one flow still takes such a VOMQ, since another flow can launch while
-the first one is held.
+holds cells, because the flow would then be held for 1 + k q slots. A pair
+with more than one flow still takes such a VOMQ, since another flow can
+launch while the first one is held.
+
+When no pair of the port is feasible under these rules, the allocator falls
+back to the pairs that meet the first two rules and whose q(j) is at most
+``LONE_Q_MAX`` (1), provided the port's report of the previous real slot
+lists at least ``FALLBACK_FLOWS`` (3) launchable flows summed over all
+(OM, class) entries of OMs 0 to k - 1. The fallback uses a slot that would
+otherwise go unused, and its hold of 1 + k slots costs little while other
+flows of the port are ready. A port with fewer flows, or a lone flow facing a
+deeper VOMQ, still waits for an empty VOMQ. The class and OM choice below
+then runs over the fallback pairs. The performance model (``make perf``)
+shows what both rules gain, and its chapter gives the figures.
 
 Among the feasible pairs, class 0 wins. Otherwise a weighted round-robin
 pointer over classes 1 to 3 picks the class. The pointer starts at class 1
@@ -240,7 +250,8 @@ before its wrap and wraps several times in a run. The seed is fixed
    * - one flow
      - 80
      - three cells and one flow in class 3 for OMs 0 and 2
-     - a pair blocked by the second-flow rule
+     - a pair blocked by the second-flow rule, a lone flow kept out because
+       the port reports only two flows, and no fallback grant
    * - two flows
      - 80
      - three cells and two flows in class 3 for OMs 0 and 2
@@ -280,6 +291,12 @@ before its wrap and wraps several times in a run. The seed is fixed
      - 600
      - random reports in classes 1 to 3
      -
+   * - drain, lone flows
+     - 300 + 120
+     - no reports, then three cells and one flow in class 2 for OMs 0, 1
+       and 3
+     - a lone flow granted into a VOMQ of one cell, and a lone flow kept out
+       of a deeper VOMQ
 
 In the fixed and random phases the reports are never followed by launches,
 as with ports that launch voids. The allocator must count every grant all

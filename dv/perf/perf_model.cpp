@@ -14,14 +14,13 @@
 
 namespace {
 
-constexpr int K = 8;
-constexpr int N = K * K;
+int K = 8;
+int N = K * K;
 constexpr int NUM_CLS = 4;
 constexpr int VOMQ_DEPTH = 32;
 constexpr int IBUF_CELLS = 1024;
 constexpr int CREDIT_CAP = 128;
 constexpr int IDLE_LIMIT = 64;
-constexpr int OM_BUF_CELLS = 1024;
 constexpr int GRANT_LEAD = 5;
 constexpr int ALLOC_AHEAD = 6;
 constexpr int RPT_AHEAD = 7;
@@ -31,7 +30,7 @@ constexpr int CNT_SAT = 3;
 int mod(int64_t a, int b) { return static_cast<int>(((a % b) + b) % b); }
 
 // Schedule variants of the IM stage
-enum class Sched { FRAME, FRAME_IM, PLAIN };
+enum class Sched { FRAME, FRAME_IM, FRAME_XOR, PLAIN };
 
 int frame_of(int64_t t) { return mod(t / K, K); }
 
@@ -39,6 +38,7 @@ int im_to_cim(Sched sched, int i, int s, int64_t t) {
   switch (sched) {
     case Sched::FRAME: return mod(s + t + frame_of(t), K);
     case Sched::FRAME_IM: return mod(s + t + frame_of(t) + i, K);
+    case Sched::FRAME_XOR: return mod(s + t + (frame_of(t) ^ i), K);
     default: return mod(s + t, K);
   }
 }
@@ -48,9 +48,13 @@ int com_to_om(int p, int64_t t) { return mod(p - t, K); }
 int vomq_wait(int i, int j) { return mod(i - j - 1, K) + 1; }
 
 // Allocator ranking variants
-enum class Rank { SHORTEST, FIRST_FIT, SECOND_FLOW, DEPARTURE };
+enum class Rank { SHORTEST, FIRST_FIT, SECOND_FLOW, DEPARTURE, FALLBACK };
 
 struct Options {
+  int classes = 1;
+  int fallback_q = 1;
+  bool fallback_single = false;
+  int fallback_flows = 3;
   Sched sched = Sched::FRAME;
   Rank rank = Rank::SHORTEST;
   int warmup = 5000;
@@ -109,30 +113,39 @@ struct Message {
 struct Traffic {
   std::string name;
   double load = 0.98;
+  int classes = 1;
   std::mt19937_64 rng;
   std::uniform_real_distribution<double> uni{0.0, 1.0};
   // ON-OFF state
   int burst_mean = 0;
   std::vector<int> burst_dst;
+  std::vector<int> burst_cls;
   std::vector<bool> on;
   // isolation
   bool hot = false;
 
-  explicit Traffic(const std::string& pattern, uint32_t seed, bool hot_spot)
-      : name(pattern), rng(seed), burst_dst(N, 0), on(N, false), hot(hot_spot) {
-    if (name == "onoff10") burst_mean = 10;
-    if (name == "onoff30") burst_mean = 30;
+  explicit Traffic(const std::string& pattern, uint32_t seed, bool hot_spot, int num_classes)
+      : name(pattern),
+        classes(num_classes),
+        rng(seed),
+        burst_dst(N, 0),
+        burst_cls(N, 1),
+        on(N, false),
+        hot(hot_spot) {
+    if (name == "onoff10" || name == "burst10") burst_mean = 10;
+    if (name == "onoff30" || name == "burst30") burst_mean = 30;
   }
 
   int pick(int n) { return static_cast<int>(rng() % static_cast<uint64_t>(n)); }
 
+  // Class 1 alone, or all four classes at random
+  int pick_cls() { return classes == 1 ? 1 : pick(NUM_CLS); }
+
   // Return the destination of the cell arriving at port u, or -1
-  int arrival(int u, bool* background) {
+  int arrival(int u, bool* background, int* cls) {
     *background = true;
+    *cls = 1;
     double x = uni(rng);
-    if (name == "uniform") {
-      return x < load ? pick(N) : -1;
-    }
     if (burst_mean > 0) {
       double p_end_on = 1.0 / burst_mean;
       double mean_off = burst_mean * (1.0 - load) / load;
@@ -141,37 +154,15 @@ struct Traffic {
         if (x < p_end_off) {
           on[u] = true;
           burst_dst[u] = pick(N);
+          burst_cls[u] = pick_cls();
         } else {
           return -1;
         }
       }
       int dst = burst_dst[u];
+      *cls = burst_cls[u];
       if (uni(rng) < p_end_on) on[u] = false;
       return dst;
-    }
-    if (name == "diagonal") {
-      if (x >= load) return -1;
-      return uni(rng) < 0.6 ? u : (u + 1) % N;
-    }
-    if (name == "hotspot") {
-      if (x >= load) return -1;
-      return uni(rng) < 0.5 ? u : pick(N);
-    }
-    if (name == "one_om") {
-      if (x >= load) return -1;
-      return (u / K) * K + pick(K);
-    }
-    if (name == "perm") {
-      if (x >= load) return -1;
-      int i = u / K;
-      int s = u % K;
-      return mod(i - s, K) * K + s;
-    }
-    if (name == "transpose") {
-      if (x >= load) return -1;
-      int i = u / K;
-      int s = u % K;
-      return s * K + i;
     }
     if (name == "isolation") {
       // Inputs 0 to 15 at full rate into output 0, the rest 0.6 uniform elsewhere
@@ -183,12 +174,46 @@ struct Traffic {
       if (x >= 0.6) return -1;
       return 1 + pick(N - 1);
     }
+    if (x >= load) return -1;
+    *cls = pick_cls();
+    int i = u / K;
+    int s = u % K;
+    if (name == "uniform") return pick(N);
+    if (name == "diagonal") return uni(rng) < 0.6 ? u : (u + 1) % N;
+    if (name == "hotspot") return uni(rng) < 0.5 ? u : pick(N);
+    if (name == "one_om") return i * K + pick(K);
+    if (name == "perm" || name == "permutation") return mod(i - s, K) * K + s;
+    if (name == "transpose") return s * K + i;
+    // Patterns as the Verilator harness draws them
+    if (name == "unbalanced") return uni(rng) < 0.6 ? u : pick(N);
+    if (name == "hotspot_far") return uni(rng) < 0.5 ? (u + N / 2) % N : pick(N);
+    if (name == "om_flows") return mod(i + 3, K) * K + pick(K);
     return -1;
   }
 };
 
+// Why a port went without a grant, counted over port-slots
+struct Diag {
+  int64_t port_slots = 0;
+  int64_t granted = 0;
+  int64_t granted_q = 0;
+  int64_t q_sum = 0;
+  int64_t idle_empty = 0;
+  int64_t idle_uncredited = 0;
+  int64_t idle_held = 0;
+  int64_t idle_inflight = 0;
+  int64_t idle_rule = 0;
+  int64_t idle_full = 0;
+  int64_t fallback = 0;
+  double backlog_sum = 0;
+  double credited_sum = 0;
+  double outstanding_sum = 0;
+  int64_t samples = 0;
+};
+
 struct Result {
   std::string name;
+  Diag diag;
   double ratio = 0;
   int64_t drops = 0;
   int64_t offered = 0;
@@ -204,7 +229,7 @@ struct Result {
 class Fabric {
  public:
   Fabric(const Options& opt, const std::string& pattern, bool hot_spot)
-      : opt_(opt), traffic_(pattern, opt.seed, hot_spot) {
+      : opt_(opt), traffic_(pattern, opt.seed, hot_spot, opt.classes) {
     voq_.assign(N, std::vector<Voq>(N * NUM_CLS));
     used_.assign(N, 0);
     idle_held_.assign(N, std::vector<int>(N, 0));
@@ -217,6 +242,7 @@ class Fabric {
     grant_bus_.assign(N, Grant());
     inflight_.assign(N, std::vector<Grant>(2));
     tie_ptr_.assign(N, std::vector<int>(NUM_CLS, 0));
+    wrr_ptr_.assign(N, 1);
     occ_.assign(K * K * K, 0);
     vomq_.assign(K * K * K, std::deque<Entry>());
     launch_.assign(N, std::deque<std::pair<int64_t, Entry>>());
@@ -228,6 +254,7 @@ class Fabric {
     pending_.assign(N, 0);
     idle_out_.assign(N, 0);
     credit_ptr_.assign(N, 0);
+    crd_wrr_.assign(N, 1);
     park_ptr_.assign(N, 0);
     grant_delta_.assign(N, std::vector<int>(N * NUM_CLS, 0));
     park_delta_.assign(N, std::vector<int>(N, 0));
@@ -253,6 +280,7 @@ class Fabric {
     res.mean_vomq = vomq_samples_ ? vomq_sum_ / vomq_samples_ : 0;
     res.void_rate = grants_ ? static_cast<double>(voids_) / grants_ : 0;
     res.bg_mean_delay = bg_count_ ? static_cast<double>(bg_sum_) / bg_count_ : 0;
+    res.diag = diag_;
     return res;
   }
 
@@ -276,6 +304,7 @@ class Fabric {
   std::vector<Grant> grant_bus_;
   std::vector<std::vector<Grant>> inflight_;
   std::vector<std::vector<int>> tie_ptr_;
+  std::vector<int> wrr_ptr_;
   std::vector<int> occ_;
 
   // Central stage
@@ -291,6 +320,7 @@ class Fabric {
   std::vector<int> pending_;
   std::vector<int> idle_out_;
   std::vector<int> credit_ptr_;
+  std::vector<int> crd_wrr_;
   std::vector<int> park_ptr_;
   std::vector<std::vector<int>> grant_delta_;  // [source][output * class]
   std::vector<std::vector<int>> park_delta_;   // [source][output]
@@ -320,6 +350,7 @@ class Fabric {
   int64_t grants_ = 0;
 
   int64_t voids_ = 0;
+  Diag diag_;
 
   bool measuring() const { return now_ >= opt_.warmup; }
   static int vidx(int dst, int cls) { return dst * NUM_CLS + cls; }
@@ -347,6 +378,12 @@ class Fabric {
       for (int x : occ_) sum += x;
       vomq_sum_ += sum / occ_.size();
       vomq_samples_++;
+      for (int u = 0; u < N; u++) {
+        diag_.backlog_sum += used_[u];
+        for (const Voq& q : voq_[u]) diag_.credited_sum += q.credited;
+        diag_.outstanding_sum += outstanding_[u];
+      }
+      diag_.samples += N;
     }
   }
 
@@ -354,9 +391,9 @@ class Fabric {
   void arrivals(int64_t y) {
     for (int u = 0; u < N; u++) {
       bool background = true;
-      int dst = traffic_.arrival(u, &background);
-      if (dst < 0) continue;
       int cls = 1;
+      int dst = traffic_.arrival(u, &background, &cls);
+      if (dst < 0) continue;
       if (measuring()) offered_++;
       oq_arrival(dst, y);
       Voq& q = voq_[u][vidx(dst, cls)];
@@ -417,8 +454,12 @@ class Fabric {
       int s = u % K;
       int r = im_to_cim(opt_.sched, i, s, t);
       int p = cim_to_out(i, t);
-      bool feasible[NUM_CLS][K];
+      std::vector<std::vector<bool>> feasible(NUM_CLS, std::vector<bool>(K, false));
+      std::vector<std::vector<bool>> loose(NUM_CLS, std::vector<bool>(K, false));
       bool any[NUM_CLS] = {false, false, false, false};
+      bool seen_reported = false;
+      bool seen_ready = false;
+      bool seen_rule = false;
       for (int c = 0; c < NUM_CLS; c++) {
         for (int j = 0; j < K; j++) {
           int cells = report_reg_[u][j * NUM_CLS + c].cells;
@@ -434,16 +475,43 @@ class Fabric {
           if (opt_.rank == Rank::DEPARTURE) {
             ok = o < VOMQ_DEPTH && departure_flow(u, j, c, t + vomq_wait(i, j) + K * o) >= 0;
           }
-          if (opt_.rank == Rank::SECOND_FLOW && o > 0 && flows < 2) ok = false;
+          seen_reported = seen_reported || report_reg_[u][j * NUM_CLS + c].cells > 0;
+          seen_ready = seen_ready || (cells > 0 && flows > 0);
+          loose[c][j] = ok && o <= opt_.fallback_q && (!opt_.fallback_single || cells == 1);
+          bool second_flow = opt_.rank == Rank::SECOND_FLOW || opt_.rank == Rank::FALLBACK;
+          if (second_flow && o > 0 && flows < 2) {
+            seen_rule = seen_rule || ok;
+            ok = false;
+          }
           feasible[c][j] = ok;
           any[c] = any[c] || ok;
         }
       }
-      Grant g;
-      int cls = -1;
-      for (int c = 0; c < NUM_CLS && cls < 0; c++) {
-        if (any[c]) cls = c;
+      // Fall back to a lone flow in a non-empty VOMQ rather than leave the slot unused
+      int port_flows = 0;
+      for (const Count& cnt : report_reg_[u]) port_flows += cnt.flows;
+      if (opt_.rank == Rank::FALLBACK && !(any[0] || any[1] || any[2] || any[3]) &&
+          port_flows >= opt_.fallback_flows) {
+        for (int c = 0; c < NUM_CLS; c++) {
+          for (int j = 0; j < K; j++) {
+            feasible[c][j] = loose[c][j];
+            any[c] = any[c] || loose[c][j];
+          }
+        }
+        if (measuring() && (any[0] || any[1] || any[2] || any[3])) diag_.fallback++;
       }
+      Grant g;
+      // Class 0 strict, then classes 1 to 3 round-robin at equal weights
+      int cls = -1;
+      if (any[0]) {
+        cls = 0;
+      } else {
+        for (int n = 0; n < NUM_CLS - 1 && cls < 0; n++) {
+          int c = 1 + (wrr_ptr_[u] - 1 + n) % (NUM_CLS - 1);
+          if (any[c]) cls = c;
+        }
+      }
+      if (cls > 0) wrr_ptr_[u] = 1 + cls % (NUM_CLS - 1);
       if (cls >= 0) {
         int best = -1;
         int best_key = 0;
@@ -470,6 +538,31 @@ class Fabric {
         }
         occ_[oidx(r, p, best)]++;
         tie_ptr_[u][cls] = (best + 1) % K;
+      }
+      if (measuring()) {
+        Diag& d = diag_;
+        d.port_slots++;
+        if (g.vld) {
+          d.granted++;
+          if (g.q > 0) d.granted_q++;
+          d.q_sum += g.q;
+        } else if (used_[u] == 0) {
+          d.idle_empty++;
+        } else if (!seen_reported) {
+          int credited = 0;
+          for (const Voq& q : voq_[u]) credited += q.credited;
+          if (credited == 0) {
+            d.idle_uncredited++;
+          } else {
+            d.idle_held++;
+          }
+        } else if (!seen_ready) {
+          d.idle_inflight++;
+        } else if (seen_rule) {
+          d.idle_rule++;
+        } else {
+          d.idle_full++;
+        }
       }
       inflight_[u][1] = inflight_[u][0];
       inflight_[u][0] = g;
@@ -541,7 +634,7 @@ class Fabric {
         if (e.departure != t) fail("departure slot");
         if (e.is_void) continue;
         om_queue_[e.cell.dst].push_back(e.cell);
-        if (++om_used_[j] > OM_BUF_CELLS) fail("OM buffer overflow");
+        if (++om_used_[j] > K * CREDIT_CAP) fail("OM buffer overflow");
       }
     }
     for (int u = 0; u < N; u++) {
@@ -602,7 +695,9 @@ class Fabric {
       if (outstanding_[v] >= CREDIT_CAP) continue;
       int src = -1;
       int cls = -1;
-      for (int c = 0; c < NUM_CLS && src < 0 && pending_[v] > 0; c++) {
+      // Class 0 first, then classes 1 to 3 from the output's class pointer
+      for (int o = 0; o < NUM_CLS && src < 0 && pending_[v] > 0; o++) {
+        int c = o == 0 ? 0 : 1 + (crd_wrr_[v] - 1 + o - 1) % (NUM_CLS - 1);
         for (int n = 0; n < N; n++) {
           int x = (credit_ptr_[v] + n) % N;
           if (req_known_[v][x * NUM_CLS + c] - granted_[v][x * NUM_CLS + c] > 0) {
@@ -618,6 +713,7 @@ class Fabric {
         grant_delta_[src][vidx(v, cls)]++;
         outstanding_[v]++;
         credit_ptr_[v] = (src + 1) % N;
+        if (cls > 0) crd_wrr_[v] = 1 + cls % (NUM_CLS - 1);
         continue;
       }
       if (idle_out_[v] >= std::min(IDLE_LIMIT, CREDIT_CAP / 2)) continue;
@@ -677,9 +773,9 @@ class Fabric {
   // Pick one pending counter of OM j round-robin and send its change
   void send_counter(std::vector<int>& per_cls, std::vector<int>& per_out, int& ptr, int j, int u,
                     int64_t x, std::deque<Message>* lane) {
-    constexpr int SLOTS = K * NUM_CLS + K;
-    for (int n = 0; n < SLOTS; n++) {
-      int idx = (ptr + n) % SLOTS;
+    const int slots = K * NUM_CLS + K;
+    for (int n = 0; n < slots; n++) {
+      int idx = (ptr + n) % slots;
       int* delta;
       Message m{x + LANE_LAT, u, 0, 0, 0, 0};
       if (idx < K * NUM_CLS) {
@@ -695,7 +791,7 @@ class Fabric {
       m.value = *delta;
       *delta = 0;
       lane->push_back(m);
-      ptr = (idx + 1) % SLOTS;
+      ptr = (idx + 1) % slots;
       return;
     }
   }
@@ -705,6 +801,7 @@ const char* sched_name(Sched s) {
   switch (s) {
     case Sched::FRAME: return "(s+t+f)";
     case Sched::FRAME_IM: return "(s+t+f+i)";
+    case Sched::FRAME_XOR: return "(s+t+(f^i))";
     default: return "(s+t)";
   }
 }
@@ -714,6 +811,7 @@ const char* rank_name(Rank r) {
     case Rank::SHORTEST: return "shortest";
     case Rank::FIRST_FIT: return "first-fit";
     case Rank::DEPARTURE: return "departure";
+    case Rank::FALLBACK: return "fallback";
     default: return "2nd-flow";
   }
 }
@@ -731,7 +829,6 @@ void print_row(const Result& r, const Options& o) {
   std::fflush(stdout);
 }
 
-}  // namespace
 
 struct Job {
   Options opt;
@@ -741,40 +838,137 @@ struct Job {
   int64_t bg_drops = 0;
 };
 
+bool parse_rank(const char* name, Rank* rank) {
+  for (Rank r : {Rank::SHORTEST, Rank::FIRST_FIT, Rank::SECOND_FLOW, Rank::DEPARTURE, Rank::FALLBACK}) {
+    if (!std::strcmp(name, rank_name(r))) {
+      *rank = r;
+      return true;
+    }
+  }
+  return false;
+}
+
+bool parse_sched(const char* name, Sched* sched) {
+  for (Sched sc : {Sched::FRAME, Sched::FRAME_IM, Sched::FRAME_XOR, Sched::PLAIN}) {
+    if (!std::strcmp(name, sched_name(sc))) {
+      *sched = sc;
+      return true;
+    }
+  }
+  return false;
+}
+
+void print_diag(const Result& r) {
+  const Diag& d = r.diag;
+  double ps = d.port_slots ? static_cast<double>(d.port_slots) : 1.0;
+  double ss = d.samples ? static_cast<double>(d.samples) : 1.0;
+  std::printf(
+      "  %-10s grant %.4f (q>0 %.4f, mean q %.2f) | no grant: empty %.4f, no credit %.4f, held "
+      "%.4f, in flight %.4f, 2nd-flow rule %.4f, VOMQ full %.4f | fallback %.4f | per port: "
+      "backlog %.1f, credited %.1f | per output: outstanding %.1f\n",
+      r.name.c_str(), d.granted / ps, d.granted_q / ps,
+      d.granted ? static_cast<double>(d.q_sum) / d.granted : 0.0, d.idle_empty / ps,
+      d.idle_uncredited / ps, d.idle_held / ps, d.idle_inflight / ps, d.idle_rule / ps,
+      d.idle_full / ps, d.fallback / ps, d.backlog_sum / ss, d.credited_sum / ss, d.outstanding_sum / ss);
+}
+
+const char* kUsage =
+    "usage: perf_model [--all] [--ports=16|64] [--classes=1|4] [--harness] [--sched=NAME]\n"
+    "                  [--rank=NAME] [--pattern=NAME] [--no-isolation] [--diag]\n"
+    "                  [--fallback-q=N] [--fallback-flows=N] [--fallback-single]\n";
+
+}  // namespace
+
 int main(int argc, char** argv) {
-  std::vector<std::pair<Sched, Rank>> configs = {{Sched::FRAME, Rank::SECOND_FLOW},
-                                                 {Sched::FRAME, Rank::SHORTEST},
-                                                 {Sched::FRAME_IM, Rank::SECOND_FLOW}};
+  std::vector<std::pair<Sched, Rank>> configs = {{Sched::FRAME, Rank::FALLBACK},
+                                                 {Sched::FRAME, Rank::SECOND_FLOW},
+                                                 {Sched::FRAME, Rank::SHORTEST}};
   std::vector<std::string> patterns = {"uniform", "onoff10", "onoff30", "diagonal", "hotspot",
                                        "one_om",  "perm",    "transpose"};
+  int classes = 1;
+  int fallback_q = 1;
+  bool fallback_single = false;
+  int fallback_flows = 3;
+  bool diag = false;
+  bool isolation = true;
+  Sched only_sched = Sched::FRAME;
+  Rank only_rank = Rank::SECOND_FLOW;
+  bool pick_sched = false;
+  bool pick_rank = false;
   for (int a = 1; a < argc; a++) {
     if (!std::strcmp(argv[a], "--all")) {
       configs.clear();
       for (Sched sc : {Sched::FRAME, Sched::FRAME_IM}) {
-        for (Rank rk : {Rank::SHORTEST, Rank::SECOND_FLOW, Rank::FIRST_FIT, Rank::DEPARTURE}) {
+        for (Rank rk : {Rank::SHORTEST, Rank::SECOND_FLOW, Rank::FIRST_FIT, Rank::DEPARTURE,
+                        Rank::FALLBACK}) {
           configs.push_back({sc, rk});
         }
       }
+    } else if (!std::strcmp(argv[a], "--ports=16")) {
+      K = 4;
+      N = 16;
+    } else if (!std::strcmp(argv[a], "--ports=64")) {
+      K = 8;
+      N = 64;
+    } else if (!std::strcmp(argv[a], "--classes=1")) {
+      classes = 1;
+    } else if (!std::strcmp(argv[a], "--classes=4")) {
+      classes = 4;
+    } else if (!std::strcmp(argv[a], "--harness")) {
+      // Patterns and classes as the Verilator harness draws them
+      patterns = {"uniform",     "burst10",  "burst30",    "unbalanced",
+                  "hotspot_far", "om_flows", "permutation"};
+      classes = 4;
+    } else if (!std::strncmp(argv[a], "--fallback-q=", 13)) {
+      fallback_q = std::atoi(argv[a] + 13);
+    } else if (!std::strncmp(argv[a], "--fallback-flows=", 17)) {
+      fallback_flows = std::atoi(argv[a] + 17);
+    } else if (!std::strcmp(argv[a], "--fallback-single")) {
+      fallback_single = true;
+    } else if (!std::strcmp(argv[a], "--no-isolation")) {
+      isolation = false;
+    } else if (!std::strcmp(argv[a], "--diag")) {
+      diag = true;
+    } else if (!std::strncmp(argv[a], "--sched=", 8)) {
+      if (!parse_sched(argv[a] + 8, &only_sched)) {
+        std::fprintf(stderr, "%s", kUsage);
+        return 2;
+      }
+      pick_sched = true;
+    } else if (!std::strncmp(argv[a], "--rank=", 7)) {
+      if (!parse_rank(argv[a] + 7, &only_rank)) {
+        std::fprintf(stderr, "%s", kUsage);
+        return 2;
+      }
+      pick_rank = true;
     } else if (!std::strncmp(argv[a], "--pattern=", 10)) {
       patterns = {argv[a] + 10};
+      isolation = false;
     } else {
-      std::fprintf(stderr, "usage: perf_model [--all] [--pattern=NAME]\n");
+      std::fprintf(stderr, "%s", kUsage);
       return 2;
     }
   }
+  if (pick_sched || pick_rank) configs = {{only_sched, only_rank}};
+  if (N != 64) isolation = false;
 
   std::vector<Job> jobs;
   for (const auto& cf : configs) {
     Options o;
     o.sched = cf.first;
     o.rank = cf.second;
+    o.classes = classes;
+    o.fallback_q = fallback_q;
+    o.fallback_single = fallback_single;
+    o.fallback_flows = fallback_flows;
     for (const std::string& p : patterns) jobs.push_back({o, p, true, Result(), 0});
+    if (!isolation) continue;
     jobs.push_back({o, "isolation", true, Result(), 0});
     jobs.push_back({o, "isolation", false, Result(), 0});
   }
 
-  std::printf("perf: slot-level model, n = k = m = %d, load 0.98, %d slots after %d warm-up\n", K,
-              Options().measure, Options().warmup);
+  std::printf("perf: slot-level model, n = k = m = %d, %d class%s, load 0.98, %d slots after %d warm-up\n", K,
+              classes, classes == 1 ? "" : "es", Options().measure, Options().warmup);
   std::printf("perf: %zu runs on two threads\n", jobs.size());
   std::fflush(stdout);
 
@@ -796,6 +990,7 @@ int main(int argc, char** argv) {
     const Job& jb = jobs[n];
     if (jb.pattern != "isolation") {
       print_row(jb.res, jb.opt);
+      if (diag) print_diag(jb.res);
       continue;
     }
     if (!jb.hot) continue;

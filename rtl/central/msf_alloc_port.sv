@@ -22,6 +22,9 @@ module msf_alloc_port
 );
 
   localparam int unsigned K = CFG.k;
+  localparam int unsigned LONE_Q_MAX = 1;
+  localparam int unsigned FALLBACK_FLOWS = 3;
+  localparam int unsigned FLOW_SUM_W = $clog2(3 * K * NUM_CLS + 1);
 
   typedef logic [CLS_W-1:0] cls_t;
 
@@ -33,6 +36,7 @@ module msf_alloc_port
   } recent_t;
 
   cnt_rpt_t cnt_q;
+  logic many_flows_q;
   recent_t recent_q[2];
   logic [NUM_CLS-1:0][K-1:0] tie_hi_q;
   cls_t wrr_cls_q;
@@ -41,6 +45,8 @@ module msf_alloc_port
   cls_t cls_q;
   logic vld_q;
 
+  logic [NUM_CLS-1:0][K-1:0] strict;
+  logic [NUM_CLS-1:0][K-1:0] fallback;
   logic [NUM_CLS-1:0][K-1:0] feasible;
   logic [NUM_CLS-1:0] any_cls;
   logic [K-1:0][K-1:0] beats;
@@ -52,7 +58,10 @@ module msf_alloc_port
 
   // Feasible pairs after the grants in flight. A VOMQ that holds cells is
   // used only by a pair with a second launchable flow, because its hold of
-  // 1 + k q slots would otherwise stop the pair's only flow.
+  // 1 + k q slots would otherwise stop the pair's only flow. When no pair
+  // passes that rule, a lone flow may still enter a VOMQ of at most
+  // LONE_Q_MAX cells, provided the port reports FALLBACK_FLOWS launchable
+  // flows in all, so that other flows can use the slots of its short hold.
   always_comb begin
     for (int c = 0; c < NUM_CLS; c++) begin
       for (int j = 0; j < K; j++) begin
@@ -60,16 +69,19 @@ module msf_alloc_port
         logic [1:0] flows_used;
         logic hit0;
         logic hit1;
+        logic ready;
         hit0 = recent_q[0].vld && recent_q[0].om == MOD_W'(j) && recent_q[0].cls == cls_t'(c);
         hit1 = recent_q[1].vld && recent_q[1].om == MOD_W'(j) && recent_q[1].cls == cls_t'(c);
         cells_used = {1'b0, hit0} + {1'b0, hit1};
         flows_used = {1'b0, hit0 && recent_q[0].held} + {1'b0, hit1 && recent_q[1].held};
-        feasible[c][j] = cnt_q[j][c].cells > cells_used && cnt_q[j][c].flows > flows_used &&
-                         occ_i[j] < OCC_W'(CFG.vomq_depth) &&
-                         (occ_i[j] == '0 || cnt_q[j][c].flows > flows_used + 2'd1);
+        ready = cnt_q[j][c].cells > cells_used && cnt_q[j][c].flows > flows_used;
+        strict[c][j] = ready && occ_i[j] < OCC_W'(CFG.vomq_depth) &&
+                       (occ_i[j] == '0 || cnt_q[j][c].flows > flows_used + 2'd1);
+        fallback[c][j] = ready && many_flows_q && occ_i[j] <= OCC_W'(LONE_Q_MAX);
       end
-      any_cls[c] = |feasible[c];
     end
+    feasible = (|strict) ? strict : fallback;
+    for (int c = 0; c < NUM_CLS; c++) any_cls[c] = |feasible[c];
   end
 
   // Pick the class: 0 strict, then 1 to 3 from the weighted pointer
@@ -174,10 +186,21 @@ module msf_alloc_port
     for (int j = 1; j < K; j++) above_win[j] = above_win[j-1] | win_q[j-1];
   end
 
+  // Count the reported flows of the next slot
+  logic [FLOW_SUM_W-1:0] flow_sum;
+
+  always_comb begin
+    flow_sum = '0;
+    for (int j = 0; j < K; j++) begin
+      for (int c = 0; c < NUM_CLS; c++) flow_sum = flow_sum + FLOW_SUM_W'(cnt_i[j][c].flows);
+    end
+  end
+
   // Update the port state at the end of the slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cnt_q <= '0;
+      many_flows_q <= 1'b0;
       recent_q[0] <= '0;
       recent_q[1] <= '0;
       tie_hi_q <= '1;
@@ -186,6 +209,7 @@ module msf_alloc_port
       grant_o <= '0;
     end else if (ph_i) begin
       cnt_q <= cnt_i;
+      many_flows_q <= flow_sum >= FLOW_SUM_W'(FALLBACK_FLOWS);
       recent_q[1] <= recent_q[0];
       recent_q[0] <= '{vld: vld_q, om: om, cls: cls_q, held: q_occ != '0};
       if (vld_q) tie_hi_q[cls_q] <= above_win;
@@ -210,6 +234,17 @@ module msf_alloc_port
   a_win_below_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !ph_i || !vld_q || q_occ < OCC_W'(CFG.vomq_depth));
+
+  // A lone-flow fallback enters a VOMQ of at most LONE_Q_MAX cells
+  logic [K-1:0] shallow;
+
+  always_comb begin
+    for (int j = 0; j < K; j++) shallow[j] = occ_i[j] <= OCC_W'(LONE_Q_MAX);
+  end
+
+  a_fallback_shallow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ph_i || !vld || (|strict) || (many_flows_q && (|(win & shallow))));
 
   a_wrr_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wrr_cls_q != '0);

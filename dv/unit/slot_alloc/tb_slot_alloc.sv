@@ -15,6 +15,8 @@ module tb_slot_alloc
   localparam int START_SLOT = (SLOTS > 400) ? SLOTS - 200 : SLOTS / 2;
   localparam int FLOWS = K;  // destinations per OM
   localparam int MAX_ERRORS = 20;
+  localparam int LONE_Q_MAX = 1;  // deepest VOMQ a lone flow falls back to
+  localparam int FALLBACK_FLOWS = 3;  // reported flows a port needs for a fallback
   localparam int unsigned SEED = 32'h5107_A110;
 
   typedef enum int {
@@ -113,6 +115,10 @@ module tb_slot_alloc
   int cell_inflight_blocks;
   int flow_inflight_blocks;
   int second_flow_blocks;
+  int fallback_grants;
+  int fallback_at_start;
+  int few_flow_blocks;
+  int deep_lone_blocks;
   int served_arrivals;
   int strict_wins;
   int pointer_moves;
@@ -191,7 +197,12 @@ module tb_slot_alloc
       int r;
       int p;
       bit feasible[NUM_CLS][K];
+      bit ready[NUM_CLS][K];
+      bit lone[NUM_CLS][K];
       bit any[NUM_CLS];
+      bit any_strict;
+      bit fell_back;
+      int port_flows;
       bit blocked;
       int cls;
       int best;
@@ -204,6 +215,11 @@ module tb_slot_alloc
       blocked = 1'b0;
 
       // Feasible pairs after the grants in flight
+      port_flows = 0;
+      for (int c = 0; c < NUM_CLS; c++) begin
+        for (int j = 0; j < K; j++) port_flows += rpt_flows[u][j][c];
+      end
+      any_strict = 1'b0;
       for (int c = 0; c < NUM_CLS; c++) begin
         any[c] = 1'b0;
         for (int j = 0; j < K; j++) begin
@@ -220,16 +236,37 @@ module tb_slot_alloc
               if (recent[u][h].q > 0) flows--;
             end
           end
-          feasible[c][j] = cells > 0 && flows > 0 && q < DEPTH && (q == 0 || flows >= 2);
+          ready[c][j] = cells > 0 && flows > 0;
+          feasible[c][j] = ready[c][j] && q < DEPTH && (q == 0 || flows >= 2);
+          lone[c][j] = ready[c][j] && q <= LONE_Q_MAX && port_flows >= FALLBACK_FLOWS;
+          any_strict |= feasible[c][j];
           if (rpt_cells[u][j][c] > 0 && cells <= 0) cell_inflight_blocks++;
           raw_flows_ok = rpt_flows[u][j][c] > 0 && (q == 0 || rpt_flows[u][j][c] >= 2);
           if (cells > 0 && q < DEPTH && raw_flows_ok && !feasible[c][j]) flow_inflight_blocks++;
           if (cells > 0 && flows == 1 && q > 0 && q < DEPTH) second_flow_blocks++;
           if (cells > 0 && flows > 1 && q >= DEPTH) blocked = 1'b1;
-          any[c] |= feasible[c][j];
         end
       end
       if (blocked) limit_blocks++;
+
+      // Without a pair under the second-flow rule, fall back to lone flows
+      // in shallow VOMQs
+      fell_back = 1'b0;
+      if (!any_strict) begin
+        for (int c = 0; c < NUM_CLS; c++) begin
+          for (int j = 0; j < K; j++) begin
+            if (ready[c][j] && !lone[c][j]) begin
+              if (port_flows < FALLBACK_FLOWS) few_flow_blocks++;
+              else deep_lone_blocks++;
+            end
+            feasible[c][j] = lone[c][j];
+            fell_back |= lone[c][j];
+          end
+        end
+      end
+      for (int c = 0; c < NUM_CLS; c++) begin
+        for (int j = 0; j < K; j++) any[c] |= feasible[c][j];
+      end
 
       // Pick the class
       cls = -1;
@@ -280,6 +317,7 @@ module tb_slot_alloc
           end
         end
         grants++;
+        if (fell_back) fallback_grants++;
         class_grants[cls]++;
         if (g.q > 0) held_grants++;
       end
@@ -574,11 +612,13 @@ module tb_slot_alloc
       15: return phase("before reset", MODE_RANDOM, 150, 60, 'hf, 'hff, 0, 0, 0, 'h020301, 1);
       16: return phase("after reset", MODE_RANDOM, 300, 60, 'hf, 'hff, 0, 0, 0, 'h020301, -1);
       17: return phase("weights 128/1/255", MODE_RANDOM, 600, 40, 'he, 'hff, 0, 0, 0, 'hff0180, -1);
+      18: return phase("drain", MODE_FIXED, 300, 0, 0, 'h00, 0, 0, 0, 'h010101, -1);
+      19: return phase("lone flows", MODE_FIXED, 120, 0, 0, 'h0b, 3, 1, 2, 'h010101, -1);
       default: return phase("", MODE_FIXED, 0, 0, 0, 0, 0, 0, 0, -1, -1);
     endcase
   endfunction
 
-  localparam int NUM_PHASES = 18;
+  localparam int NUM_PHASES = 20;
 
   // Rules that a phase must have reached by its end
   function automatic void require_after(int index);
@@ -587,7 +627,13 @@ module tb_slot_alloc
     case (index)
       0: if (tie_decisions == 0) missing = "no tie was decided";
       1: if (cell_inflight_blocks == 0) missing = "no pair was blocked by a cell in flight";
-      2: if (second_flow_blocks == 0) missing = "the second-flow rule never blocked a pair";
+      2: begin
+        if (second_flow_blocks == 0) missing = "the second-flow rule never blocked a pair";
+        if (few_flow_blocks == 0) missing = "no lone flow was kept out for want of other flows";
+        if (fallback_grants != fallback_at_start) begin
+          missing = "a port with two flows fell back to a lone flow";
+        end
+      end
       3: if (flow_inflight_blocks == 0) missing = "no pair was blocked by a held flow in flight";
       4: if (limit_blocks == 0 || max_occ != DEPTH) missing = "limit not reached";
       5: begin
@@ -607,6 +653,10 @@ module tb_slot_alloc
       end
       12: if (served_arrivals == 0) missing = "no cell entered a VOMQ in its own service slot";
       16: if (slot_wraps < 2) missing = "the slot counter did not wrap after each reset";
+      19: begin
+        if (fallback_grants == 0) missing = "no lone flow fell back to a shallow VOMQ";
+        if (deep_lone_blocks == 0) missing = "no lone flow was kept out of a deeper VOMQ";
+      end
       default: ;
     endcase
     if (missing != "") $fatal(1, "FAIL tb_slot_alloc: %s", missing);
@@ -616,10 +666,10 @@ module tb_slot_alloc
     $display("tb_slot_alloc: %s done after %0d slots: grants %0d (held %0d), ties %0d, limit %0d",
              name, slots_run, grants, held_grants, tie_decisions, limit_blocks);
     $display(
-        "tb_slot_alloc:   in flight %0d/%0d, second flow %0d, served arrivals %0d, strict %0d, voids %0d, wrapped holds %0d, max occupancy %0d, classes %0d/%0d/%0d/%0d",
-        cell_inflight_blocks, flow_inflight_blocks, second_flow_blocks, served_arrivals,
-        strict_wins, voids, wrap_holds, max_occ, class_grants[0], class_grants[1], class_grants[2],
-        class_grants[3]);
+        "tb_slot_alloc:   in flight %0d/%0d, second flow %0d, fallback %0d (kept out %0d few flows, %0d deep), served arrivals %0d, strict %0d, voids %0d, wrapped holds %0d, max occupancy %0d, classes %0d/%0d/%0d/%0d",
+        cell_inflight_blocks, flow_inflight_blocks, second_flow_blocks, fallback_grants,
+        few_flow_blocks, deep_lone_blocks, served_arrivals, strict_wins, voids, wrap_holds,
+        max_occ, class_grants[0], class_grants[1], class_grants[2], class_grants[3]);
     if (errors != 0) $fatal(1, "FAIL tb_slot_alloc: %0d mismatches in %s", errors, name);
   endfunction
 
@@ -638,6 +688,9 @@ module tb_slot_alloc
     cell_inflight_blocks = 0;
     flow_inflight_blocks = 0;
     second_flow_blocks = 0;
+    fallback_grants = 0;
+    few_flow_blocks = 0;
+    deep_lone_blocks = 0;
     served_arrivals = 0;
     strict_wins = 0;
     pointer_moves = 0;
@@ -658,6 +711,7 @@ module tb_slot_alloc
       if (ph.weights < 0) begin
         ph.weights = int'({8'($urandom_range(7)), 8'($urandom_range(7)), 8'($urandom_range(7))});
       end
+      fallback_at_start = fallback_grants;
       for (int n = 0; n < ph.slots; n++) run_slot(ph);
       report_phase(ph.name, ph.slots);
       require_after(index);

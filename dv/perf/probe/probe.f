@@ -1,0 +1,5 @@
+dv/perf/probe/msf_perf_probe_pkg.sv
+dv/perf/probe/msf_alloc_probe.sv
+dv/perf/probe/msf_ingress_probe.sv
+dv/perf/probe/msf_perf_report.sv
+dv/perf/probe/msf_perf_bind.sv
