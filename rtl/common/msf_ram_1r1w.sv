@@ -32,16 +32,19 @@ module msf_ram_1r1w
   end
 
 `ifndef SYNTHESIS
+  // Check from the second clock edge on
+  // A reset that is already low when simulation starts reaches the driving
+  // logic only at the first edge, so the controls are random before it.
   a_ctrl_known :
-  assert property (@(posedge clk_i) !$isunknown({re_i, we_i}))
+  assert property (@(posedge clk_i) 1'b1 |=> !$isunknown({re_i, we_i}))
   else $error("msf_ram_1r1w: unknown control");
 
   a_raddr_range :
-  assert property (@(posedge clk_i) re_i |-> !$isunknown(raddr_i) && 32'(raddr_i) < DEPTH)
+  assert property (@(posedge clk_i) 1'b1 ##1 re_i |-> !$isunknown(raddr_i) && 32'(raddr_i) < DEPTH)
   else $error("msf_ram_1r1w: read address %0d out of range", raddr_i);
 
   a_waddr_range :
-  assert property (@(posedge clk_i) we_i |-> !$isunknown(waddr_i) && 32'(waddr_i) < DEPTH)
+  assert property (@(posedge clk_i) 1'b1 ##1 we_i |-> !$isunknown(waddr_i) && 32'(waddr_i) < DEPTH)
   else $error("msf_ram_1r1w: write address %0d out of range", waddr_i);
 `endif
 

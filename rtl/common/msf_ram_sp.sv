@@ -29,12 +29,19 @@ module msf_ram_sp
   end
 
 `ifndef SYNTHESIS
+  // Check from the second clock edge on
+  // A reset that is already low when simulation starts reaches the driving
+  // logic only at the first edge, so the controls are random before it.
+  a_en_known :
+  assert property (@(posedge clk_i) 1'b1 |=> !$isunknown(en_i))
+  else $error("msf_ram_sp: unknown enable");
+
   a_ctrl_known :
-  assert property (@(posedge clk_i) !$isunknown(en_i) && (!en_i || !$isunknown({we_i, addr_i})))
+  assert property (@(posedge clk_i) 1'b1 ##1 en_i |-> !$isunknown({we_i, addr_i}))
   else $error("msf_ram_sp: unknown control");
 
   a_addr_range :
-  assert property (@(posedge clk_i) en_i |-> 32'(addr_i) < DEPTH)
+  assert property (@(posedge clk_i) 1'b1 ##1 en_i |-> 32'(addr_i) < DEPTH)
   else $error("msf_ram_sp: address %0d out of range", addr_i);
 `endif
 
