@@ -93,6 +93,17 @@ module tb_regs;
     forever #5 clk = ~clk;
   end
 
+  // Check that pslverr is low whenever it is not sampled, in reset too
+  int unsigned pslverr_checks;
+
+  always @(negedge clk) begin
+    if (pslverr !== 1'b0 && !(pready === 1'b1 && psel && penable)) begin
+      $fatal(1, "pslverr %b outside the completing cycle (pready %b, rst_n %b)", pslverr, pready,
+             rst_n);
+    end
+    pslverr_checks++;
+  end
+
   // Register table
   task automatic add_reg(input logic [15:0] addr, input logic [31:0] reset, input logic [31:0] mask,
                          input bit writable, input bit readable = 1);
@@ -760,6 +771,8 @@ module tb_regs;
     for (int idx = 0; idx < 64; idx++) stat_check(idx, 0);
 
     $display("tb_regs: max statistics wait states %0d", max_stat_waits);
+    if (pslverr_checks == 0) $fatal(1, "pslverr was never checked");
+    $display("tb_regs: pslverr checked in %0d cycles", pslverr_checks);
     $display("PASS tb_regs: %0d checks", checks);
     $finish;
   end
