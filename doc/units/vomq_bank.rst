@@ -4,7 +4,7 @@ VOMQ bank
 ``msf_vomq_bank`` is the buffer of one central point (r,p). It holds the k
 VOMQs of that point, one per destination OM, serves each in its scheduled
 slot and stores the slot's arrival. One instance sits behind every CIM
-output, and the parameter ``P_IDX`` gives its position p.
+output, and the constant input ``com_in_idx_i`` gives its position p.
 
 Ports
 -----
@@ -15,6 +15,9 @@ Ports
    * - Port
      - Direction
      - Description
+   * - ``com_in_idx_i``
+     - in
+     - position p of the bank's COM input, constant
    * - ``tb_i``
      - in
      - time base
@@ -66,8 +69,8 @@ Slot timing
 -----------
 
 Real slot X handles logical slot S = X - ``VOMQ_IN_OFS``. The served VOMQ is
-j = com_to_om(p, S), taken from a table built at elaboration from
-``msf_pkg``.
+j = com_to_om(p, S), computed each slot as (p - S) mod k from the low bits
+of S.
 
 .. list-table::
    :header-rows: 1

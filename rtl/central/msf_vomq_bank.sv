@@ -3,16 +3,16 @@
 module msf_vomq_bank
   import msf_pkg::*;
 #(
-    parameter cfg_t        CFG     = CFG_64,
-    parameter type         link_t  = msf_pkg::link_t,
-    parameter type         cp_ev_t = msf_pkg::cp_ev_t,
-    parameter int unsigned P_IDX   = 0
+    parameter cfg_t CFG     = CFG_64,
+    parameter type  link_t  = msf_pkg::link_t,
+    parameter type  cp_ev_t = msf_pkg::cp_ev_t
 ) (
     input  logic                         clk_i,
     // Assertions sample rst_ni through disable iff
     // verilator lint_off SYNCASYNCNET
     input  logic                         rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input  logic   [     MOD_W-1:0]      com_in_idx_i,
     input  tb_t                          tb_i,
     input  link_t                        in_i,
     output link_t                        out_o,
@@ -22,7 +22,6 @@ module msf_vomq_bank
 );
 
   localparam int unsigned K = CFG.k;
-  localparam int unsigned KM = CFG.k * CFG.m;
   localparam int unsigned DEPTH = CFG.vomq_depth;
   localparam int unsigned J_W = K > 1 ? $clog2(K) : 1;
   localparam int unsigned N_W = CFG.n > 1 ? $clog2(CFG.n) : 0;
@@ -30,13 +29,10 @@ module msf_vomq_bank
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned RAM_DEPTH = K * DEPTH;
   localparam int unsigned ADDR_W = $clog2(RAM_DEPTH);
-  localparam int unsigned TAU_W = $clog2(KM);
 
   typedef logic [J_W-1:0] vomq_t;
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [CNT_W-1:0] cnt_t;
-  typedef logic [TAU_W-1:0] tau_t;
-  typedef vomq_t [KM-1:0] svc_tbl_t;
 
   typedef struct packed {
     hdr_t  hdr;
@@ -46,22 +42,18 @@ module msf_vomq_bank
 
   localparam int unsigned CELL_W = $bits(cell_word_t);
 
-  // Served VOMQ for each slot of the schedule period
-  function automatic svc_tbl_t svc_table();
-    svc_tbl_t tbl;
-    for (int unsigned tau = 0; tau < KM; tau++) begin
-      tbl[tau] = vomq_t'(com_to_om(P_IDX, tau, CFG.k));
-    end
-    return tbl;
-  endfunction
-
-  localparam svc_tbl_t SVC_TBL = svc_table();
-  localparam tau_t SVC_TAU_RESET = tau_t'(0 - VOMQ_IN_OFS);
   localparam logic [SLOT_W_MAX-1:0] OCC_SLOT_RESET = SLOT_W_MAX'(0 - VOMQ_IN_OFS - 1);
 
   // Destination OM of a port number
   function automatic vomq_t om_of(input logic [PORT_W-1:0] port);
     return vomq_t'(port >> N_W);
+  endfunction
+
+  // OM that COM input idx reaches in logical slot s
+  // Only the low J_W bits of the slot matter, because k is a power of two
+  // and divides the schedule period.
+  function automatic vomq_t served_om(input vomq_t idx, input vomq_t s);
+    return idx - s;
   endfunction
 
   logic [SLOT_W_MAX-1:0] slot_next;
@@ -144,12 +136,14 @@ module msf_vomq_bank
   assign slot_next  = tb_i.slot + 1'b1;
   assign logic_slot = tb_i.slot - SLOT_W_MAX'(VOMQ_IN_OFS);
 
+  // Reset the served VOMQ to zero, because the index is an input here.
+  // Every count is zero until the first phase 1 loads the real value.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      svc_j_q    <= SVC_TBL[SVC_TAU_RESET];
+      svc_j_q    <= '0;
       occ_slot_q <= OCC_SLOT_RESET;
     end else if (tb_i.ph) begin
-      svc_j_q    <= SVC_TBL[tau_t'(slot_next-SLOT_W_MAX'(VOMQ_IN_OFS))];
+      svc_j_q    <= served_om(vomq_t'(com_in_idx_i), vomq_t'(slot_next - SLOT_W_MAX'(VOMQ_IN_OFS)));
       occ_slot_q <= logic_slot;
     end
   end
@@ -412,41 +406,50 @@ module msf_vomq_bank
     if (CNT_W > 6) $fatal(1, "msf_vomq_bank: VOMQ depth does not fit the occupancy port");
   end
 
+  // Check that the index is a constant in range
+  a_idx_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(com_in_idx_i) < K)
+  else $error("msf_vomq_bank: COM input index %0d out of range", com_in_idx_i);
+
+  a_idx_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $stable(com_in_idx_i))
+  else $error("msf_vomq_bank %0d: COM input index changed", com_in_idx_i);
+
   // Arrival never finds its VOMQ full
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tb_i.ph && arr_vld_q |-> arr_room)
-  else $error("msf_vomq_bank %0d: arrival into full VOMQ %0d", P_IDX, arr_j_q);
+  else $error("msf_vomq_bank %0d: arrival into full VOMQ %0d", com_in_idx_i, arr_j_q);
 
   // Cells arrive as two beats aligned to the slot
   a_in_sop_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_i.vld && in_i.sop |-> !tb_i.ph)
-  else $error("msf_vomq_bank %0d: first beat outside phase 0", P_IDX);
+  else $error("msf_vomq_bank %0d: first beat outside phase 0", com_in_idx_i);
 
   a_in_two_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !tb_i.ph && in_i.vld && in_i.sop |=> in_i.vld && !in_i.sop)
-  else $error("msf_vomq_bank %0d: second beat missing", P_IDX);
+  else $error("msf_vomq_bank %0d: second beat missing", com_in_idx_i);
 
   a_in_no_stray :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !tb_i.ph && in_i.vld |-> in_i.sop)
-  else $error("msf_vomq_bank %0d: beat without a first beat", P_IDX);
+  else $error("msf_vomq_bank %0d: beat without a first beat", com_in_idx_i);
 
   // Counts stay within the VOMQ and match the pointers
   for (genvar j = 0; j < K; j++) begin : g_count_chk
     a_count_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q[j]) <= DEPTH)
-    else $error("msf_vomq_bank %0d: VOMQ %0d count above depth", P_IDX, j);
+    else $error("msf_vomq_bank %0d: VOMQ %0d count above depth", com_in_idx_i, j);
 
     a_count_ptr :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ptr_t'(tail_q[j] - head_q[j]) == ptr_t'(count_q[j]))
-    else $error("msf_vomq_bank %0d: VOMQ %0d pointers disagree with count", P_IDX, j);
+    else $error("msf_vomq_bank %0d: VOMQ %0d pointers disagree with count", com_in_idx_i, j);
   end
 
   // Output leaves in the scheduled slot, first beat in phase 0
   a_out_sop_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_o.vld && out_o.sop |-> !tb_i.ph)
-  else $error("msf_vomq_bank %0d: output first beat outside phase 0", P_IDX);
+  else $error("msf_vomq_bank %0d: output first beat outside phase 0", com_in_idx_i);
 `endif
 
 endmodule

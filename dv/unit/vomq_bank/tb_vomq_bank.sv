@@ -3,10 +3,10 @@
 module vomq_bank_env
   import msf_pkg::*;
 #(
-    parameter cfg_t        CFG       = CFG_64,
-    parameter int unsigned P_IDX     = 0,
-    parameter int unsigned SEED      = 1,
-    parameter int unsigned NUM_SLOTS = 16000
+    parameter cfg_t        CFG        = CFG_64,
+    parameter int unsigned COM_IN_IDX = 0,
+    parameter int unsigned SEED       = 1,
+    parameter int unsigned NUM_SLOTS  = 16000
 ) (
     output bit done_o
 );
@@ -92,17 +92,17 @@ module vomq_bank_env
   logic [SLOT_W_MAX-1:0] last_occ_slot;
 
   msf_vomq_bank #(
-      .CFG  (CFG),
-      .P_IDX(P_IDX)
+      .CFG(CFG)
   ) dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .tb_i      (tb_q),
-      .in_i      (in_link),
-      .out_o     (out_link),
-      .occ_o     (occ),
-      .occ_slot_o(occ_slot),
-      .ev_o      (ev)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .com_in_idx_i(MOD_W'(COM_IN_IDX)),
+      .tb_i        (tb_q),
+      .in_i        (in_link),
+      .out_o       (out_link),
+      .occ_o       (occ),
+      .occ_slot_o  (occ_slot),
+      .ev_o        (ev)
   );
 
   msf_hdr_enc u_gen_hdr (
@@ -163,7 +163,7 @@ module vomq_bank_env
   end
 
   function automatic int unsigned served_om(input int unsigned s);
-    return (P_IDX + K - (s % K)) % K;
+    return (COM_IN_IDX + K - (s % K)) % K;
   endfunction
 
   function automatic int unsigned om_of(input logic [PORT_W-1:0] dst);
@@ -487,7 +487,7 @@ module vomq_bank_env
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    $display("vomq_bank %0d ports: reset released, P_IDX %0d", K * N, P_IDX);
+    $display("vomq_bank %0d ports: reset released, COM_IN_IDX %0d", K * N, COM_IN_IDX);
     for (int phase = 0; phase < 5; phase++) begin
       case (phase)
         0: begin
@@ -551,25 +551,25 @@ module tb_vomq_bank;
 
   // Run the three builds side by side
   vomq_bank_env #(
-      .CFG  (CFG_64),
-      .P_IDX(5),
-      .SEED (20261)
+      .CFG(CFG_64),
+      .COM_IN_IDX(5),
+      .SEED(20261)
   ) u_env_64 (
       .done_o(done_64)
   );
 
   vomq_bank_env #(
-      .CFG  (CFG_16),
-      .P_IDX(2),
-      .SEED (20262)
+      .CFG(CFG_16),
+      .COM_IN_IDX(2),
+      .SEED(20262)
   ) u_env_16 (
       .done_o(done_16)
   );
 
   vomq_bank_env #(
-      .CFG  (CFG_PROOF),
-      .P_IDX(1),
-      .SEED (20263)
+      .CFG(CFG_PROOF),
+      .COM_IN_IDX(1),
+      .SEED(20263)
   ) u_env_proof (
       .done_o(done_proof)
   );
