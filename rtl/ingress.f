@@ -1,3 +1,4 @@
+rtl/ingress/msf_link_check.sv
 rtl/ingress/msf_ingress_rx.sv
 rtl/ingress/msf_voq_table.sv
 rtl/ingress/msf_voq_mgr.sv

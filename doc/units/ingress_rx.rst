@@ -5,7 +5,7 @@ The ingress receiver (``msf_ingress_rx``) takes the AXI4-Stream cells of one
 port, checks them, and hands good cells to the VOQ manager on a cell link.
 A cell is two 256-bit beats. The destination and class are taken from
 ``tuser`` of the first beat. The receiver builds the header with
-``msf_hdr_enc`` (destination, class, source ``PORT_IDX``, sequence number
+``msf_hdr_enc`` (destination, class, source ``port_idx_i``, sequence number
 zero, both routing copies) and encodes the data with ``msf_beat_enc``.
 
 ``s_axis_tready_o`` comes straight from a flop that follows ``port_en_i``
@@ -30,6 +30,10 @@ Interface
      - in
      - 1
      - asynchronous reset, active low
+   * - ``port_idx_i``
+     - in
+     - 6
+     - port number, tied to a constant
    * - ``port_en_i``
      - in
      - 1
@@ -110,4 +114,7 @@ the last beat), the three drop counts and ``tready`` in every cycle. It
 covers back-to-back cells, random gaps, destinations above P and disabled,
 invalid classes, one-beat and long frames, port disable under traffic, a
 beat offered in the first cycle after reset, and a reset in the middle of a
-cell.
+cell. The link rules on ``cell_o`` (a first beat is always followed by its
+second beat in the next cycle, and a second beat never comes alone) are
+asserted by ``msf_link_check``, which the VOQ manager and the scheduler use
+on their links as well.

@@ -30,7 +30,8 @@ The unit is built from five blocks.
        forwarding
 
 Throughout, X is the real slot shown by ``tb_i.slot``, phase 0 and phase 1
-are its two cycles, i = ``PORT_IDX`` / n, NV = 4 n k is the number of VOQs,
+are its two cycles, i = ``port_idx_i`` / n (the upper bits of the port
+number, taken by a shift), NV = 4 n k is the number of VOQs,
 and P = n k is the number of outputs.
 
 Ports
@@ -42,6 +43,10 @@ Ports
    * - Port
      - Direction
      - Timing
+   * - ``port_idx_i``
+     - in
+     - port number, tied to a constant; the five blocks take it as an input
+       after ``rst_ni``, so every port shares one elaborated module
    * - ``tb_i``
      - in
      - time base; the slot number is the same in both phases
@@ -119,10 +124,11 @@ of which allows one read and one write per cycle.
      - VOQ
      - 1
      - flow held at logical slot X + ``RPT_AHEAD``
-   * - launched
+   * - fresh
      - VOQ
      - 1
-     - picked since the last visit of the hold sweep
+     - picked, or given its first credit, since the last visit of the hold
+       sweep
    * - idle held
      - output
      - 1
@@ -165,9 +171,9 @@ of which allows one read and one write per cycle.
      - ``RCTR_RET`` counter
    * - hold age
      - NV
-     - 16 - log2 NV
+     - 17 - log2 NV
      - 1
-     - hold sweep visits without a launch
+     - hold sweep visits that found the VOQ credited and not fresh
    * - parked
      - P
      - 12
@@ -185,7 +191,7 @@ of which allows one read and one write per cycle.
      - ``RCTR_IRET`` counter
    * - idle age
      - P
-     - 16 - log2 P
+     - 17 - log2 P
      - 1
      - idle sweep visits with the idle credit unused
    * - sent per VOQ
@@ -295,6 +301,12 @@ Event timing
 An enqueue of slot X sees the credit message of slot X. It takes the idle
 credit when requested equals granted and the idle credit is held.
 
+A cell that comes back with any status other than ``DEQ_OK`` is replaced by
+a void, and its credit goes back through the returned counter of its
+(output, class), exactly once, even when the cell rode an idle credit. The
+output module accepts returns up to granted plus idle used less returned,
+so the idle credit is not lost.
+
 Pick pipeline
 -------------
 
@@ -329,7 +341,7 @@ The count report of slot Y sums, per OM and class, the saturated credited
 count (0 to 3) of every VOQ not held at Y + ``RPT_AHEAD``, and counts those
 VOQs, each saturating at 3.
 
-A void carries route {vd 1, drp 0, dst j n, src ``PORT_IDX``, class c},
+A void carries route {vd 1, drp 0, dst j n, src ``port_idx_i``, class c},
 metadata zero and an all-zero data beat, which is a valid SECDED codeword.
 
 Request messages
@@ -352,7 +364,7 @@ Credit messages
 
 A message from OM (i + X - ``LANE_LAT``) mod k is discarded, and counted as
 ``plane_err``, when it is not all zero and its code shows any error, its
-``dst`` is not ``PORT_IDX``, or, with ``vld`` set, its output does not
+``dst`` is not ``port_idx_i``, or, with ``vld`` set, its output does not
 belong to that OM or its counter is reserved. A good message records the
 starved bits of the OM. A ``CCTR_GRANT`` change (the increment, or the
 absolute value less the copy) is applied only if it does not exceed
@@ -363,21 +375,32 @@ and counted.
 Sweeps
 ------
 
-The hold sweep visits one VOQ per slot, so it sees each VOQ every NV slots.
-A visit ages a VOQ that holds credited cells and was not picked since the
-previous visit. When the age reaches ``credit_hold_time`` / NV (rounded
-down), the credited cells n are taken back: returned + n, requested + n,
-credited 0. When ``credit_hold_time`` is a multiple of NV, the return
-happens between ``credit_hold_time`` - NV and ``credit_hold_time`` slots
-after the head cell became credited without launching, so the accuracy is
-256 slots in ``CFG_64``. Other values are rounded down to a multiple of NV.
+The hold sweep visits one VOQ per slot, so it sees each VOQ every NV slots,
+and one slot later for every slot in which a bad-status return holds it. A
+VOQ counts as fresh from its first credit (credited count from zero to
+above zero), and from every pick, until the next visit. A visit ages a VOQ
+that holds credited cells and is not fresh, and clears the age of any other
+VOQ. When the age reaches ``credit_hold_time`` / NV, rounded up, the
+credited cells n are taken back: returned + n, requested + n, credited 0.
+The return therefore comes at least ``credit_hold_time`` slots after the
+later of the first credit and the last pick, and less than
+``credit_hold_time`` + 2 NV slots after it (+ NV when ``credit_hold_time``
+is a multiple of NV), plus the slots the sweep was held. More credits for a
+VOQ that already holds some do not make it fresh, so a VOQ starved by
+strict priority still returns its credits.
 
-The idle sweep visits one output per slot, so it sees each output every P
-slots. An idle credit ages at each visit while it stays unused. It is
-returned (idle returned + 1) at the first visit where the age has reached
-``idle_ret_time`` / P and the starved bit of the output is set, so the
-return comes between ``idle_ret_time`` - P and ``idle_ret_time`` + P slots
-after the park, or at the next visit once the output is starved.
+The idle sweep visits one output per slot, every P slots. A park marks the
+idle credit as new, and the next visit clears the mark and the age. After
+that the credit ages at each visit while it stays unused. It is returned
+(idle returned + 1) at the first visit where the age has reached
+``idle_ret_time`` / P, rounded up, and the starved bit of the output is
+set. The return therefore comes no earlier than ``idle_ret_time`` slots
+after the park and, when the output is already starved, less than
+``idle_ret_time`` + 2 P slots after it (+ P when ``idle_ret_time`` is a
+multiple of P).
+
+Both limits are computed from the registers into flops, so a register write
+takes effect one cycle later.
 
 Verification
 ------------
@@ -397,9 +420,11 @@ messages and over-grants. It checks:
 * ``cnt_o`` in every slot against the model,
 * every request message, whose far-end value must equal the port's counter
   at the read time, and that all counters settle at the end,
-* the ``void_sent`` and ``plane_err`` counts.
+* the ``void_sent`` and ``plane_err`` counts,
+* the time from a credit or a park to its return, where a case measures it.
 
-The five cases run in one simulation. Each starts from reset.
+The cases run in one simulation. Each case, and each trial of the two
+timing cases, starts from reset.
 
 .. list-table:: Cases
    :header-rows: 1
@@ -420,8 +445,22 @@ The five cases run in one simulation. Each starts from reset.
    * - idle
      - one idle credit taken by a cell, a second one held for 2,000 slots
        without a starved mark, then starved, with ``idle_ret_time`` = 640
+   * - idle drop
+     - two cells that each take an idle credit and come back with
+       ``DEQ_HDR_ERR`` and ``DEQ_MISMATCH``; the returned counter of the
+       class must read exactly 1, idle used 1, requested and idle returned 0
+   * - idle timing
+     - eight parks on a starved output, 8 slots apart in the phase of the
+       idle sweep, ``idle_ret_time`` = 600; each return must come at least
+       600 and at most 736 slots after the park
    * - hold
      - three credited cells never granted, ``credit_hold_time`` = 1,024
+   * - hold timing
+     - the hold case eight times, with ``credit_hold_time`` 1,000 and 1,024
+       and the first credit 37 slots later in the sweep each time; each
+       return must come at least ``credit_hold_time`` - 2 slots (the model
+       applies a grant two slots after the port) and at most the limit
+       rounded up to NV, plus NV and 64 slots, after the first credit
 
 The figures below were measured by ``make unit-ingress_sched`` (seed 1).
 
@@ -459,13 +498,31 @@ The figures below were measured by ``make unit-ingress_sched`` (seed 1).
      - 0
      - 0 (0)
      - idle credit returned 38 slots after the first starved mark
+   * - idle drop
+     - 0
+     - 2 (2)
+     - 2
+     - 0 (0)
+     - 2 idle credit uses, each output's returned counter at 1
+   * - idle timing
+     - 0
+     - 0 (0)
+     - 0
+     - 0 (0)
+     - returns seen 654 to 710 slots after the park
    * - hold
      - 3
      - 0 (0)
      - 0
      - 0 (0)
-     - credits seen returned at the far end 947 slots after they were
-       granted
+     - credits seen returned at the far end 1,211 slots after they were
+       all granted
+   * - hold timing
+     - 3 per trial
+     - 0 (0)
+     - 0
+     - 0 (0)
+     - returns seen 1,099 to 1,283 slots after the first credit
 
 Of the 63 voids in the random case, 61 replace cells with a bad status and
 2 follow grants for pairs that had no launchable VOQ at the pick.
@@ -482,7 +539,5 @@ Known limits
 * A hold return or a bad status can leave a count that the allocator has
   already used, so the grant that follows may find nothing and launch a
   void.
-* A cell that came back with a bad status returns its credit through the
-  returned counter even when it held an idle credit.
 * The testbench runs ``CFG_64`` only. ``CFG_16`` and ``CFG_PROOF`` are
   linted but not simulated.

@@ -33,6 +33,11 @@ Interface
      - in
      - 1
      - asynchronous reset, active low
+   * - ``port_idx_i``
+     - in
+     - 6
+     - port number, tied to a constant; only an assertion reads it (every
+       good dequeued cell has this port as its source)
    * - ``tb_i``
      - in
      - ``tb_t``
@@ -333,4 +338,6 @@ decoders. It runs these phases:
 
 At the end of each phase the testbench compares every event count with the
 model. Double-bit errors in the sequence, head, tail, link and free memories
-are not injected.
+are not injected. The link rules on ``cell_i`` and on the response
+``deq_o`` (a first beat is always followed by its second beat in the next
+cycle) are asserted by ``msf_link_check``.

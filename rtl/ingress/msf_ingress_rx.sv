@@ -3,16 +3,16 @@
 module msf_ingress_rx
   import msf_pkg::*;
 #(
-    parameter cfg_t        CFG      = CFG_64,
-    parameter type         link_t   = msf_pkg::link_t,
-    parameter type         in_ev_t  = msf_pkg::in_ev_t,
-    parameter int unsigned PORT_IDX = 0
+    parameter cfg_t CFG     = CFG_64,
+    parameter type  link_t  = msf_pkg::link_t,
+    parameter type  in_ev_t = msf_pkg::in_ev_t
 ) (
     input  logic                     clk_i,
     // Assertions sample rst_ni through disable iff
     // verilator lint_off SYNCASYNCNET
     input  logic                     rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input  logic   [     PORT_W-1:0] port_idx_i,
     input  logic                     port_en_i,
     input  logic   [  MAX_PORTS-1:0] out_en_i,
     input  logic                     s_axis_tvalid_i,
@@ -123,7 +123,7 @@ module msf_ingress_rx
     end
   end
 
-  assign route = '{vd: 1'b0, drp: 1'b0, dst: dst_q, src: PORT_W'(PORT_IDX), cls: cls_q};
+  assign route = '{vd: 1'b0, drp: 1'b0, dst: dst_q, src: port_idx_i, cls: cls_q};
   assign meta  = '0;
 
   msf_hdr_enc u_hdr_enc (
@@ -197,16 +197,12 @@ module msf_ingress_rx
   ))
   else $error("msf_ingress_rx: beat changed while waiting for ready");
 
-  a_cell_pair :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   cell_o.vld && cell_o.sop |=> cell_o.vld && !cell_o.sop)
-  else $error("msf_ingress_rx: first beat without a second");
-
-  a_cell_follow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cell_o.vld && !cell_o.sop |-> $past(
-      cell_o.vld && cell_o.sop
-  ))
-  else $error("msf_ingress_rx: second beat without a first");
+  msf_link_check u_link_check (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .vld_i (cell_o.vld),
+      .sop_i (cell_o.sop)
+  );
 
   a_one_reason :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

@@ -3,30 +3,30 @@
 module msf_ingress_sched
   import msf_pkg::*;
 #(
-    parameter cfg_t        CFG       = CFG_64,
-    parameter type         link_t    = msf_pkg::link_t,
-    parameter type         voq_evt_t = msf_pkg::voq_evt_t,
-    parameter type         deq_rsp_t = msf_pkg::deq_rsp_t,
-    parameter type         cnt_rpt_t = msf_pkg::cnt_rpt_t,
-    parameter type         grant_t   = msf_pkg::grant_t,
-    parameter type         req_msg_t = msf_pkg::req_msg_t,
-    parameter type         crd_msg_t = msf_pkg::crd_msg_t,
-    parameter type         in_ev_t   = msf_pkg::in_ev_t,
-    parameter int unsigned PORT_IDX  = 0
+    parameter cfg_t CFG       = CFG_64,
+    parameter type  link_t    = msf_pkg::link_t,
+    parameter type  voq_evt_t = msf_pkg::voq_evt_t,
+    parameter type  deq_rsp_t = msf_pkg::deq_rsp_t,
+    parameter type  cnt_rpt_t = msf_pkg::cnt_rpt_t,
+    parameter type  grant_t   = msf_pkg::grant_t,
+    parameter type  req_msg_t = msf_pkg::req_msg_t,
+    parameter type  crd_msg_t = msf_pkg::crd_msg_t,
+    parameter type  in_ev_t   = msf_pkg::in_ev_t
 ) (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  tb_t       tb_i,
-    input  cfg_regs_t cfg_i,
-    input  voq_evt_t  enq_i,
-    output voq_evt_t  deq_o,
-    input  deq_rsp_t  deq_i,
-    output cnt_rpt_t  cnt_o,
-    input  grant_t    grant_i,
-    output link_t     launch_o,
-    output req_msg_t  req_o,
-    input  crd_msg_t  crd_i,
-    output in_ev_t    ev_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic      [PORT_W-1:0] port_idx_i,
+    input  tb_t                    tb_i,
+    input  cfg_regs_t              cfg_i,
+    input  voq_evt_t               enq_i,
+    output voq_evt_t               deq_o,
+    input  deq_rsp_t               deq_i,
+    output cnt_rpt_t               cnt_o,
+    input  grant_t                 grant_i,
+    output link_t                  launch_o,
+    output req_msg_t               req_o,
+    input  crd_msg_t               crd_i,
+    output in_ev_t                 ev_o
 );
 
   localparam int unsigned P = CFG.n * CFG.k;
@@ -35,14 +35,16 @@ module msf_ingress_sched
   localparam int unsigned OI_W = $clog2(P);
   localparam int unsigned CRED_W = $clog2(CFG.ibuf_cells + 1);
   localparam int unsigned K_W = CFG.k > 1 ? $clog2(CFG.k) : 1;
-  localparam int unsigned I_IDX = PORT_IDX / CFG.n;
+  localparam int unsigned N_SH = $clog2(CFG.n);
   localparam int unsigned INIT_LEN = 2 * NV;
 
-  logic ph;
-  logic unused_cfg;
+  logic           ph;
+  logic           unused_cfg;
+  logic [K_W-1:0] im_idx;
 
   assign ph = tb_i.ph;
   assign unused_cfg = ^cfg_i;
+  assign im_idx = K_W'(port_idx_i >> N_SH);
 
   // Table initialization after reset
   logic          init_q;
@@ -91,7 +93,7 @@ module msf_ingress_sched
       crd_om_q <= '0;
     end else if (!ph) begin
       crd_q    <= crd_i;
-      crd_om_q <= K_W'(tb_i.slot + SLOT_W_MAX'(I_IDX) - SLOT_W_MAX'(LANE_LAT));
+      crd_om_q <= K_W'(tb_i.slot) + im_idx - K_W'(LANE_LAT);
     end
   end
 
@@ -164,11 +166,11 @@ module msf_ingress_sched
 
   msf_isched_ctr #(
       .CFG      (CFG),
-      .crd_msg_t(crd_msg_t),
-      .PORT_IDX (PORT_IDX)
+      .crd_msg_t(crd_msg_t)
   ) u_ctr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .port_idx_i    (port_idx_i),
       .ph_i          (ph),
       .init_i        (init_q),
       .init_idx_i    (init_idx_q[VI_W-1:0]),
@@ -210,11 +212,11 @@ module msf_ingress_sched
 
   msf_isched_req #(
       .CFG      (CFG),
-      .req_msg_t(req_msg_t),
-      .PORT_IDX (PORT_IDX)
+      .req_msg_t(req_msg_t)
   ) u_req (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .port_idx_i       (port_idx_i),
       .tb_i             (tb_i),
       .init_i           (init_q),
       .init_idx_i       (init_idx_q),
@@ -238,11 +240,11 @@ module msf_ingress_sched
       .CFG      (CFG),
       .link_t   (link_t),
       .voq_evt_t(voq_evt_t),
-      .deq_rsp_t(deq_rsp_t),
-      .PORT_IDX (PORT_IDX)
+      .deq_rsp_t(deq_rsp_t)
   ) u_launch (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .port_idx_i  (port_idx_i),
       .ph_i        (ph),
       .pick_vld_i  (pick_vld),
       .pick_found_i(pick_found),

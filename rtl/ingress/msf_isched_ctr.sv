@@ -5,7 +5,6 @@ module msf_isched_ctr
 #(
     parameter  cfg_t        CFG       = CFG_64,
     parameter  type         crd_msg_t = msf_pkg::crd_msg_t,
-    parameter  int unsigned PORT_IDX  = 0,
     localparam int unsigned P         = CFG.n * CFG.k,
     localparam int unsigned NV        = P * NUM_CLS,
     localparam int unsigned VI_W      = $clog2(NV),
@@ -15,6 +14,7 @@ module msf_isched_ctr
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
+    input  logic     [PORT_W-1:0] port_idx_i,
     input  logic                  ph_i,
     input  logic                  init_i,
     input  logic     [  VI_W-1:0] init_idx_i,
@@ -62,8 +62,9 @@ module msf_isched_ctr
 
   localparam int unsigned VSW = $clog2(NV);
   localparam int unsigned OSW = $clog2(P);
-  localparam int unsigned AGE_W = 16 - VSW;
-  localparam int unsigned IAGE_W = 16 - OSW;
+  localparam int unsigned TIME_W = 17;
+  localparam int unsigned AGE_W = TIME_W - VSW;
+  localparam int unsigned IAGE_W = TIME_W - OSW;
 
   typedef logic [CTR_W-1:0] ctr_t;
 
@@ -170,7 +171,7 @@ module msf_isched_ctr
   logic                              hold_q;
   logic      [  VI_W-1:0]            hold_voq_q;
   logic      [ AGE_W-1:0]            hold_age_q;
-  logic      [ AGE_W-1:0]            hold_lim;
+  logic      [ AGE_W-1:0]            hold_lim_q;
   logic      [ AGE_W-1:0]            hold_age_inc;
   logic                              hold_fire;
   logic                              hold_skip;
@@ -183,7 +184,7 @@ module msf_isched_ctr
   logic                              idle_fire_q;
   logic      [  OI_W-1:0]            idle_out_q;
   logic      [IAGE_W-1:0]            idle_age_q;
-  logic      [IAGE_W-1:0]            idle_lim;
+  logic      [IAGE_W-1:0]            idle_lim_q;
   logic      [IAGE_W-1:0]            idle_age_inc;
   logic                              idle_fire;
   logic                              idle_ret_now;
@@ -324,7 +325,7 @@ module msf_isched_ctr
 
   assign crd_body = crd_i.b;
   assign crd_nonzero = |crd_i;
-  assign crd_hdr_ok = crd_nonzero && !crd_corr && !crd_uncorr && crd_body.dst == PORT_W'(PORT_IDX);
+  assign crd_hdr_ok = crd_nonzero && !crd_corr && !crd_uncorr && crd_body.dst == port_idx_i;
   assign crd_ctr_ok  = crd_hdr_ok && crd_body.vld && 32'(crd_body.out) < P
                        && crd_body.out[OI_W-1:OI_W-K_W] == crd_om_i
                        && (crd_body.ctr == CCTR_GRANT || crd_body.ctr == CCTR_PARK);
@@ -436,11 +437,21 @@ module msf_isched_ctr
                             || (!held_after_sweep && park_delta == ctr_t'(1))
                             || (held_after_sweep && park_delta == '1);
 
+  // Round both limits up to whole sweeps, so no credit returns early
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_lim_q <= '0;
+      idle_lim_q <= '0;
+    end else begin
+      hold_lim_q <= AGE_W'((TIME_W'(hold_time_i) + TIME_W'(NV - 1)) >> VSW);
+      idle_lim_q <= IAGE_W'((TIME_W'(idle_time_i) + TIME_W'(P - 1)) >> OSW);
+    end
+  end
+
   // Age the head of every VOQ, one per slot
-  assign hold_lim = AGE_W'(hold_time_i >> VSW);
   assign hold_age_inc = (&age_rdata) ? age_rdata : age_rdata + 1'b1;
   assign hold_skip = ret_vld_i;
-  assign hold_fire = ph && hold_rd_q && !hold_skip && stale_i && hold_age_inc >= hold_lim;
+  assign hold_fire = ph && hold_rd_q && !hold_skip && stale_i && hold_age_inc >= hold_lim_q;
   assign rd_voq_o = ph ? hold_ptr_q : hold_voq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -475,10 +486,9 @@ module msf_isched_ctr
   assign visit_o = ph && hold_rd_q && !hold_skip;
 
   // Age every idle credit, one output per slot
-  assign idle_lim = IAGE_W'(idle_time_i >> OSW);
   assign idle_age_inc = (&iage_rdata) ? iage_rdata : iage_rdata + 1'b1;
   assign idle_fire    = ph && hold_rd_q && idle_held_q[idle_ptr_q] && !idle_new_q[idle_ptr_q]
-                        && starved_q[idle_ptr_q] && idle_age_inc >= idle_lim;
+                        && starved_q[idle_ptr_q] && idle_age_inc >= idle_lim_q;
   assign idle_ret_now = !ph && idle_fire_q && idle_held_q[idle_out_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -51,11 +51,13 @@ module msf_isched_elig
   logic     [       NV-1:0][    SW-1:0] rel_q;
   logic     [       NV-1:0]             held_pick_q;
   logic     [       NV-1:0]             held_rpt_q;
-  logic     [       NV-1:0]             launched_q;
+  logic     [       NV-1:0]             fresh_q;
 
   logic     [       NV-1:0]             cred_nz;
   logic     [       NV-1:0]             pickable;
   logic     [       NV-1:0][       1:0] min3;
+  logic     [       NV-1:0][       1:0] min3_inc;
+  logic     [       NV-1:0][       1:0] min3_dec;
   logic     [       NV-1:0][       1:0] min3_next;
   logic     [       NV-1:0]             held_pick_next;
   logic     [       NV-1:0]             held_rpt_next;
@@ -75,20 +77,21 @@ module msf_isched_elig
   logic     [      K_W-1:0]             pick_om_q;
   logic     [    CLS_W-1:0]             pick_cls_q;
   logic     [      D_W-1:0]             pick_d_q;
-  logic     [      Q_W-1:0]             pick_q_q;
+  logic     [       SW-1:0]             pick_rel_q;
+  logic                                 pick_hold_pick_q;
+  logic                                 pick_hold_rpt_q;
   logic     [     VI_W-1:0]             pick_voq;
 
   logic     [     VI_W-1:0]             port_a_voq;
   logic     [     VI_W-1:0]             port_b_voq;
   logic     [   CRED_W-1:0]             cred_a;
   logic     [   CRED_W-1:0]             cred_b;
+  logic     [   CRED_W-1:0]             add_base;
   logic                                 same_ab;
-  logic     [          1:0]             min3_inc;
-  logic     [          1:0]             min3_dec;
   logic     [       SW-1:0]             slot;
-  logic     [       SW-1:0]             pick_rel;
-  logic                                 pick_hold_pick;
-  logic                                 pick_hold_rpt;
+  logic     [       SW-1:0]             hold;
+  logic     [       SW-1:0]             pick_end_q;
+  logic     [       SW-1:0]             rpt_end_q;
 
   cnt_rpt_t                             cnt_d;
   cnt_rpt_t                             cnt_q;
@@ -97,8 +100,12 @@ module msf_isched_elig
 
   // Derive the per-VOQ eligibility bits
   for (genvar v = 0; v < NV; v++) begin : g_voq
-    assign cred_nz[v]  = |cred_q[v];
-    assign min3[v]     = (|cred_q[v][CRED_W-1:2]) ? 2'd3 : cred_q[v][1:0];
+    logic wide;
+    assign wide        = |cred_q[v][CRED_W-1:2];
+    assign cred_nz[v]  = wide || |cred_q[v][1:0];
+    assign min3[v]     = wide ? 2'd3 : cred_q[v][1:0];
+    assign min3_inc[v] = (wide || &cred_q[v][1:0]) ? 2'd3 : cred_q[v][1:0] + 2'd1;
+    assign min3_dec[v] = wide ? 2'd3 : cred_q[v][1:0] - 2'd1;
     assign pickable[v] = cred_nz[v] && !held_pick_q[v] && !(block_i && block_voq_i == VI_W'(v));
   end
 
@@ -130,22 +137,33 @@ module msf_isched_elig
   assign sel      = {grant_i.om[K_W-1:0], grant_i.cls};
   assign grant_ok = !tb_i.ph && !init_i && grant_i.vld;
   assign found    = grant_ok && grp_vld[sel];
+  assign hold     = SW'(32'(grant_i.q) * CFG.k);
 
+  // Register the hold of the pick and the slots whose holds end. The slot
+  // number is the same in both phases, so phase 1 works from flops only.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_vld_q   <= 1'b0;
-      pick_found_q <= 1'b0;
-      pick_om_q    <= '0;
-      pick_cls_q   <= '0;
-      pick_d_q     <= '0;
-      pick_q_q     <= '0;
+      pick_vld_q       <= 1'b0;
+      pick_found_q     <= 1'b0;
+      pick_om_q        <= '0;
+      pick_cls_q       <= '0;
+      pick_d_q         <= '0;
+      pick_rel_q       <= '0;
+      pick_hold_pick_q <= 1'b0;
+      pick_hold_rpt_q  <= 1'b0;
+      pick_end_q       <= '0;
+      rpt_end_q        <= '0;
     end else if (!tb_i.ph) begin
-      pick_vld_q   <= grant_ok;
-      pick_found_q <= found;
-      pick_om_q    <= grant_i.om[K_W-1:0];
-      pick_cls_q   <= grant_i.cls;
-      pick_d_q     <= grp_idx[sel];
-      pick_q_q     <= grant_i.q;
+      pick_vld_q       <= grant_ok;
+      pick_found_q     <= found;
+      pick_om_q        <= grant_i.om[K_W-1:0];
+      pick_cls_q       <= grant_i.cls;
+      pick_d_q         <= grp_idx[sel];
+      pick_rel_q       <= slot + PickOfs + hold;
+      pick_hold_pick_q <= (32'(grant_i.q) * CFG.k) > 0;
+      pick_hold_rpt_q  <= (32'(grant_i.q) * CFG.k) > (RPT_AHEAD - GRANT_LEAD);
+      pick_end_q       <= slot + PickOfs;
+      rpt_end_q        <= slot + RptOfs;
     end
   end
 
@@ -163,28 +181,23 @@ module msf_isched_elig
   assign cred_b = cred_q[port_b_voq];
   assign same_ab = inc_i && pick_found_q && (inc_voq_i == pick_voq);
   assign rd_cred_o = cred_b;
-  assign stale_o    = cred_nz[rd_voq_i] && !launched_q[rd_voq_i]
+  assign add_base = (clr_i && add_voq_i == clr_voq_i) ? '0 : cred_a;
+  assign stale_o    = cred_nz[rd_voq_i] && !fresh_q[rd_voq_i]
                       && !(pick_found_q && pick_voq == rd_voq_i);
 
-  assign min3_inc = (|cred_a[CRED_W-1:2] || &cred_a[1:0]) ? 2'd3 : cred_a[1:0] + 2'd1;
-  assign min3_dec = (|cred_b[CRED_W-1:2]) ? 2'd3 : cred_b[1:0] - 2'd1;
-
-  // Hold of the flow just picked
-  assign pick_rel = slot + PickOfs + SW'(32'(pick_q_q) * CFG.k);
-  assign pick_hold_pick = (32'(pick_q_q) * CFG.k) > 0;
-  assign pick_hold_rpt = (32'(pick_q_q) * CFG.k) > (RPT_AHEAD - GRANT_LEAD);
-
-  // Evaluate holds and counts for the next slot
+  // Evaluate holds and counts for the next slot. Each VOQ steps its own
+  // count, which keeps the shared read ports out of the report path.
   for (genvar v = 0; v < NV; v++) begin : g_next
-    logic hit_pick;
-    logic hit_inc;
-    assign hit_pick = pick_found_q && (pick_voq == VI_W'(v)) && !same_ab;
-    assign hit_inc = inc_i && (inc_voq_i == VI_W'(v)) && !same_ab;
-    assign min3_next[v] = hit_pick ? min3_dec : (hit_inc ? min3_inc : min3[v]);
-    assign held_pick_next[v] = (pick_found_q && pick_voq == VI_W'(v)) ? pick_hold_pick
-                               : held_pick_q[v] && (rel_q[v] != slot + PickOfs);
-    assign held_rpt_next[v] = (pick_found_q && pick_voq == VI_W'(v)) ? pick_hold_rpt
-                              : held_rpt_q[v] && (rel_q[v] != slot + RptOfs);
+    logic is_pick;
+    logic is_inc;
+    assign is_pick = pick_found_q && (pick_voq == VI_W'(v));
+    assign is_inc = inc_i && (inc_voq_i == VI_W'(v));
+    assign min3_next[v] = (is_pick && !is_inc) ? min3_dec[v]
+                          : ((is_inc && !is_pick) ? min3_inc[v] : min3[v]);
+    assign held_pick_next[v] = is_pick ? pick_hold_pick_q
+                               : held_pick_q[v] && (rel_q[v] != pick_end_q);
+    assign held_rpt_next[v] = is_pick ? pick_hold_rpt_q
+                              : held_rpt_q[v] && (rel_q[v] != rpt_end_q);
   end
 
   always_comb begin
@@ -214,14 +227,20 @@ module msf_isched_elig
       rel_q       <= '0;
       held_pick_q <= '0;
       held_rpt_q  <= '0;
-      launched_q  <= '0;
+      fresh_q     <= '0;
       cnt_q       <= '0;
     end else if (!tb_i.ph) begin
       if (clr_i && !(add_i && add_voq_i == clr_voq_i)) begin
         cred_q[clr_voq_i] <= '0;
       end
       if (add_i) begin
-        cred_q[add_voq_i] <= ((clr_i && add_voq_i == clr_voq_i) ? '0 : cred_a) + add_val_i;
+        cred_q[add_voq_i] <= add_base + add_val_i;
+      end
+
+      // Restart the hold age of a VOQ whose first credit arrives, so the
+      // sweep never counts time spent without a credit
+      if (add_i && add_base == '0) begin
+        fresh_q[add_voq_i] <= 1'b1;
       end
     end else begin
       if (inc_i && !same_ab) begin
@@ -231,15 +250,18 @@ module msf_isched_elig
         cred_q[pick_voq] <= cred_b - 1'b1;
       end
       if (pick_found_q) begin
-        rel_q[pick_voq] <= pick_rel;
+        rel_q[pick_voq] <= pick_rel_q;
       end
       held_pick_q <= held_pick_next;
       held_rpt_q  <= held_rpt_next;
       if (visit_i) begin
-        launched_q[rd_voq_i] <= 1'b0;
+        fresh_q[rd_voq_i] <= 1'b0;
       end
       if (pick_found_q) begin
-        launched_q[pick_voq] <= 1'b1;
+        fresh_q[pick_voq] <= 1'b1;
+      end
+      if (inc_i && !same_ab && cred_a == '0) begin
+        fresh_q[inc_voq_i] <= 1'b1;
       end
       cnt_q <= init_i ? '0 : cnt_d;
     end

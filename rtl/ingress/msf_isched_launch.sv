@@ -7,28 +7,28 @@ module msf_isched_launch
     parameter  type         link_t    = msf_pkg::link_t,
     parameter  type         voq_evt_t = msf_pkg::voq_evt_t,
     parameter  type         deq_rsp_t = msf_pkg::deq_rsp_t,
-    parameter  int unsigned PORT_IDX  = 0,
     localparam int unsigned P         = CFG.n * CFG.k,
     localparam int unsigned NV        = P * NUM_CLS,
     localparam int unsigned VI_W      = $clog2(NV),
     localparam int unsigned K_W       = CFG.k > 1 ? $clog2(CFG.k) : 1
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 ph_i,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic     [PORT_W-1:0] port_idx_i,
+    input  logic                  ph_i,
     // Pick of the slot, valid in phase 1
-    input  logic                 pick_vld_i,
-    input  logic                 pick_found_i,
-    input  logic     [  K_W-1:0] pick_om_i,
-    input  logic     [CLS_W-1:0] pick_cls_i,
-    input  logic     [ VI_W-1:0] pick_voq_i,
-    output voq_evt_t             deq_o,
-    input  deq_rsp_t             deq_i,
-    output link_t                launch_o,
+    input  logic                  pick_vld_i,
+    input  logic                  pick_found_i,
+    input  logic     [   K_W-1:0] pick_om_i,
+    input  logic     [ CLS_W-1:0] pick_cls_i,
+    input  logic     [  VI_W-1:0] pick_voq_i,
+    output voq_evt_t              deq_o,
+    input  deq_rsp_t              deq_i,
+    output link_t                 launch_o,
     // Credit of a cell that came back with a bad status, valid in phase 1
-    output logic                 ret_vld_o,
-    output logic     [ VI_W-1:0] ret_voq_o,
-    output logic                 void_o
+    output logic                  ret_vld_o,
+    output logic     [  VI_W-1:0] ret_voq_o,
+    output logic                  void_o
 );
 
   // Slots from the pick to the dequeue response
@@ -125,7 +125,7 @@ module msf_isched_launch
     void_route     = '0;
     void_route.vd  = 1'b1;
     void_route.dst = PORT_W'(32'(cur_om_q) * CFG.n);
-    void_route.src = PORT_W'(PORT_IDX);
+    void_route.src = port_idx_i;
     void_route.cls = cur_cls_q;
     void_meta      = '0;
   end
@@ -161,6 +161,13 @@ module msf_isched_launch
   assign void_o   = void_q;
 
 `ifndef SYNTHESIS
+  msf_link_check u_link_check (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .vld_i (launch_o.vld),
+      .sop_i (launch_o.sop)
+  );
+
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ph && deq_i.lnk.vld |-> due.found)
   else $error("msf_isched_launch: dequeue response without a request");

@@ -5,47 +5,50 @@ module msf_isched_req
 #(
     parameter  cfg_t        CFG       = CFG_64,
     parameter  type         req_msg_t = msf_pkg::req_msg_t,
-    parameter  int unsigned PORT_IDX  = 0,
     localparam int unsigned P         = CFG.n * CFG.k,
     localparam int unsigned NV        = P * NUM_CLS,
     localparam int unsigned VI_W      = $clog2(NV),
     localparam int unsigned OI_W      = $clog2(P),
     localparam int unsigned K_W       = CFG.k > 1 ? $clog2(CFG.k) : 1
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  tb_t                  tb_i,
-    input  logic                 init_i,
-    input  logic     [   VI_W:0] init_idx_i,
-    input  logic     [      7:0] resync_interval_i,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic     [PORT_W-1:0] port_idx_i,
+    input  tb_t                   tb_i,
+    input  logic                  init_i,
+    input  logic     [    VI_W:0] init_idx_i,
+    input  logic     [       7:0] resync_interval_i,
     // Changed counters
-    input  logic                 chg_req_i,
-    input  logic     [ VI_W-1:0] chg_req_voq_i,
-    input  logic                 chg_ret_i,
-    input  logic     [ VI_W-1:0] chg_ret_voq_i,
-    input  logic                 chg_iuse_i,
-    input  logic     [ OI_W-1:0] chg_iuse_out_i,
-    input  logic                 chg_iret_i,
-    input  logic     [ OI_W-1:0] chg_iret_out_i,
+    input  logic                  chg_req_i,
+    input  logic     [  VI_W-1:0] chg_req_voq_i,
+    input  logic                  chg_ret_i,
+    input  logic     [  VI_W-1:0] chg_ret_voq_i,
+    input  logic                  chg_iuse_i,
+    input  logic     [  OI_W-1:0] chg_iuse_out_i,
+    input  logic                  chg_iret_i,
+    input  logic     [  OI_W-1:0] chg_iret_out_i,
     // Counter read, address in phase 0, data in phase 1
-    output logic                 msg_re_o,
-    output req_ctr_e             msg_ctr_o,
-    output logic     [ VI_W-1:0] msg_idx_o,
-    input  logic     [CTR_W-1:0] msg_val_i,
-    output req_msg_t             req_o
+    output logic                  msg_re_o,
+    output req_ctr_e              msg_ctr_o,
+    output logic     [  VI_W-1:0] msg_idx_o,
+    input  logic     [ CTR_W-1:0] msg_val_i,
+    output req_msg_t              req_o
 );
 
   localparam int unsigned N = CFG.n;
   localparam int unsigned NC = 10 * N;  // counters per OM
   localparam int unsigned CI_W = $clog2(NC);
   localparam int unsigned D_W = N > 1 ? $clog2(N) : 1;
-  localparam int unsigned I_IDX = PORT_IDX / CFG.n;
+  localparam int unsigned N_SH = $clog2(CFG.n);
   localparam int unsigned MSG_OFS = 2;  // selection runs two slots ahead
 
   typedef logic [CTR_W-1:0] ctr_t;
 
-  logic ph;
+  logic           ph;
+  logic [K_W-1:0] im_idx;
+
   assign ph = tb_i.ph;
+  assign im_idx = K_W'(port_idx_i >> N_SH);
 
   // Counters changed since last sent
   logic      [   NV-1:0]           pend_req_q;
@@ -128,7 +131,7 @@ module msf_isched_req
   end
 
   // Select the counter in phase 1, two slots ahead of its lane slot
-  assign sel_om  = K_W'(tb_i.slot + SLOT_W_MAX'(I_IDX + MSG_OFS));
+  assign sel_om  = K_W'(tb_i.slot) + im_idx + K_W'(MSG_OFS);
   assign sel_abs = resync_cnt_q[sel_om] == '0;
   assign sel_idx = sel_abs ? abs_ptr_q[sel_om] : om_idx[sel_om];
   assign sel_vld = sel_abs || om_vld[sel_om];
@@ -265,7 +268,7 @@ module msf_isched_req
     body.vld = 1'b1;
     body.abs = m1_abs_q;
     body.ctr = m1_ctr_q;
-    body.src = PORT_W'(PORT_IDX);
+    body.src = port_idx_i;
     body.out = PORT_W'(m1_out_q);
     body.cls = m1_cls_q;
     body.val = m1_abs_q ? msg_val_i : msg_val_i - sent;

@@ -3,25 +3,25 @@
 module msf_voq_mgr
   import msf_pkg::*;
 #(
-    parameter cfg_t        CFG       = CFG_64,
-    parameter type         link_t    = msf_pkg::link_t,
-    parameter type         voq_evt_t = msf_pkg::voq_evt_t,
-    parameter type         deq_rsp_t = msf_pkg::deq_rsp_t,
-    parameter type         in_ev_t   = msf_pkg::in_ev_t,
-    parameter int unsigned PORT_IDX  = 0
+    parameter cfg_t CFG       = CFG_64,
+    parameter type  link_t    = msf_pkg::link_t,
+    parameter type  voq_evt_t = msf_pkg::voq_evt_t,
+    parameter type  deq_rsp_t = msf_pkg::deq_rsp_t,
+    parameter type  in_ev_t   = msf_pkg::in_ev_t
 ) (
-    input  logic           clk_i,
+    input  logic                  clk_i,
     // Assertions sample rst_ni through disable iff
     // verilator lint_off SYNCASYNCNET
-    input  logic           rst_ni,
+    input  logic                  rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  tb_t            tb_i,
-    input  logic     [3:0] thresh_shift_i,
-    input  link_t          cell_i,
-    output voq_evt_t       enq_o,
-    input  voq_evt_t       deq_i,
-    output deq_rsp_t       deq_o,
-    output in_ev_t         ev_o
+    input  logic     [PORT_W-1:0] port_idx_i,
+    input  tb_t                   tb_i,
+    input  logic     [       3:0] thresh_shift_i,
+    input  link_t                 cell_i,
+    output voq_evt_t              enq_o,
+    input  voq_evt_t              deq_i,
+    output deq_rsp_t              deq_o,
+    output in_ev_t                ev_o
 );
 
   localparam int unsigned CELLS = CFG.ibuf_cells;
@@ -74,6 +74,7 @@ module msf_voq_mgr
   logic                          e_hdr_bad;
   logic                          e_full;
   logic                          e_over;
+  logic                          e_pass;
   logic                          e_admit;
   meta_t                         e_meta;
   hdr_t                          e_hdr;
@@ -113,6 +114,7 @@ module msf_voq_mgr
   logic                          d_meta_ok;
   logic                          d_hdr_corr;
   deq_status_e                   d_status;
+  logic                          dec_first_q;
   beat_t                         dec_beat_in;
   beat_t                         dec_beat;
   logic        [BEAT_DATA_W-1:0] unused_dec_data;
@@ -236,7 +238,8 @@ module msf_voq_mgr
   assign e_hdr_bad = !route_ok_q;
   assign e_full = fatal_q || e_tbl_err || free_cnt_q == '0;
   assign e_over = e_len >= e_thr;
-  assign e_admit = ph && e1_vld_q && !e_hdr_bad && !e_full && !e_over;
+  assign e_pass = e1_vld_q && !e_hdr_bad && !e_full && !e_over;
+  assign e_admit = ph && e_pass;
 
   // Build the stored cell with its sequence number
   assign e_meta = '{seq: e_seq, err: 1'b0};
@@ -276,6 +279,8 @@ module msf_voq_mgr
   // Free pool: never-used cells first, then the FIFO of freed cells. A freed
   // address is pushed in phase 1 and counts from the next enqueue read, so
   // the enqueue of slot S sees the cells freed by dequeues up to S - 2.
+  // Pops and pushes happen in phase 1 only, so the phase enables the
+  // counters and stays out of their adders.
 
   assign pool_pop = e_admit;
   assign pool_push = ph && d2_take_q;
@@ -287,25 +292,25 @@ module msf_voq_mgr
       wr_ptr_q   <= '0;
       fifo_cnt_q <= '0;
       free_cnt_q <= cnt_t'(CELLS);
-    end else begin
-      if (pool_pop && e_use_fresh) begin
+    end else if (ph) begin
+      if (e_pass && e_use_fresh) begin
         fresh_q <= fresh_q + 1'b1;
       end
-      if (pool_pop && !e_use_fresh) begin
+      if (e_pass && !e_use_fresh) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      if (pool_push) begin
+      if (d2_take_q) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
       case ({
-        pool_push, pool_pop && !e_use_fresh
+        d2_take_q, e_pass && !e_use_fresh
       })
         2'b10:   fifo_cnt_q <= fifo_cnt_q + 1'b1;
         2'b01:   fifo_cnt_q <= fifo_cnt_q - 1'b1;
         default: fifo_cnt_q <= fifo_cnt_q;
       endcase
       case ({
-        pool_push, pool_pop
+        d2_take_q, e_pass
       })
         2'b10:   free_cnt_q <= free_cnt_q + 1'b1;
         2'b01:   free_cnt_q <= free_cnt_q - 1'b1;
@@ -389,8 +394,19 @@ module msf_voq_mgr
     end
   end
 
-  // Correct the first beat in phase 1 and the second in phase 0
-  assign dec_beat_in = ph ? cram_rdata.b0 : cram_rdata.b1;
+  // Correct the first beat in phase 1 and the second in phase 0. The beat is
+  // selected by a flop that runs one cycle ahead of the phase, so the wide
+  // select does not wait for the buffered phase net. Its value in the first
+  // cycle after reset does not matter, because no dequeue is in flight then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_first_q <= 1'b0;
+    end else begin
+      dec_first_q <= !ph;
+    end
+  end
+
+  assign dec_beat_in = dec_first_q ? cram_rdata.b0 : cram_rdata.b1;
 
   msf_beat_dec u_beat_dec (
       .beat_i  (dec_beat_in),
@@ -587,7 +603,7 @@ module msf_voq_mgr
     if (ph) begin
       corr_new = 3'(len_corr && e1_vld_q) + 3'(seq_corr && e1_vld_q) +
                  3'(tail_corr && e1_vld_q && e_len != '0) +
-                 3'(free_corr && e_admit && !e_use_fresh) +
+                 3'(free_corr && e_pass && !e_use_fresh) +
                  3'(link_corr && d2_take_q && d2_len_q > cnt_t'(1)) +
                  3'(d_hdr_corr && d2_take_q) + 3'(dec_corr && d2_take_q);
     end else begin
@@ -637,16 +653,19 @@ module msf_voq_mgr
   assign unused_in = ^{tb_i.slot, in_meta, in_meta_ok, in_corr, unused_dec_data};
 
 `ifndef SYNTHESIS
-  a_cell_pair :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   cell_i.vld && cell_i.sop |=> cell_i.vld && !cell_i.sop)
-  else $error("msf_voq_mgr: first beat without a second");
+  msf_link_check u_in_link_check (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .vld_i (cell_i.vld),
+      .sop_i (cell_i.sop)
+  );
 
-  a_cell_follow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cell_i.vld && !cell_i.sop |-> $past(
-      cell_i.vld && cell_i.sop
-  ))
-  else $error("msf_voq_mgr: second beat without a first");
+  msf_link_check u_deq_link_check (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .vld_i (deq_o.lnk.vld),
+      .sop_i (deq_o.lnk.sop)
+  );
 
   a_deq_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ph |-> $stable(deq_i))
@@ -693,7 +712,7 @@ module msf_voq_mgr
 
   a_own_src :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ph && d_status == DEQ_OK |-> d_route.src == PORT_W'(PORT_IDX))
+                   ph && d_status == DEQ_OK |-> d_route.src == port_idx_i)
   else $error("msf_voq_mgr: cell of another port in the buffer");
 
   a_cells_pow2 :

@@ -60,11 +60,11 @@ module tb_ingress_rx;
   always #5 clk = ~clk;
 
   msf_ingress_rx #(
-      .CFG     (CFG),
-      .PORT_IDX(PORT)
+      .CFG(CFG)
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .port_idx_i     (PORT_W'(PORT)),
       .port_en_i      (port_en),
       .out_en_i       (out_en),
       .s_axis_tvalid_i(tvalid),

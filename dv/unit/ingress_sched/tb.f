@@ -1,4 +1,5 @@
 -f rtl/common.f
+rtl/ingress/msf_link_check.sv
 rtl/ingress/msf_isched_table.sv
 rtl/ingress/msf_isched_elig.sv
 rtl/ingress/msf_isched_ctr.sv

@@ -18,6 +18,7 @@ module tb_ingress_sched;
   typedef struct {
     int    seq;
     bit    err;
+    bit    mismatch;
     hdr_t  hdr;
     beat_t beat0;
     beat_t beat1;
@@ -65,22 +66,22 @@ module tb_ingress_sched;
   in_ev_t    ev;
 
   msf_ingress_sched #(
-      .CFG     (CFG),
-      .PORT_IDX(PORT)
+      .CFG(CFG)
   ) u_dut (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .tb_i    (tb),
-      .cfg_i   (cfg),
-      .enq_i   (enq),
-      .deq_o   (deq),
-      .deq_i   (rsp),
-      .cnt_o   (cnt),
-      .grant_i (grant),
-      .launch_o(launch),
-      .req_o   (req),
-      .crd_i   (crd),
-      .ev_o    (ev)
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .port_idx_i(PORT_W'(PORT)),
+      .tb_i      (tb),
+      .cfg_i     (cfg),
+      .enq_i     (enq),
+      .deq_o     (deq),
+      .deq_i     (rsp),
+      .cnt_o     (cnt),
+      .grant_i   (grant),
+      .launch_o  (launch),
+      .req_o     (req),
+      .crd_i     (crd),
+      .ev_o      (ev)
   );
 
   // Independent decoders for the checks
@@ -173,6 +174,7 @@ module tb_ingress_sched;
   real                 p_cell_err;
   real                 p_crd_err;
   real                 p_park;
+  bit                  err_mismatch;
   int                  q_max;
   int                  grant_max;
   int                  voq_set         [ $];
@@ -184,6 +186,7 @@ module tb_ingress_sched;
   longint              iret_seen_slot;
   longint              hold_seen_slot;
   int                  hold_seen_n;
+  longint              park_slot;
 
   function automatic int wrap_ctr(int value);
     return value & (CTR_MOD - 1);
@@ -759,6 +762,7 @@ module tb_ingress_sched;
       if (total < 900 && voq_cells[v].size() < 200) begin
         c.seq = seq_next[v]++;
         c.err = chance(p_cell_err);
+        c.mismatch = err_mismatch;
         c.hdr = hdr_t'({$urandom, $urandom, $urandom});
         for (int w = 0; w < WORDS_PER_BEAT; w++) begin
           c.beat0[w] = {$urandom, $urandom, 8'($urandom)};
@@ -781,13 +785,20 @@ module tb_ingress_sched;
       rsp.lnk.sop = !second;
       rsp.lnk.hdr = c.hdr;
       rsp.lnk.beat = second ? c.beat1 : c.beat0;
-      rsp.status = (c.err && !second) ? DEQ_HDR_ERR : DEQ_OK;
+      if (c.err && !second) rsp.status = c.mismatch ? DEQ_MISMATCH : DEQ_HDR_ERR;
+      else rsp.status = DEQ_OK;
       if (second) rsp_cell.delete(slot_idx);
     end
   endtask
 
-  // One slot of checks and stimulus
-  task automatic run_slot();
+  // Run every slot from one process. A task would be copied into each of
+  // its callers, which made the build several times longer.
+  bit   slot_req;
+  event slot_done;
+
+  always begin : slot_driver
+    wait (slot_req);
+    slot_req = 0;
     @(negedge clk);
     tb.slot = SLOT_W_MAX'((SLOT0 + slot_idx) % SLOT_MOD);
     tb.ph   = 1'b0;
@@ -809,6 +820,13 @@ module tb_ingress_sched;
     check_launch_second();
     drive_rsp(1);
     slot_idx++;
+    ->slot_done;
+  end
+
+  // Hand one slot to the driver and wait for its end
+  task automatic run_slot();
+    slot_req = 1;
+    @(slot_done);
   endtask
 
   task automatic run_slots(int count);
@@ -908,6 +926,56 @@ module tb_ingress_sched;
     forced_msg = m;
   endtask
 
+  // Credit three cells of a blocked VOQ and wait for their hold return
+  task automatic hold_trial(int hold_time, int delay, output longint first_at,
+                            output longint full_at);
+    int v;
+    do_reset();
+    clear_stats();
+    cfg.credit_hold_time = 16'(hold_time);
+    v = voq_in_group(6, 3, 4);
+    blocked_grp = 6 * NUM_CLS + 3;
+    run_slots(delay);
+    voq_set.delete();
+    voq_set.push_back(v);
+    traffic_on = 1;
+    p_enq = 1.0;
+    run_slots(3);
+    traffic_on = 0;
+    first_at = -1;
+    full_at = -1;
+    allow_hold = 1;
+    hold_seen_slot = -1;
+    for (int n = 0; n < 2500 && hold_seen_slot < 0; n++) begin
+      run_slot();
+      if (first_at < 0 && cred[v] > 0) first_at = slot_idx;
+      if (full_at < 0 && cred[v] == 3) full_at = slot_idx;
+    end
+    allow_hold = 0;
+    if (hold_seen_slot < 0) fail("credits never returned");
+    blocked_grp = -1;
+    cfg.credit_hold_time = 16'hffff;
+    drain(2000);
+  endtask
+
+  // Park one idle credit for an output on the lane slot of its OM
+  task automatic park_idle(int o);
+    crd_msg_t m;
+    while (int'((I_IDX + SLOT0 + slot_idx - LANE_LAT) % K) != o / N) run_slot();
+    om_parked[o] = wrap_ctr(om_parked[o] + 1);
+    m = '0;
+    m.b.vld = 1;
+    m.b.ctr = CCTR_PARK;
+    m.b.dst = PORT_W'(PORT);
+    m.b.out = PORT_W'(o);
+    m.b.val = 1;
+    m.chk = crd_check(m.b);
+    force_crd(m);
+    park_slot = slot_idx;
+    run_slots(4);
+    if (!idle_held[o]) fail("model holds no idle credit after park");
+  endtask
+
   // Test sequence
   initial begin
     int v0;
@@ -938,6 +1006,7 @@ module tb_ingress_sched;
     p_cell_err = 0.0;
     p_crd_err = 0.0;
     p_park = 0.0;
+    err_mismatch = 0;
     q_max = 3;
     grant_max = 3;
 
@@ -1012,20 +1081,7 @@ module tb_ingress_sched;
     v0 = voq_of(o0, 2);
     cfg.idle_ret_time = 16'd640;
     begin
-      crd_msg_t m;
-      // park an idle credit for the output on the OM's lane slot
-      while (int'((I_IDX + SLOT0 + slot_idx - LANE_LAT) % K) != 5) run_slot();
-      om_parked[o0] = 1;
-      m = '0;
-      m.b.vld = 1;
-      m.b.ctr = CCTR_PARK;
-      m.b.dst = PORT_W'(PORT);
-      m.b.out = PORT_W'(o0);
-      m.b.val = 1;
-      m.chk = crd_check(m.b);
-      force_crd(m);
-      run_slots(4);
-      if (!idle_held[o0]) fail("model holds no idle credit after park");
+      park_idle(o0);
       voq_set.delete();
       voq_set.push_back(v0);
       traffic_on = 1;
@@ -1036,12 +1092,8 @@ module tb_ingress_sched;
       if (idle_uses != 1) fail("cell did not take the idle credit");
       drain(200);
       // park again and starve the output
-      while (int'((I_IDX + SLOT0 + slot_idx - LANE_LAT) % K) != 5) run_slot();
-      om_parked[o0] = 2;
-      m.b.val = 1;
-      m.chk = crd_check(m.b);
-      force_crd(m);
-      run_slots(2000);
+      park_idle(o0);
+      run_slots(1996);
       if (!idle_held[o0]) fail("idle credit returned without a starved mark");
       allow_iret = 1;
       om_starved[5] = N'(1 << 2);
@@ -1063,42 +1115,112 @@ module tb_ingress_sched;
     report("idle");
     cfg.idle_ret_time = 16'hffff;
 
-    // Credit hold return
-    $display("test hold: credited cells that never launch return their credits");
+    // Idle-credited cells dropped at dequeue return through the class counter
+    $display("test idle drop: cells on idle credits dropped with a header error and a mismatch");
     do_reset();
     clear_stats();
-    cfg.credit_hold_time = 16'd1024;
-    v0 = voq_in_group(6, 3, 4);
-    blocked_grp = 6 * NUM_CLS + 3;
-    voq_set.delete();
-    voq_set.push_back(v0);
-    traffic_on = 1;
+    p_park = 0.0;
+    p_crd_err = 0.0;
     p_enq = 1.0;
-    run_slots(3);
-    traffic_on = 0;
-    begin
-      longint credited_at;
-      credited_at = -1;
-      allow_hold = 1;
-      hold_seen_slot = -1;
-      for (int n = 0; n < 2500 && hold_seen_slot < 0; n++) begin
-        run_slot();
-        if (credited_at < 0 && cred[v0] == 3) credited_at = slot_idx;
-      end
-      allow_hold = 0;
-      if (hold_seen_slot < 0) fail("credits never returned");
-      else begin
-        $display("  %0d credits returned, seen at the far end %0d slots after they were granted",
-                 hold_seen_n, hold_seen_slot - credited_at);
-        if (hold_seen_slot - credited_at < 1024 - 256) fail("credit hold return too early");
-        if (hold_seen_slot - credited_at > 1024 + 512 + 64) fail("credit hold return too late");
+    for (int n = 0; n < 2; n++) begin
+      int o;
+      int v;
+      o = (3 + n) * N + 1 + n;
+      v = voq_of(o, 1 + n);
+      park_idle(o);
+      voq_set.delete();
+      voq_set.push_back(v);
+      err_mismatch = n == 1;
+      p_cell_err   = 1.0;
+      traffic_on   = 1;
+      run_slots(1);
+      traffic_on   = 0;
+      p_cell_err   = 0.0;
+      err_mismatch = 0;
+      drain(200);
+      check_counters_settled();
+      if (view_ret[v] != 1 || view_iuse[o] != 1 || view_req[v] != 0 || view_iret[o] != 0) begin
+        fail($sformatf(
+             "output %0d class %0d: returned %0d, idle used %0d, requested %0d, idle returned %0d, expected 1 1 0 0",
+             o,
+             1 + n,
+             view_ret[v],
+             view_iuse[o],
+             view_req[v],
+             view_iret[o]
+             ));
       end
     end
-    blocked_grp = -1;
-    cfg.credit_hold_time = 16'hffff;
-    drain(2000);
+    if (idle_uses != 2) fail($sformatf("%0d idle credits used, expected 2", idle_uses));
+    if (bad_status_seen != 2) fail($sformatf("%0d bad dequeues, expected 2", bad_status_seen));
+    report("idle drop");
+
+    // Idle return time against the phase of the idle sweep
+    $display("test idle timing: idle_ret_time 600 with the park at eight sweep phases");
+    do_reset();
+    clear_stats();
+    cfg.idle_ret_time = 16'd600;
+    o0 = 5 * N + 2;
+    om_starved[5] = N'(1 << 2);
+    allow_iret = 1;
+    for (int n = 0; n < 8; n++) begin
+      int limit;
+      run_slots(n * K);
+      park_idle(o0);
+      iret_seen_slot = -1;
+      for (int s = 0; s < 1000 && iret_seen_slot < 0; s++) run_slot();
+      limit = ((600 + P - 1) / P) * P;
+      if (iret_seen_slot < 0) begin
+        fail("idle credit never returned");
+      end else begin
+        $display("  park %0d: returned %0d slots after the park", n, iret_seen_slot - park_slot);
+        if (iret_seen_slot - park_slot < 600) fail("idle credit returned before idle_ret_time");
+        if (iret_seen_slot - park_slot > limit + P + 32) fail("idle credit returned too late");
+      end
+    end
+    om_starved[5] = '0;
+    allow_iret = 0;
+    check_counters_settled();
+    report("idle timing");
+    cfg.idle_ret_time = 16'hffff;
+
+    // Credit hold return
+    $display("test hold: credited cells that never launch return their credits");
+    begin
+      longint first_at;
+      longint full_at;
+      hold_trial(1024, 0, first_at, full_at);
+      if (hold_seen_slot >= 0) begin
+        $display("  %0d credits returned, seen at the far end %0d slots after they were granted",
+                 hold_seen_n, hold_seen_slot - full_at);
+        if (hold_seen_slot - full_at < 1024 - 256) fail("credit hold return too early");
+        if (hold_seen_slot - full_at > 1024 + 512 + 64) fail("credit hold return too late");
+      end
+    end
     check_counters_settled();
     report("hold");
+
+    // Hold return time against the phase of the hold sweep
+    $display(
+        "test hold timing: credit_hold_time 1000 and 1024 with the credit at four sweep phases");
+    for (int n = 0; n < 4; n++) begin
+      int     hold_time;
+      int     limit;
+      longint first_at;
+      longint full_at;
+      hold_time = (n % 2 == 0) ? 1000 : 1024;
+      limit = ((hold_time + NV - 1) / NV) * NV;
+      hold_trial(hold_time, n * 64, first_at, full_at);
+      // The model applies a grant two slots after the port does
+      if (hold_seen_slot >= 0) begin
+        $display("  hold %0d, start %0d: %0d credits returned %0d slots after the first credit",
+                 hold_time, n * 64, hold_seen_n, hold_seen_slot - first_at);
+        if (hold_seen_slot - first_at < hold_time - 2) fail("credit hold return too early");
+        if (hold_seen_slot - first_at > limit + NV + 64) fail("credit hold return too late");
+      end
+    end
+    check_counters_settled();
+    report("hold timing");
 
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_ingress_sched");

@@ -129,11 +129,11 @@ module tb_voq_mgr;
   always #5 clk = ~clk;
 
   msf_voq_mgr #(
-      .CFG     (CFG),
-      .PORT_IDX(PORT)
+      .CFG(CFG)
   ) dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
+      .port_idx_i    (PORT_W'(PORT)),
       .tb_i          (tb),
       .thresh_shift_i(shift),
       .cell_i        (cell_in),
