@@ -1,3 +1,4 @@
+rtl/common/msf_rr_arb_tree.sv
 rtl/output/msf_om_alloc.sv
 rtl/output/msf_om_rows.sv
 rtl/output/msf_om_aq.sv

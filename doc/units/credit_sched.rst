@@ -2,7 +2,8 @@ Credit scheduler
 ================
 
 ``msf_credit_sched`` is the output end of the request and credit plane for
-one OM (``J_IDX``). It keeps a copy of every port's request counters, issues
+one OM. Every OM has the same scheduler, and its number j comes in on
+``om_idx_i``. It keeps a copy of every port's request counters, issues
 credits and idle credits for the OM's n outputs, and sends each port the
 granted and parked counts on the credit lanes. It is built from three
 modules.
@@ -33,6 +34,9 @@ Ports
    * - Port
      - Direction
      - Description
+   * - ``om_idx_i``
+     - in
+     - number j of this OM (``MOD_W`` bits), tied to a constant
    * - ``tb_i``
      - in
      - time base (real slot and phase)
@@ -45,7 +49,7 @@ Ports
      - request messages of the slot, one per lane, held for the whole slot
    * - ``crd_o[n]``
      - out
-     - credit message for port s of IM (``J_IDX`` - slot) mod k, held for
+     - credit message for port s of IM (j - slot) mod k, held for
        the whole slot
    * - ``status_i[n]``
      - in
@@ -61,7 +65,7 @@ Counter tables
 The counters of a source s' = i n + s live in the table of lane s, so the n
 request messages of one slot, which come from the n ports of one IM, and the
 n credit messages of one slot, which go to the n ports of one IM, each touch
-a different table. Each lane has one ``msf_ram_1r1w`` of 5 k n words of 48
+a different table. Each lane has one ``msf_ram_1r1w`` of 5 k n words of 60
 bits (320 words for ``CFG_64``).
 
 .. list-table:: Table words of lane s
@@ -72,16 +76,24 @@ bits (320 words for ``CFG_64``).
      - Fields (12 bits each)
    * - counter word
      - (IM i, output d, class c)
-     - requested copy, allowance, returned copy, granted value last sent
+     - requested copy, allowance, returned copy, granted value last sent,
+       returned on idle credits
    * - idle word
      - (IM i, output d)
      - parked, idle used copy, idle returned copy, parked value last sent
+       (the fifth field stays zero)
 
 Each table is accessed once per cycle. Phase 1 reads the word of the
 request message taken in phase 0, and phase 0 reads the word of the credit
 message of the next slot. Every word is written back one cycle after its
 read, and a read that meets that write takes the written word, so the two
 accesses of a slot can hit the same word.
+
+Beside the table each lane keeps an open-use count U per (IM i, output d)
+in a second ``msf_ram_1r1w`` of k n words of 8 bits. U counts the idle
+credits that the source has used and that may still come back through a
+returned counter. It is read in phase 1 with a returned or idle used
+message and written in phase 0, so it needs no bypass.
 
 Granted credits are not counted in the table directly. The table holds the
 allowance A, the number of requests handed to the output so far, and the
@@ -120,15 +132,24 @@ slot later.
    * - returned
      - copy + v, outstanding - v
      - copy = v, outstanding - (v - copy)
-     - change above granted - returned copy
+     - change above granted - returned copy + returned on idle credits + U
    * - idle used
-     - copy + v
-     - copy = v
+     - copy + v, U + change
+     - copy = v, U + change
      - change above parked - used - returned
    * - idle returned
      - copy + v, outstanding - change
      - copy = v, outstanding - change
      - change above parked - used - returned
+
+A port returns the credit of a cell that it drops through the returned
+counter of the cell's class, even when the cell rode an idle credit, which
+was never granted. The part of a returned change above granted less the
+class's own returns is therefore taken from U. It is added to the
+word's returned-on-idle field and subtracted from U, so later returns of the
+class are again judged against its grants. U saturates at
+``CFG.credit_cap_max``, since no more credits of one output can be
+outstanding.
 
 Discarded changes are counted as plane errors in the same slot count as the
 code errors of their message.
@@ -161,7 +182,7 @@ Credit messages
 ---------------
 
 In phase 0 of slot X - 1 each lane picks the message that port s of IM
-(``J_IDX`` - X) mod k receives in slot X. Every ``resync_interval``-th visit
+(j - X) mod k receives in slot X. Every ``resync_interval``-th visit
 to a port (0 acts as 1) carries the absolute value of the next counter in a
 cycle through all 5 n counters of that port (granted per output and class,
 then parked per output), whether or not it changed. Other visits carry the
@@ -214,6 +235,13 @@ credit issued and checks, independently of the design:
 * a stopped output that issues nothing while others run,
 * with a cap of 32, a flow from a source that holds no idle credit, which
   must finish,
+* one idle-credited cell dropped at its port, whose credit comes back
+  through the returned counter of class 2 some 40 slots after its idle used
+  change, must bring the output's outstanding count back to the idle
+  credits held, with no plane error; the same case fails with the former
+  limit of granted less returned,
+* a returned change with neither a grant nor an idle use behind it must be
+  counted as a plane error and leave the outstanding count unchanged,
 * 4,000 slots of random traffic at about 0.88 cells per slot per output with
   2 percent of request messages corrupted by one or two bits, 1 percent of
   credit messages lost at the port, random returns of held credits, idle
@@ -234,6 +262,15 @@ Known limits
   one OM is visited for a given counter less often, and a heavy flow among
   many light ones from the same source can then wait for its top-up. No test
   measures this case.
+* U is an upper bound, not an exact count. An idle-credited cell that
+  arrives normally stays in U, so a port that reports too many returns is
+  believed up to U (at most ``CFG.credit_cap_max``) and the output can then
+  issue more credits than the buffer holds.
+* A returned change that arrives before the idle used change of the same
+  cell is discarded as a plane error. The next absolute value of the
+  returned counter repairs it. The port sends the two changes in its own
+  round-robin order, so this happens when a cell is dropped soon after it
+  took an idle credit. No test covers this order.
 * The counter tables have no SECDED. The copies of the ports' counters are
   repaired by absolute messages, but an error in the allowance or the last
   sent values is not.

@@ -3,7 +3,8 @@ Egress port
 
 ``msf_egress`` takes the cells that the output module reads for one output
 port, checks their header, data and sequence number, and drives them on the
-port's AXI4-Stream master. There is one instance per port (``PORT_IDX``).
+port's AXI4-Stream master. There is one instance per port, and every
+instance is the same module, so the port number comes in on ``port_idx_i``.
 
 Ports
 -----
@@ -17,6 +18,9 @@ Ports
    * - ``clk_i``, ``rst_ni``
      - in
      - core clock, asynchronous active-low reset
+   * - ``port_idx_i``
+     - in
+     - global number of this port (``PORT_W`` bits), tied to a constant
    * - ``port_en_i``
      - in
      - port enable; while low no new beat is offered and cells wait

@@ -49,6 +49,10 @@ Ports
      - in
      - logic
      - core clock, asynchronous active-low reset
+   * - ``om_idx_i``
+     - in
+     - ``MOD_W`` bits
+     - number j of this OM, tied to a constant
    * - ``tb_i``
      - in
      - ``tb_t``
@@ -74,7 +78,10 @@ Ports
      - ``om_ev_t``
      - event counts for the statistics block
 
-Output d of OM j is global port j n + d. ``status_o`` and ``ev_o`` are
+Every OM is the same module, and its number j comes in on ``om_idx_i``
+rather than as a parameter. Output d of OM j is global port j n + d. While
+``vld`` of an input link is low, its ``sop``, ``hdr`` and ``beat`` are
+ignored. ``status_o`` and ``ev_o`` are
 registers that change at slot boundaries and hold their value for both
 cycles of the slot. Each value describes the previous slot, so you must
 sample them exactly once per slot. The 4-bit counts in ``ev_o`` saturate at
@@ -391,6 +398,13 @@ contents, the error mark, egress overflow, the ``freed`` totals, the
      - 128 credits per output collected, every egress stalled, 1,024 cells
        sent, every output leaves the plan, the buffer is checked full, then
        released
+   * - crowd
+     - every egress stalled and 1,008 cells sent, one per output and slot,
+       which must leave exactly one free row in every bank; then two cells
+       for each of outputs 0 to 3 in one slot and two for each of outputs 4
+       to 7 in the next, so that cells with different plans compete for
+       banks that have room for one write only; the buffer is checked full,
+       then released
    * - stall
      - 0.9 load on every output, output 3 stalled for 20 slots; output 3
        must report ``stop`` and return to the plan, the others keep their
@@ -405,6 +419,9 @@ contents, the error mark, egress overflow, the ``freed`` totals, the
      - reset asserted under 0.8 load, eight cells sent in the first cycle
        after it ends, then 200 slots of random traffic
 
+On every idle lane the test drives random ``sop`` bits in both phases and a
+random header, which the module must ignore.
+
 The test injects bit errors only on the input links, so errors reach the
 banks with the cells. It does not flip bits inside the free-row or
 address-queue RAMs, so the ``fatal`` path of those memories and the
@@ -414,7 +431,10 @@ Measured results
 ----------------
 
 All figures come from ``make unit-om``, which builds ``tb_om`` at
-``CFG_64`` and runs it with the fixed seeds of the test.
+``CFG_64`` and runs it with the fixed seeds of the test. The testbench
+file list turns C++ optimization off, because the generated model is large
+and the run takes only seconds. Build and run then take about 95 seconds
+on two cores.
 
 .. list-table::
    :header-rows: 1
@@ -422,15 +442,15 @@ All figures come from ``make unit-om``, which builds ``tb_om`` at
    * - Figure
      - Value
    * - cells delivered and checked
-     - 15,519
+     - 16,541
    * - of which delivered in exactly their planned slot
-     - 14,328
+     - 14,339
    * - zero-load latency, first beat in to first beat out, checked on every
        cell of the burst phase
      - 12 cycles (6 slots)
    * - fill test, cells held with every egress stalled
      - 1,024, with no free row left and no write refused
    * - stalled output back on its plan after release
-     - 64 slots (0.9 load, 20-slot stall)
+     - 56 slots (0.9 load, 20-slot stall)
    * - corrected, uncorrectable and header-drop events checked
-     - 145, 88 and 79
+     - 152, 86 and 84

@@ -99,7 +99,7 @@ module msf_credit_out
   // Budgets change only at the end of phase 1, so the arbiters show the
   // same winner in both cycles and advance past the source granted.
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_arb
-    msf_rr_arb #(
+    msf_rr_arb_tree #(
         .N(P)
     ) u_arb (
         .clk_i (clk_i),
@@ -184,7 +184,7 @@ module msf_credit_out
   // Park idle credits when nothing waits
   assign park_req = ~hold_q & park_en_i;
 
-  msf_rr_arb #(
+  msf_rr_arb_tree #(
       .N(P)
   ) u_park_arb (
       .clk_i (clk_i),

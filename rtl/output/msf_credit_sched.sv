@@ -3,14 +3,14 @@
 module msf_credit_sched
   import msf_pkg::*;
 #(
-    parameter cfg_t        CFG             = CFG_64,
-    parameter type         req_msg_t       = msf_pkg::req_msg_t,
-    parameter type         crd_msg_t       = msf_pkg::crd_msg_t,
-    parameter type         om_out_status_t = msf_pkg::om_out_status_t,
-    parameter int unsigned J_IDX           = 0
+    parameter cfg_t CFG             = CFG_64,
+    parameter type  req_msg_t       = msf_pkg::req_msg_t,
+    parameter type  crd_msg_t       = msf_pkg::crd_msg_t,
+    parameter type  om_out_status_t = msf_pkg::om_out_status_t
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
+    input  logic           [MOD_W-1:0] om_idx_i,
     input  tb_t                        tb_i,
     input  cfg_regs_t                  cfg_i,
     input  req_msg_t       [CFG.n-1:0] req_i,
@@ -97,7 +97,7 @@ module msf_credit_sched
     assign per_output = body[r].ctr == RCTR_IUSE || body[r].ctr == RCTR_IRET;
     assign lane_bank[r] = N_W'(body[r].src);
     assign lane_ok[r] = !ecc_corr[r] && !ecc_uncorr[r] && body[r].vld
-                     && 32'(body[r].out >> N_W) == J_IDX && 32'(body[r].src) < P
+                     && (body[r].out >> N_W) == PORT_W'(om_idx_i) && 32'(body[r].src) < P
                      && !(per_output && body[r].cls != '0);
     assign lane_err[r] = ecc_corr[r] || ecc_uncorr[r] || (body[r].vld && !lane_ok[r])
                       || (lane_ok[r] && bank_clash[lane_bank[r]]);
@@ -183,12 +183,12 @@ module msf_credit_sched
     msf_credit_lane #(
         .CFG      (CFG),
         .crd_msg_t(crd_msg_t),
-        .J_IDX    (J_IDX),
         .S_IDX    (s),
         .BUDGET_W (BudgetW)
     ) u_lane (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
+        .om_idx_i         (om_idx_i),
         .tb_i             (tb_i),
         .resync_interval_i(cfg_i.resync_interval),
         .msg_vld_i        (msg_vld_q[s]),
@@ -291,17 +291,17 @@ module msf_credit_sched
     a_outstanding_cap :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(outstanding[d]) <= CFG.credit_cap_max)
-    else $error("msf_credit_sched %0d: output %0d above the cap", J_IDX, d);
+    else $error("%m: output %0d above the cap", d);
 
     a_one_credit_per_slot :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (grant_vld[d] || park_vld[d]) |-> tb_i.ph && !(grant_vld[d] && park_vld[d]))
-    else $error("msf_credit_sched %0d: two credits for output %0d", J_IDX, d);
+    else $error("%m: two credits for output %0d", d);
   end
 
   a_plane_err_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tb_i.ph |-> plane_err_o == '0)
-  else $error("msf_credit_sched %0d: plane errors outside phase 0", J_IDX);
+  else $error("%m: plane errors outside phase 0");
 `endif
 
 endmodule

@@ -3,13 +3,13 @@
 module msf_egress
   import msf_pkg::*;
 #(
-    parameter cfg_t        CFG      = CFG_64,
-    parameter type         link_t   = msf_pkg::link_t,
-    parameter type         eg_ev_t  = msf_pkg::eg_ev_t,
-    parameter int unsigned PORT_IDX = 0
+    parameter cfg_t CFG     = CFG_64,
+    parameter type  link_t  = msf_pkg::link_t,
+    parameter type  eg_ev_t = msf_pkg::eg_ev_t
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    input  logic   [     PORT_W-1:0] port_idx_i,
     input  logic                     port_en_i,
     input  link_t                    om_i,
     output logic                     rdy_o,
@@ -26,16 +26,17 @@ module msf_egress
   localparam int unsigned FlowW = $clog2(FlowCount);
   localparam int unsigned FifoDepth = CFG.eg_fifo_cells;
   localparam int unsigned CountW = $clog2(FifoDepth + 1);
+  localparam int unsigned SlotW = FifoDepth > 1 ? $clog2(FifoDepth) : 1;
+  localparam int unsigned BeatAddrW = SlotW + 1;
+  localparam logic [SlotW-1:0] LastSlot = SlotW'(FifoDepth - 1);
   localparam int unsigned RdyRoom = 4;
   localparam logic [SEQ_W-1:0] SeqHalf = SEQ_W'(1) << (SEQ_W - 1);
 
   typedef struct packed {
-    logic [BEAT_DATA_W-1:0] first;
-    logic [BEAT_DATA_W-1:0] second;
-    logic [PORT_W-1:0]      src;
-    logic [CLS_W-1:0]       cls;
-    logic                   err;
-    logic                   gap;
+    logic [PORT_W-1:0] src;
+    logic [CLS_W-1:0]  cls;
+    logic              err;
+    logic              gap;
   } eg_cell_t;
 
   typedef enum logic [1:0] {
@@ -50,13 +51,16 @@ module msf_egress
   meta_t                         hdr_meta;
   logic                          hdr_route_ok;
   logic                          hdr_meta_ok;
-  // Corrected single-bit errors have no egress counter
+  // Corrected single-bit errors have no egress counter, and the beats are
+  // stored as received and decoded on the way out
   // verilator lint_off UNUSEDSIGNAL
   logic                          hdr_corr;
   logic                          beat_corr;
   beat_t                         beat_fixed;
-  // verilator lint_on UNUSEDSIGNAL
   logic        [BEAT_DATA_W-1:0] beat_data;
+  logic                          out_corr;
+  beat_t                         out_fixed;
+  // verilator lint_on UNUSEDSIGNAL
   logic                          beat_uncorr;
   logic                          first_beat;
   logic                          second_beat;
@@ -70,7 +74,6 @@ module msf_egress
   logic        [     PORT_W-1:0] head_src_q;
   logic        [      CLS_W-1:0] head_cls_q;
   meta_t                         head_meta_q;
-  logic        [BEAT_DATA_W-1:0] head_data_q;
   logic                          head_uncorr_q;
   logic                          byp_hit_q;
   logic        [      SEQ_W-1:0] byp_seq_q;
@@ -96,6 +99,18 @@ module msf_egress
   logic                          fifo_empty;
   logic                          fifo_pop;
   logic        [     CountW-1:0] fifo_count;
+
+  logic        [      SlotW-1:0] wr_slot_q;
+  logic        [      SlotW-1:0] rd_slot_q;
+  logic                          beat_we;
+  logic        [  BeatAddrW-1:0] beat_waddr;
+  logic                          beat_re;
+  logic        [  BeatAddrW-1:0] beat_raddr;
+  beat_t                         out_beat;
+  logic        [BEAT_DATA_W-1:0] out_data;
+  logic                          out_uncorr;
+  logic                          first_err_q;
+  logic                          cell_err;
 
   logic        [     CountW-1:0] held_q;
   logic        [     CountW-1:0] held_next;
@@ -142,7 +157,7 @@ module msf_egress
 
   // Screen the routing fields
   assign hdr_good = hdr_route_ok && hdr_meta_ok && !hdr_route.vd && !hdr_route.drp
-                 && 32'(hdr_route.dst) == PORT_IDX && 32'(hdr_route.src) < NumPorts;
+                 && hdr_route.dst == port_idx_i && 32'(hdr_route.src) < NumPorts;
   assign flow_idx = FlowW'({hdr_route.src, hdr_route.cls});
 
   // Read the expected number with the first beat
@@ -179,7 +194,6 @@ module msf_egress
       head_src_q    <= hdr_route.src;
       head_cls_q    <= hdr_route.cls;
       head_meta_q   <= hdr_meta;
-      head_data_q   <= beat_data;
       head_uncorr_q <= beat_uncorr;
       byp_seq_q     <= tbl_wdata;
     end
@@ -211,14 +225,45 @@ module msf_egress
     end
   end
 
-  // Queue the delivered cell
+  // Store both beats as they arrive
+  // The first beat goes into the free slot at the write pointer before the
+  // sequence check, and the slot is only taken when the cell is delivered.
+  assign beat_we    = (first_beat && hdr_good) || (second_beat && head_good_q);
+  assign beat_waddr = {wr_slot_q, second_beat};
+
+  msf_ram_1r1w #(
+      .WIDTH(BEAT_W),
+      .DEPTH(2 * FifoDepth)
+  ) u_beat_ram (
+      .clk_i  (clk_i),
+      .re_i   (beat_re),
+      .raddr_i(beat_raddr),
+      .rdata_o(out_beat),
+      .we_i   (beat_we),
+      .waddr_i(beat_waddr),
+      .wdata_i(om_i.beat)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_slot_q <= '0;
+      rd_slot_q <= '0;
+    end else begin
+      if (deliver) begin
+        wr_slot_q <= (wr_slot_q == LastSlot) ? '0 : wr_slot_q + 1'b1;
+      end
+      if (fifo_pop) begin
+        rd_slot_q <= (rd_slot_q == LastSlot) ? '0 : rd_slot_q + 1'b1;
+      end
+    end
+  end
+
+  // Queue the delivered cell's sideband
   always_comb begin
-    push_cell.first  = head_data_q;
-    push_cell.second = beat_data;
-    push_cell.src    = head_src_q;
-    push_cell.cls    = head_cls_q;
-    push_cell.err    = head_meta_q.err || head_uncorr_q || beat_uncorr;
-    push_cell.gap    = seq_gap;
+    push_cell.src = head_src_q;
+    push_cell.cls = head_cls_q;
+    push_cell.err = head_meta_q.err || head_uncorr_q || beat_uncorr;
+    push_cell.gap = seq_gap;
   end
 
   msf_fifo #(
@@ -273,23 +318,49 @@ module msf_egress
     if (!rst_ni) begin
       second_sel_q <= 1'b0;
       offer_q      <= 1'b0;
+      first_err_q  <= 1'b0;
     end else begin
       offer_q <= tvalid && !m_axis_tready_i;
       if (beat_taken) begin
         second_sel_q <= !second_sel_q;
+        first_err_q  <= !second_sel_q && out_uncorr;
       end
     end
   end
 
+  // Read the beat to show next, and hold it while an offer waits
+  // The slot at the read pointer is never written while it is queued, so a
+  // read that repeats the address shown returns the same beat.
+  always_comb begin
+    beat_raddr = {rd_slot_q, second_sel_q};
+    if (beat_taken) begin
+      beat_raddr = second_sel_q ? {(rd_slot_q == LastSlot) ? '0 : rd_slot_q + 1'b1, 1'b0}
+                 : {rd_slot_q, 1'b1};
+    end
+  end
+
+  assign beat_re = !tvalid || m_axis_tready_i;
+
+  msf_beat_dec u_out_dec (
+      .beat_i  (out_beat),
+      .data_o  (out_data),
+      .beat_o  (out_fixed),
+      .corr_o  (out_corr),
+      .uncorr_o(out_uncorr)
+  );
+
+  // Mark a cell whose stored beats went bad as well
+  assign cell_err = head_cell.err || first_err_q || out_uncorr;
+
   assign m_axis_tvalid_o = tvalid;
-  assign m_axis_tdata_o  = second_sel_q ? head_cell.second : head_cell.first;
+  assign m_axis_tdata_o  = out_data;
   assign m_axis_tlast_o  = second_sel_q;
 
   always_comb begin
     m_axis_tuser_o      = '0;
     m_axis_tuser_o[5:0] = head_cell.src;
     m_axis_tuser_o[7:6] = head_cell.cls;
-    m_axis_tuser_o[8]   = head_cell.err;
+    m_axis_tuser_o[8]   = cell_err;
     m_axis_tuser_o[9]   = head_cell.gap;
   end
 
@@ -297,7 +368,7 @@ module msf_egress
   always_comb begin
     ev_o            = '0;
     ev_o.tx_cell    = fifo_pop;
-    ev_o.err_marked = fifo_pop && head_cell.err;
+    ev_o.err_marked = fifo_pop && cell_err;
     ev_o.seq_gap    = deliver && seq_gap;
     ev_o.seq_repeat = drop_old;
     ev_o.hdr_drop   = drop_hdr;
@@ -312,27 +383,32 @@ module msf_egress
 
   a_second_beat_follows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_vld_q |-> second_beat)
-  else $error("msf_egress %0d: second beat missing", PORT_IDX);
+  else $error("%m: second beat missing");
 
   a_no_stray_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni) second_beat |-> head_vld_q)
-  else $error("msf_egress %0d: second beat without a first", PORT_IDX);
+  else $error("%m: second beat without a first");
 
   a_no_cell_when_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) first_beat |-> init_state_q == INIT_DONE)
-  else $error("msf_egress %0d: cell during table clear", PORT_IDX);
+  else $error("%m: cell during table clear");
 
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(held_q) <= FifoDepth)
-  else $error("msf_egress %0d: more cells than the FIFO holds", PORT_IDX);
+  else $error("%m: more cells than the FIFO holds");
 
   a_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) deliver |-> !fifo_full)
-  else $error("msf_egress %0d: push into a full FIFO", PORT_IDX);
+  else $error("%m: push into a full FIFO");
+
+  a_slots_match_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_slot_q == rd_slot_q) == (fifo_empty || fifo_full))
+  else $error("%m: beat slots disagree with the queue count");
 
   a_held_covers_fifo :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_count <= held_q)
-  else $error("msf_egress %0d: cell count below FIFO level", PORT_IDX);
+  else $error("%m: cell count below FIFO level");
 
   a_axis_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -343,12 +419,12 @@ module msf_egress
   ) && $stable(
       m_axis_tlast_o
   ))
-  else $error("msf_egress %0d: beat changed before it was taken", PORT_IDX);
+  else $error("%m: beat changed before it was taken");
 
   a_rdy_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rdy_o |-> 32'(held_q) + RdyRoom <= FifoDepth)
-  else $error("msf_egress %0d: ready without room for four cells", PORT_IDX);
+  else $error("%m: ready without room for four cells");
 `endif
 
 endmodule

@@ -7,7 +7,6 @@ module msf_om
     parameter  type         link_t          = msf_pkg::link_t,
     parameter  type         om_out_status_t = msf_pkg::om_out_status_t,
     parameter  type         om_ev_t         = msf_pkg::om_ev_t,
-    parameter  int unsigned J_IDX           = 0,
     localparam int unsigned LANES           = CFG.m,
     localparam int unsigned OUTS            = CFG.n,
     localparam int unsigned BANKS           = CFG.om_banks,
@@ -17,6 +16,7 @@ module msf_om
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
+    input  logic           [MOD_W-1:0] om_idx_i,
     input  tb_t                        tb_i,
     input  link_t          [LANES-1:0] in_i,
     output link_t          [ OUTS-1:0] eg_o,
@@ -56,11 +56,11 @@ module msf_om
   msf_om_ctrl #(
       .CFG            (CFG),
       .om_out_status_t(om_out_status_t),
-      .om_ev_t        (om_ev_t),
-      .J_IDX          (J_IDX)
+      .om_ev_t        (om_ev_t)
   ) u_ctrl (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .om_idx_i      (om_idx_i),
       .tb_i          (tb_i),
       .in_vld_i      (in_vld),
       .in_sop_i      (in_sop),
@@ -85,11 +85,11 @@ module msf_om
 
   msf_om_data #(
       .CFG   (CFG),
-      .link_t(link_t),
-      .J_IDX (J_IDX)
+      .link_t(link_t)
   ) u_data (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .om_idx_i      (om_idx_i),
       .slot_end_i    (tb_i.ph),
       .in_beat_i     (in_beat),
       .store_hdr_i   (store_hdr),

@@ -6,7 +6,6 @@ module msf_om_ctrl
     parameter  cfg_t        CFG             = CFG_64,
     parameter  type         om_out_status_t = msf_pkg::om_out_status_t,
     parameter  type         om_ev_t         = msf_pkg::om_ev_t,
-    parameter  int unsigned J_IDX           = 0,
     localparam int unsigned LANES           = CFG.m,
     localparam int unsigned OUTS            = CFG.n,
     localparam int unsigned BANKS           = CFG.om_banks,
@@ -20,6 +19,7 @@ module msf_om_ctrl
     // verilator lint_off SYNCASYNCNET
     input  logic                                   rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input  logic           [MOD_W-1:0]             om_idx_i,
     input  tb_t                                    tb_i,
     // Arriving headers, phase 0 of slot A
     input  logic           [LANES-1:0]             in_vld_i,
@@ -85,6 +85,20 @@ module msf_om_ctrl
     plan_t             plan;
     logic [RANK_W-1:0] rank;
   } lane_t;
+
+  // Add up lane flags in a balanced tree
+  function automatic logic [RANK_W-1:0] count_lanes(input logic [LANES-1:0] flags);
+    logic [LANES-1:0][RANK_W-1:0] sum;
+    for (int a = 0; a < LANES; a++) begin
+      sum[a] = RANK_W'(flags[a]);
+    end
+    for (int span = 1; span < LANES; span = span * 2) begin
+      for (int a = 0; a + span < LANES; a = a + 2 * span) begin
+        sum[a] = sum[a] + sum[a+span];
+      end
+    end
+    return sum[0];
+  endfunction
 
   logic  slot_end;
   logic  phase0;
@@ -168,7 +182,7 @@ module msf_om_ctrl
         kind[a] = ARR_ROUTE_BAD;
       end else if (hd_route_q[a].vd) begin
         kind[a] = ARR_VOID;
-      end else if (32'(dst >> OUT_W) != J_IDX) begin
+      end else if ((dst >> OUT_W) != PORT_W'(om_idx_i)) begin
         kind[a] = ARR_MODULE_BAD;
       end else if (hd_route_q[a].drp) begin
         kind[a] = ARR_DROP;
@@ -180,27 +194,46 @@ module msf_om_ctrl
     end
   end
 
-  // Rank each write among earlier writes to the same output
+  // Match each arrival to its output
+  logic [LANES-1:0][OUT_W-1:0] arr_out;
+  logic [LANES-1:0] arr_wr;
+  logic [LANES-1:0] arr_freed;
+  logic [OUTS-1:0][LANES-1:0] wr_hit;
+  logic [OUTS-1:0][LANES-1:0] freed_hit;
+  logic [LANES-1:0][LANES-1:0] wr_before;
+  plan_t [OUTS-1:0] plan_base;
+
   always_comb begin
-    arr_count = '0;
-    in_freed  = '0;
     for (int a = 0; a < LANES; a++) begin
-      logic [OUT_W-1:0] out;
-      out             = hd_route_q[a].dst[OUT_W-1:0];
-      cl_lane[a].wr   = (kind[a] == ARR_WRITE);
-      cl_lane[a].out  = out;
-      cl_lane[a].cls  = hd_route_q[a].cls;
-      cl_lane[a].rank = arr_count[out];
-      cl_lane[a].plan = earliest + ahead_q[out] + plan_t'(arr_count[out]);
-      if (kind[a] == ARR_WRITE) begin
-        arr_count[out] = arr_count[out] + RANK_W'(1);
+      arr_out[a]   = hd_route_q[a].dst[OUT_W-1:0];
+      arr_wr[a]    = (kind[a] == ARR_WRITE);
+      arr_freed[a] = (kind[a] == ARR_DROP) || (kind[a] == ARR_META_BAD);
+      for (int d = 0; d < OUTS; d++) begin
+        wr_hit[d][a]    = arr_wr[a] && (arr_out[a] == OUT_W'(d));
+        freed_hit[d][a] = arr_freed[a] && (arr_out[a] == OUT_W'(d));
       end
-      if (kind[a] == ARR_DROP || kind[a] == ARR_META_BAD) begin
-        in_freed[out] = in_freed[out] + RANK_W'(1);
+      for (int o = 0; o < LANES; o++) begin
+        wr_before[a][o] = (o < a) && arr_wr[o] && (arr_out[o] == arr_out[a]);
       end
     end
+  end
+
+  // Count writes per output and rank each write among the earlier lanes
+  always_comb begin
     for (int d = 0; d < OUTS; d++) begin
-      ahead_d[d] = (ahead_q[d] + plan_t'(arr_count[d]) == '0) ? '0 :
+      arr_count[d] = count_lanes(wr_hit[d]);
+      in_freed[d]  = count_lanes(freed_hit[d]);
+      plan_base[d] = earliest + ahead_q[d];
+    end
+    for (int a = 0; a < LANES; a++) begin
+      cl_lane[a].wr   = arr_wr[a];
+      cl_lane[a].out  = arr_out[a];
+      cl_lane[a].cls  = hd_route_q[a].cls;
+      cl_lane[a].rank = count_lanes(wr_before[a]);
+      cl_lane[a].plan = plan_base[arr_out[a]] + plan_t'(cl_lane[a].rank);
+    end
+    for (int d = 0; d < OUTS; d++) begin
+      ahead_d[d] = (ahead_q[d] == '0 && arr_count[d] == '0) ? '0 :
           ahead_q[d] + plan_t'(arr_count[d]) - plan_t'(1);
     end
   end
@@ -326,9 +359,12 @@ module msf_om_ctrl
     wr_en_o   = phase0 ? wb_first_mask_q : wb_second_mask_q;
     wr_row_o  = row_out;
     wr_lane_o = '0;
-    for (int a = 0; a < LANES; a++) begin
-      if (wb_q[a].wr && wb_ok_q[a] && (wb_second_q[a] == !phase0)) begin
-        wr_lane_o[wb_bank_q[a]] = LANE_W'(a);
+    for (int b = 0; b < BANKS; b++) begin
+      for (int a = 0; a < LANES; a++) begin
+        if (wb_q[a].wr && wb_ok_q[a] && (wb_second_q[a] == !phase0) &&
+            (wb_bank_q[a] == BANK_W'(b))) begin
+          wr_lane_o[b] |= LANE_W'(a);
+        end
       end
     end
   end
@@ -346,21 +382,39 @@ module msf_om_ctrl
   logic [OUTS-1:0] aq_corr;
   logic [OUTS-1:0] aq_fatal;
   logic [LANES-1:0] alloc_fail;
+  logic [OUTS-1:0][RANK_W-1:0] fail_count;
+
+  logic [OUTS-1:0][LANES-1:0] push_hit;
+  logic [OUTS-1:0][LANES-1:0] fail_hit;
+  entry_t [LANES-1:0] wb_entry;
 
   always_comb begin
-    push_cnt   = '0;
-    push_entry = '0;
     for (int a = 0; a < LANES; a++) begin
-      entry_t entry;
-      alloc_fail[a] = wb_q[a].wr && !wb_ok_q[a];
-      entry.dead    = !wb_ok_q[a];
-      entry.bank    = wb_bank_q[a];
-      entry.row     = wb_second_q[a] ? row_out[wb_bank_q[a]] : first_row_q[wb_bank_q[a]];
-      entry.cls     = wb_q[a].cls;
-      entry.plan    = wb_q[a].plan;
-      if (wb_q[a].wr) begin
-        push_entry[wb_q[a].out][wb_q[a].rank[LANE_W-1:0]] = entry;
-        push_cnt[wb_q[a].out] = push_cnt[wb_q[a].out] + PUSH_W'(1);
+      alloc_fail[a]     = wb_q[a].wr && !wb_ok_q[a];
+      wb_entry[a].dead  = !wb_ok_q[a];
+      wb_entry[a].bank  = wb_bank_q[a];
+      wb_entry[a].row   = wb_second_q[a] ? row_out[wb_bank_q[a]] : first_row_q[wb_bank_q[a]];
+      wb_entry[a].cls   = wb_q[a].cls;
+      wb_entry[a].plan  = wb_q[a].plan;
+      for (int d = 0; d < OUTS; d++) begin
+        push_hit[d][a] = wb_q[a].wr && (wb_q[a].out == OUT_W'(d));
+        fail_hit[d][a] = alloc_fail[a] && (wb_q[a].out == OUT_W'(d));
+      end
+    end
+  end
+
+  // Place each write at its rank, which is unique within its output
+  always_comb begin
+    push_entry = '0;
+    for (int d = 0; d < OUTS; d++) begin
+      push_cnt[d]   = PUSH_W'(count_lanes(push_hit[d]));
+      fail_count[d] = count_lanes(fail_hit[d]);
+      for (int r = 0; r < LANES; r++) begin
+        for (int a = 0; a < LANES; a++) begin
+          if (push_hit[d][a] && (wb_q[a].rank[LANE_W-1:0] == LANE_W'(r))) begin
+            push_entry[d][r] |= wb_entry[a];
+          end
+        end
       end
     end
   end
@@ -397,43 +451,49 @@ module msf_om_ctrl
   logic [OUTS-1:0] leave_q;
   logic [OUTS-1:0][OCC_W-1:0] occ_q;
 
+  logic [OUTS-1:0] plan_dead;
+  logic [OUTS-1:0] plan_due;
+  logic [OUTS-1:0] plan_rd;
+  logic [OUTS-1:0] spare_dead;
+  logic [OUTS-1:0] spare_req;
+  logic [OUTS-1:0] spare_rd;
+  logic [OUTS-1:0][OUT_W-1:0] turn;
+  logic [BANKS-1:0] plan_taken;
+
+  // Planned reads own their bank cycle
   always_comb begin
-    logic [BANKS-1:0] taken;
-    rd_vld = '0;
-    pop    = '0;
-    leave  = '0;
-    taken  = wb_second_mask_q;
-
-    // Planned reads own their bank cycle
+    plan_taken = wb_second_mask_q;
     for (int d = 0; d < OUTS; d++) begin
-      if (planned_q[d] && head_vld[d] && head[d].dead) begin
-        pop[d]   = 1'b1;
-        leave[d] = 1'b1;
-      end else if (planned_q[d] && head_vld[d] && head[d].plan == slot_now) begin
-        if (eg_rdy_i[d]) begin
-          rd_vld[d] = 1'b1;
-          pop[d]    = 1'b1;
-          taken[head[d].bank] = 1'b1;
-        end else begin
-          leave[d] = 1'b1;
-        end
+      plan_dead[d] = planned_q[d] && head_vld[d] && head[d].dead;
+      plan_due[d]  = planned_q[d] && head_vld[d] && !head[d].dead && head[d].plan == slot_now;
+      plan_rd[d]   = plan_due[d] && eg_rdy_i[d];
+      if (plan_rd[d]) begin
+        plan_taken[head[d].bank] = 1'b1;
       end
     end
+  end
 
-    // Outputs off the plan take spare bank cycles, starting from a rotating output
-    for (int i = 0; i < OUTS; i++) begin
-      logic [OUT_W-1:0] d;
-      d = OUT_W'(i) + tb_i.slot[OUT_W-1:0];
-      if (!planned_q[d] && head_vld[d]) begin
-        if (head[d].dead) begin
-          pop[d] = 1'b1;
-        end else if (eg_rdy_i[d] && !taken[head[d].bank]) begin
-          rd_vld[d] = 1'b1;
-          pop[d]    = 1'b1;
-          taken[head[d].bank] = 1'b1;
-        end
-      end
+  // Outputs off the plan take spare bank cycles, starting from a rotating output
+  // Each request is compared with those earlier in the turn, so the outcome
+  // is that of a scan in turn order without its serial chain.
+  always_comb begin
+    for (int d = 0; d < OUTS; d++) begin
+      turn[d]       = OUT_W'(d) - tb_i.slot[OUT_W-1:0];
+      spare_dead[d] = !planned_q[d] && head_vld[d] && head[d].dead;
+      spare_req[d]  = !planned_q[d] && head_vld[d] && !head[d].dead && eg_rdy_i[d] &&
+          !plan_taken[head[d].bank];
     end
+    for (int d = 0; d < OUTS; d++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int e = 0; e < OUTS; e++) begin
+        beaten |= spare_req[e] && (turn[e] < turn[d]) && (head[e].bank == head[d].bank);
+      end
+      spare_rd[d] = spare_req[d] && !beaten;
+    end
+    rd_vld = plan_rd | spare_rd;
+    pop    = plan_dead | plan_rd | spare_dead | spare_rd;
+    leave  = plan_dead | (plan_due & ~eg_rdy_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -483,17 +543,10 @@ module msf_om_ctrl
   // ---------------------------------------------------------------------------
   // Occupancy, plan state and status per output
 
-  logic [OUTS-1:0][RANK_W-1:0] fail_count;
   logic [OUTS-1:0][4:0] freed_acc_q;
   logic [OUTS-1:0][4:0] freed_now;
 
   always_comb begin
-    fail_count = '0;
-    for (int a = 0; a < LANES; a++) begin
-      if (alloc_fail[a]) begin
-        fail_count[wb_q[a].out] = fail_count[wb_q[a].out] + RANK_W'(1);
-      end
-    end
     for (int d = 0; d < OUTS; d++) begin
       freed_now[d] = 5'(rd_vld_q[d]) + (slot_end ? 5'(in_freed[d]) + 5'(fail_count[d]) : 5'd0);
     end

@@ -5,17 +5,18 @@ module msf_om_data
 #(
     parameter  cfg_t        CFG    = CFG_64,
     parameter  type         link_t = msf_pkg::link_t,
-    parameter  int unsigned J_IDX  = 0,
     localparam int unsigned LANES  = CFG.m,
     localparam int unsigned OUTS   = CFG.n,
     localparam int unsigned BANKS  = CFG.om_banks,
     localparam int unsigned ROWS   = CFG.om_bank_rows,
     localparam int unsigned LANE_W = LANES > 1 ? $clog2(LANES) : 1,
+    localparam int unsigned OUT_W  = OUTS > 1 ? $clog2(OUTS) : 1,
     localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1,
     localparam int unsigned ROW_W  = ROWS > 1 ? $clog2(ROWS) : 1
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    input  logic  [MOD_W-1:0]             om_idx_i,
     input  logic                          slot_end_i,
     input  beat_t [LANES-1:0]             in_beat_i,
     input  hdr_t  [LANES-1:0]             store_hdr_i,
@@ -115,31 +116,36 @@ module msf_om_data
   end
 
   // Check and correct in phase 1 of slot R + 1, drive the egress in slot R + 2
-  link_t [OUTS-1:0] eg_q;
-  beat_t [OUTS-1:0] second_q;
-  logic  [OUTS-1:0] corr_q;
-  logic  [OUTS-1:0] uncorr_q;
-  logic  [OUTS-1:0] hdr_drop_q;
-  logic  [OUTS-1:0] mismatch_q;
+  link_t [  OUTS-1:0] eg_q;
+  beat_t [  OUTS-1:0] second_q;
+  logic  [  OUTS-1:0] corr_q;
+  logic  [  OUTS-1:0] uncorr_q;
+  logic  [  OUTS-1:0] hdr_drop_q;
+  logic  [  OUTS-1:0] mismatch_q;
+
+  logic  [PORT_W-1:0] port_base;
+
+  assign port_base = PORT_W'(om_idx_i) << OUT_W;
 
   for (genvar d = 0; d < OUTS; d++) begin : g_out
-    localparam logic [PORT_W-1:0] Dst = PORT_W'(J_IDX * OUTS + d);
-
+    logic [PORT_W-1:0] dst;
     route_t route;
-    meta_t  meta;
-    meta_t  meta_marked;
-    logic   route_ok;
-    logic   meta_ok;
-    logic   hdr_corr;
-    beat_t  first_fixed;
-    beat_t  second_fixed;
-    logic   first_corr;
-    logic   second_corr;
-    logic   first_uncorr;
-    logic   second_uncorr;
-    hdr_t   hdr_out;
-    logic   match;
-    logic   deliver;
+    meta_t meta;
+    meta_t meta_marked;
+    logic route_ok;
+    logic meta_ok;
+    logic hdr_corr;
+    beat_t first_fixed;
+    beat_t second_fixed;
+    logic first_corr;
+    logic second_corr;
+    logic first_uncorr;
+    logic second_uncorr;
+    hdr_t hdr_out;
+    logic match;
+    logic deliver;
+
+    assign dst = port_base | PORT_W'(d);
 
     msf_hdr_dec u_hdr_dec (
         .hdr_i     (raw_q[d].hdr),
@@ -179,7 +185,7 @@ module msf_om_data
         .hdr_o  (hdr_out)
     );
 
-    assign match   = (route.dst == Dst) && (route.cls == out_cls_q[d]) && !route.vd && !route.drp;
+    assign match   = (route.dst == dst) && (route.cls == out_cls_q[d]) && !route.vd && !route.drp;
     assign deliver = raw_vld_q[d] && route_ok && meta_ok && match;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

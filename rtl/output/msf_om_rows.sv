@@ -28,6 +28,7 @@ module msf_om_rows
 
   logic [FREE_W-1:0] fresh_q;
   logic [FREE_W-1:0] recycled_q;
+  logic [FREE_W-1:0] free_q;
   logic [ ROW_W-1:0] head_q;
   logic [ ROW_W-1:0] tail_q;
   logic              from_ram_q;
@@ -52,6 +53,7 @@ module msf_om_rows
       from_ram_q  <= 1'b0;
       popped_q    <= 1'b0;
       fresh_row_q <= '0;
+      free_q      <= FREE_W'(ROWS);
     end else begin
       popped_q   <= pop_i;
       from_ram_q <= take_ram;
@@ -66,6 +68,7 @@ module msf_om_rows
         tail_q <= (tail_q == LastPtr) ? '0 : tail_q + ROW_W'(1);
       end
       recycled_q <= recycled_q + FREE_W'(push_i) - FREE_W'(take_ram);
+      free_q     <= free_q + FREE_W'(push_i) - FREE_W'(pop_i);
     end
   end
 
@@ -102,7 +105,7 @@ module msf_om_rows
   assign row_o   = from_ram_q ? ram_row : fresh_row_q;
   assign corr_o  = from_ram_q && ram_corr;
   assign fatal_o = from_ram_q && ram_uncorr;
-  assign free_o  = recycled_q + (FREE_W'(ROWS) - fresh_q);
+  assign free_o  = free_q;
 
 `ifndef SYNTHESIS
   a_pop_free :
@@ -112,6 +115,11 @@ module msf_om_rows
   a_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> free_o < FREE_W'(ROWS) || pop_i)
   else $error("msf_om_rows: push beyond the bank size");
+
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_q == recycled_q + (FREE_W'(ROWS) - fresh_q))
+  else $error("msf_om_rows: free count %0d out of step", free_q);
 
   a_row_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) popped_q |-> !$isunknown(row_o))

@@ -1,6 +1,4 @@
 -f rtl/common.f
+-f rtl/output.f
 dv/unit/credit_sched/tb.vlt
-rtl/output/msf_credit_out.sv
-rtl/output/msf_credit_lane.sv
-rtl/output/msf_credit_sched.sv
 dv/unit/credit_sched/tb_credit_sched.sv

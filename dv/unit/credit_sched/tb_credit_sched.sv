@@ -22,11 +22,11 @@ module tb_credit_sched;
   logic           [  3:0] plane_err;
 
   msf_credit_sched #(
-      .CFG  (CFG),
-      .J_IDX(JIdx)
+      .CFG(CFG)
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .om_idx_i   (MOD_W'(JIdx)),
       .tb_i       (tb),
       .cfg_i      (cfg),
       .req_i      (req),
@@ -61,6 +61,84 @@ module tb_credit_sched;
       if (tb.ph) tb.slot <= tb.slot + 1'b1;
     end
   end
+
+  // Tree arbiter against the scan arbiter
+  // Both see the same random requests and advances, so their picks must match
+  // every cycle. Sparse requests exercise the wrap below the pointer.
+  localparam int unsigned ArbSizes = 2;
+  localparam int unsigned ArbN[ArbSizes] = '{P, 5};
+
+  logic [63:0] arb_rng_q = 64'h2545_F491_4F6C_DD1D;
+  int unsigned arb_checks = 0;
+  int unsigned arb_wraps = 0;
+
+  for (genvar z = 0; z < ArbSizes; z++) begin : g_arb_chk
+    localparam int unsigned AN = ArbN[z];
+    localparam int unsigned AW = AN > 1 ? $clog2(AN) : 1;
+    logic [AN-1:0] req;
+    logic adv;
+    logic [AN-1:0] gnt_scan;
+    logic [AN-1:0] gnt_tree;
+    logic [AW-1:0] idx_scan;
+    logic [AW-1:0] idx_tree;
+    logic vld_scan;
+    logic vld_tree;
+    logic [AW-1:0] idx_last_q = '0;
+
+    always_comb begin
+      logic [63:0] bits;
+      bits = arb_rng_q ^ (arb_rng_q >> (7 * z + 3));
+      req  = AN'(bits) & AN'(bits >> 17) & AN'(bits >> 29);
+      adv  = bits[61];
+    end
+
+    msf_rr_arb #(
+        .N(AN)
+    ) u_scan (
+        .clk_i (clk),
+        .rst_ni(rst_n),
+        .req_i (req),
+        .adv_i (adv),
+        .gnt_o (gnt_scan),
+        .idx_o (idx_scan),
+        .vld_o (vld_scan)
+    );
+
+    msf_rr_arb_tree #(
+        .N(AN)
+    ) u_tree (
+        .clk_i (clk),
+        .rst_ni(rst_n),
+        .req_i (req),
+        .adv_i (adv),
+        .gnt_o (gnt_tree),
+        .idx_o (idx_tree),
+        .vld_o (vld_tree)
+    );
+
+    always @(posedge clk) begin
+      if (armed && rst_n) begin
+        if (vld_tree != vld_scan || gnt_tree != gnt_scan || (vld_scan && idx_tree != idx_scan)) begin
+          $fatal(1, "arbiter of %0d: tree picks %0d (valid %0b), scan picks %0d (valid %0b)", AN,
+                 idx_tree, vld_tree, idx_scan, vld_scan);
+        end
+        arb_checks++;
+        if (vld_scan && adv) begin
+          if (idx_scan < idx_last_q) arb_wraps++;
+          idx_last_q <= idx_scan;
+        end
+      end
+    end
+  end
+
+  function automatic logic [63:0] xorshift(input logic [63:0] state);
+    logic [63:0] next;
+    next = state ^ (state << 13);
+    next = next ^ (next >> 7);
+    return next ^ (next << 17);
+  endfunction
+
+  always @(posedge clk) arb_rng_q <= xorshift(arb_rng_q);
 
   // Port model: counters of every source towards this OM
   int unsigned wait_cells[P][N][NUM_CLS];
@@ -615,6 +693,53 @@ module tb_credit_sched;
     end
   endfunction
 
+  // A cell takes an idle credit, then its port drops it and returns the
+  // credit through the returned counter of its class
+  task automatic drop_idle_cell(input int unsigned d, input int unsigned c);
+    int unsigned p;
+    int unsigned errs_before;
+    p = P;
+    for (int q = num_ports - 1; q >= 0; q--) if (holding(q, d) != 0) p = q;
+    if (p == P) $fatal(1, "idle drop: no port holds an idle credit for output %0d", d);
+    errs_before = err_seen;
+    iuse_ctr[p][d]++;
+    run_slots(40);
+    ret_ctr[p][d][c]++;
+    model_out[d]--;
+    $display("tb_credit_sched: port %0d drops an idle-credited cell for output %0d class %0d", p,
+             d, c);
+    settle("idle-credited drop", 400);
+    if (err_seen != errs_before) begin
+      $fatal(1, "idle drop: %0d plane errors for a legal return", err_seen - errs_before);
+    end
+  endtask
+
+  // A return with neither a grant nor an idle use behind it is discarded and counted
+  task automatic over_return(input int unsigned d, input int unsigned c);
+    int unsigned p;
+    int unsigned errs_before;
+    int unsigned out_before;
+    p = P;
+    for (int q = num_ports - 1; q >= 0; q--) begin
+      if (iuse_ctr[q][d] == '0 && issued_grant[q][d][c] == 0) p = q;
+    end
+    if (p == P) $fatal(1, "over-return: no port without grants and idle uses");
+    errs_before = err_seen;
+    out_before  = u_dut.outstanding[d];
+    ret_ctr[p][d][c]++;
+    run_slots(40);
+    if (err_seen == errs_before) $fatal(1, "over-return: not counted as a plane error");
+    if (u_dut.outstanding[d] != out_before) begin
+      $fatal(1, "over-return: outstanding %0d, was %0d", u_dut.outstanding[d], out_before);
+    end
+    $display("tb_credit_sched: over-return from port %0d discarded, %0d plane errors", p,
+             err_seen - errs_before);
+
+    // The port keeps resending the bad counter, so start afresh
+    do_reset();
+    err_sent += err_seen - errs_before;
+  endtask
+
   int unsigned srcs[NUM_CLS][$];
   int unsigned first_class0;
 
@@ -646,6 +771,10 @@ module tb_credit_sched;
         $fatal(1, "output %0d parked %0d idle credits, want %0d", d, holders, idle_cap());
     end
     settle("idle parking", 400);
+
+    // An idle-credited cell dropped at its port returns the credit on its class
+    drop_idle_cell(1, 2);
+    over_return(5, 3);
 
     // Idle limit below half the cap
     cfg.idle_limit = 7'd5;
@@ -754,6 +883,12 @@ module tb_credit_sched;
     if (err_seen != err_sent)
       $fatal(1, "plane errors counted %0d, injected %0d", err_seen, err_sent);
     $display("tb_credit_sched: %0d corrupted request messages counted", err_seen);
+
+    if (arb_checks < 1000 || arb_wraps < 100) begin
+      $fatal(1, "arbiter check: %0d cycles and %0d wraps, too few", arb_checks, arb_wraps);
+    end
+    $display("tb_credit_sched: tree and scan arbiters agreed in %0d checks, %0d wraps", arb_checks,
+             arb_wraps);
 
     $display("PASS tb_credit_sched: %0d grants, %0d parks, %0d absolutes checked", grants_seen,
              parks_seen, abs_checked);

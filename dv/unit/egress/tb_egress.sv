@@ -41,11 +41,11 @@ module tb_egress;
   eg_ev_t                   ev;
 
   msf_egress #(
-      .CFG     (CFG),
-      .PORT_IDX(PortIdx)
+      .CFG(CFG)
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .port_idx_i     (PORT_W'(PortIdx)),
       .port_en_i      (port_en),
       .om_i           (om),
       .rdy_o          (rdy),
@@ -405,6 +405,23 @@ module tb_egress;
     stim_q.push_back(stim);
     stim_q.push_back(make_cell(20, 0, 5));
     drain("errors");
+
+    // Bit errors in stored beats: two flips in the head cell's second beat
+    // mark that beat, one flip in the next cell's first beat is corrected
+    tready_pct = 0;
+    repeat (2) @(posedge clk);
+    for (int n = 6; n < 9; n++) stim_q.push_back(make_cell(20, 0, n));
+    wait (u_dut.fifo_count == 3);
+    repeat (4) @(posedge clk);
+    #1;
+    u_dut.u_beat_ram.mem[{u_dut.rd_slot_q, 1'b1}][WORD_CW_W+7] ^= 1'b1;
+    u_dut.u_beat_ram.mem[{u_dut.rd_slot_q, 1'b1}][WORD_CW_W+40] ^= 1'b1;
+    u_dut.u_beat_ram.mem[{u_dut.rd_slot_q + 1'b1, 1'b0}][3*WORD_CW_W+21] ^= 1'b1;
+    exp_q[1].user[8] = 1'b1;
+    exp_q[1].data_bad = 1'b1;
+    exp_err++;
+    tready_pct = 100;
+    drain("stored errors");
 
     // Random traffic with backpressure and port disable
     tready_pct  = 45;

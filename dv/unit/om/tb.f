@@ -1,3 +1,7 @@
 -f rtl/common.f
 -f rtl/output.f
+dv/unit/om/tb.vlt
+// Build the model without C++ optimization: the generated code is large and
+// the run is short, so compile time dominates
+-CFLAGS -O0
 dv/unit/om/tb_om.sv

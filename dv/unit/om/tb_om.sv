@@ -53,11 +53,11 @@ module tb_om;
   always #1ns clk = !clk;
 
   msf_om #(
-      .CFG  (CFG),
-      .J_IDX(J_IDX)
+      .CFG(CFG)
   ) u_dut (
       .clk_i   (clk),
       .rst_ni  (rst_n),
+      .om_idx_i(MOD_W'(J_IDX)),
       .tb_i    (tb),
       .in_i    (in_link),
       .eg_o    (eg),
@@ -77,6 +77,7 @@ module tb_om;
   beat_t [LANES-1:0][1:0] lane_beat_flip;
   hdr_t [LANES-1:0] lane_hdr;
   beat_t [LANES-1:0][1:0] lane_beat;
+  logic [LANES-1:0][1:0] idle_sop;
 
   for (genvar a = 0; a < LANES; a++) begin : g_lane
     msf_hdr_enc u_hdr (
@@ -93,7 +94,7 @@ module tb_om;
     end
 
     assign in_link[a].vld  = lane_vld[a];
-    assign in_link[a].sop  = lane_vld[a] && !tb.ph;
+    assign in_link[a].sop  = lane_vld[a] ? !tb.ph : idle_sop[a][tb.ph];
     assign in_link[a].hdr  = lane_hdr[a] ^ lane_hdr_flip[a];
     assign in_link[a].beat = lane_beat[a][tb.ph] ^ lane_beat_flip[a][tb.ph];
   end
@@ -198,6 +199,7 @@ module tb_om;
     lane_data      = '0;
     lane_hdr_flip  = '0;
     lane_beat_flip = '0;
+    idle_sop       = '0;
   endtask
 
   function automatic int pick_bit(int width);
@@ -309,6 +311,14 @@ module tb_om;
     end
     foreach (ahead[d]) ahead[d] = (ahead[d] + count[d] > 0) ? ahead[d] + count[d] - 1 : 0;
     slot_arrivals.delete();
+
+    // Fill idle lanes with noise, since sop and header mean nothing without vld
+    for (int a = 0; a < LANES; a++) begin
+      if (!lane_vld[a]) begin
+        idle_sop[a] = 2'($urandom_range(3));
+        lane_hdr_flip[a] = hdr_t'({$urandom(), $urandom(), $urandom()});
+      end
+    end
   endtask
 
   // A credited arrival for an output, if it holds a token
@@ -557,8 +567,22 @@ module tb_om;
     slot++;
   endtask
 
+  // Drive every slot from one process
+  // The simulator copies a task with timing controls into each caller, and
+  // the slot task has one caller only to keep the compiled model small.
+  int slots_left = 0;
+
+  initial begin
+    forever begin
+      wait (slots_left != 0);
+      run_slot();
+      slots_left--;
+    end
+  end
+
   task automatic run_slots(int count);
-    for (int i = 0; i < count; i++) run_slot();
+    slots_left = count;
+    wait (slots_left == 0);
   endtask
 
   function automatic int cells_held();
@@ -573,7 +597,7 @@ module tb_om;
     test_mode = M_IDLE;
     guard = 0;
     while ((cells_held() != 0 || release_at.size() != 0) && guard < 4000) begin
-      run_slot();
+      run_slots(1);
       guard++;
     end
     run_slots(8);
@@ -643,7 +667,14 @@ module tb_om;
   endtask
 
   task automatic wait_tokens(int out, int count);
-    while (tokens[out] < count) run_slot();
+    int guard;
+    guard = 0;
+    while (tokens[out] < count && guard < 4 * CAP) begin
+      run_slots(1);
+      guard++;
+    end
+    if (tokens[out] < count)
+      $fatal(1, "tb_om: output %0d holds %0d credits, waiting for %0d", out, tokens[out], count);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -684,7 +715,7 @@ module tb_om;
       void'(take_token(5));
       add_cell(5);
     end
-    run_slot();
+    run_slots(1);
     drain("burst");
 
     // Every output stalled until the buffer is full
@@ -693,7 +724,7 @@ module tb_om;
     foreach (stall[d]) stall[d] = 1'b1;
     test_mode = M_FILL;
     load = 1.0;
-    while (cells_held() < OUTS * CAP) run_slot();
+    while (cells_held() < OUTS * CAP) run_slots(1);
     test_mode = M_IDLE;
     run_slots(6);
     begin
@@ -712,6 +743,52 @@ module tb_om;
     end
     foreach (stall[d]) stall[d] = 1'b0;
     drain("fill");
+
+    // Two cells per output into a buffer with one free row per bank
+    $display("crowd: buffer filled to %0d cells, then two cells per output in a slot",
+             OUTS * CAP - 2 * OUTS);
+    for (int d = 0; d < OUTS; d++) wait_tokens(d, CAP);
+    foreach (stall[d]) stall[d] = 1'b1;
+    test_mode = M_FILL;
+    load = 1.0;
+    while (cells_held() < OUTS * CAP - 2 * OUTS) run_slots(1);
+    test_mode = M_IDLE;
+    run_slots(6);
+    begin
+      int most;
+      string spread;
+      most   = 0;
+      spread = "";
+      for (int b = 0; b < CFG.om_banks; b++) begin
+        int free;
+        free = int'(u_dut.u_ctrl.free_rows[b]);
+        if (free > most) most = free;
+        spread = {spread, $sformatf(" %0d", free)};
+      end
+      $display("crowd: free rows per bank:%s", spread);
+      if (most != 1) fail($sformatf("crowd: most free rows in a bank %0d, expected 1", most));
+    end
+    for (int half = 0; half < 2; half++) begin
+      for (int d = half * OUTS / 2; d < (half + 1) * OUTS / 2; d++) begin
+        repeat (2) begin
+          if (!take_token(d)) fail($sformatf("crowd: output %0d out of credits", d));
+          add_cell(d);
+        end
+      end
+      run_slots(1);
+    end
+    run_slots(6);
+    begin
+      int free_total;
+      free_total = 0;
+      for (int b = 0; b < CFG.om_banks; b++) begin
+        free_total += int'(u_dut.u_ctrl.free_rows[b]);
+      end
+      if (free_total != 0)
+        fail($sformatf("crowd: %0d free rows left in a full buffer", free_total));
+    end
+    foreach (stall[d]) stall[d] = 1'b0;
+    drain("crowd");
 
     // One output stalled under load, the rest keep their plan
     $display("stall: output 3 stalled for 20 slots at 0.9 load");
@@ -781,7 +858,7 @@ module tb_om;
       outstanding[d] = 1;
       add_cell(d);
     end
-    run_slot();
+    run_slots(1);
     drain("reset");
     test_mode = M_RANDOM;
     load = 0.7;
@@ -796,8 +873,9 @@ module tb_om;
     $finish;
   end
 
+  // Stop a hung run, which would otherwise spin until the mutant time limit
   initial begin
-    #20ms;
+    #200us;
     $fatal(1, "tb_om: timeout");
   end
 

@@ -1,0 +1,11 @@
+`verilator_config
+// Compile each repeated block once to keep the build short
+no_inline -module "msf_om_ctrl"
+no_inline -module "msf_om_alloc"
+no_inline -module "msf_om_data"
+no_inline -module "msf_om_rows"
+no_inline -module "msf_om_aq"
+no_inline -module "msf_hdr_dec"
+no_inline -module "msf_hdr_enc"
+no_inline -module "msf_beat_dec"
+no_inline -module "msf_beat_enc"
