@@ -171,11 +171,11 @@ module msf_fabric_cell
   // Ingress and egress ports
   for (genvar port = 0; port < P; port++) begin : g_port
     msf_ingress_rx #(
-      .CFG     (CFG),
-      .PORT_IDX(port)
+      .CFG(CFG)
     ) u_rx (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .port_idx_i     (PORT_W'(port)),
       .port_en_i      (cfg.fabric_en & cfg.port_en_in[port]),
       .out_en_i       (cfg.port_en_out),
       .s_axis_tvalid_i(s_axis_tvalid_i[port]),
@@ -188,11 +188,11 @@ module msf_fabric_cell
     );
 
     msf_voq_mgr #(
-      .CFG     (CFG),
-      .PORT_IDX(port)
+      .CFG(CFG)
     ) u_voq_mgr (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
+      .port_idx_i    (PORT_W'(port)),
       .tb_i          (tb),
       .thresh_shift_i(cfg.thresh_shift),
       .cell_i        (rx_cell[port]),
@@ -203,32 +203,32 @@ module msf_fabric_cell
     );
 
     msf_ingress_sched #(
-      .CFG     (CFG),
-      .PORT_IDX(port)
+      .CFG(CFG)
     ) u_sched (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_n),
-      .tb_i    (tb),
-      .cfg_i   (cfg),
-      .enq_i   (enq[port]),
-      .deq_o   (deq_req[port]),
-      .deq_i   (deq_rsp[port]),
-      .cnt_o   (cnt_rpt[port]),
-      .grant_i (grant[port]),
-      .launch_o(launch[port]),
-      .req_o   (port_req[port]),
-      .crd_i   (port_crd[port]),
-      .ev_o    (sched_ev[port])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .port_idx_i(PORT_W'(port)),
+      .tb_i      (tb),
+      .cfg_i     (cfg),
+      .enq_i     (enq[port]),
+      .deq_o     (deq_req[port]),
+      .deq_i     (deq_rsp[port]),
+      .cnt_o     (cnt_rpt[port]),
+      .grant_i   (grant[port]),
+      .launch_o  (launch[port]),
+      .req_o     (port_req[port]),
+      .crd_i     (port_crd[port]),
+      .ev_o      (sched_ev[port])
     );
 
     assign in_ev[port] = rx_ev[port] | voq_ev[port] | sched_ev[port];
 
     msf_egress #(
-      .CFG     (CFG),
-      .PORT_IDX(port)
+      .CFG(CFG)
     ) u_egress (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .port_idx_i     (PORT_W'(port)),
       .port_en_i      (cfg.fabric_en & cfg.port_en_out[port]),
       .om_i           (om_eg[port/CFG.n][port%CFG.n]),
       .rdy_o          (eg_rdy[port/CFG.n][port%CFG.n]),
@@ -244,11 +244,11 @@ module msf_fabric_cell
   // Central points
   for (genvar cp = 0; cp < CP; cp++) begin : g_cp
     msf_vomq_bank #(
-      .CFG  (CFG),
-      .P_IDX(cp % CFG.k)
+      .CFG(CFG)
     ) u_vomq_bank (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .com_in_idx_i(MOD_W'(cp % CFG.k)),
       .tb_i      (tb),
       .in_i      (cp_in[cp]),
       .out_o     (cp_out[cp]),
@@ -261,11 +261,11 @@ module msf_fabric_cell
   // Output modules
   for (genvar om = 0; om < CFG.k; om++) begin : g_om
     msf_om #(
-      .CFG  (CFG),
-      .J_IDX(om)
+      .CFG(CFG)
     ) u_om (
       .clk_i   (clk_i),
       .rst_ni  (rst_n),
+      .om_idx_i(MOD_W'(om)),
       .tb_i    (tb),
       .in_i    (om_in[om]),
       .eg_o    (om_eg[om]),
@@ -275,11 +275,11 @@ module msf_fabric_cell
     );
 
     msf_credit_sched #(
-      .CFG  (CFG),
-      .J_IDX(om)
+      .CFG(CFG)
     ) u_credit_sched (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
+      .om_idx_i   (MOD_W'(om)),
       .tb_i       (tb),
       .cfg_i      (cfg),
       .req_i      (om_req[om]),
