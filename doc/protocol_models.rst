@@ -7,9 +7,11 @@ that feeds it. Both are written for rumur. ``make model`` runs every
 configuration through ``dv/murphi/run.sh``, which generates each verifier
 with two threads, compiles it with ``cc -O2 -mcx16`` and stops it after five
 minutes. The script fails on any error, on a verifier that does not finish,
-on a cover that is not reached and on a missing tool. The two known
+on a cover that is not reached and on a missing tool. The three known
 counterexamples below must reproduce with exactly their error message, so a
-change in behaviour also fails the run. ``make model`` is not part of CI.
+change in behaviour also fails the run. They are searched on one thread,
+because with two threads the first error found can differ between runs.
+``make model`` is not part of CI.
 
 Request and credit plane
 ------------------------
@@ -39,7 +41,19 @@ The model contains the following steps, each as an independent rule:
 * a message is lost on either lane.
 
 Counters are 3 bits wide and start two steps before the wrap, so every run
-crosses it.
+crosses it. Idle used is the exception. It starts at 0 in the passing runs,
+because the OM adds it into the range check of returned credits, and a sum
+of cumulative counters that crosses the wrap is a separate fault (known
+issue 4).
+
+The OM applies a change of the returned counter of (source, class) only up
+to granted (that class) plus idle used less returned (that class). A change
+beyond that is discarded, as in the RTL, and the OM keeps its copy until the
+next absolute value. With ``DISCARD_ERROR`` set (the default) a discarded
+change is an error unless a message has been lost, because without a loss
+the protocol itself produced it. With ``DISCARD_ERROR`` clear the model only
+records the discard and relies on the conservation invariant and the
+liveness check to show that the credit still comes home.
 
 .. list-table:: Plane checks
    :header-rows: 1
@@ -59,10 +73,10 @@ crosses it.
      - rumur's stuck-state check, with a no-op rule enabled only in the
        drained state
    * - unexpected messages
-     - a change of granted above requested at the port, a change of returned
-       above granted, or of idle used or idle returned above the idle credit
-       held, at the OM, and a requested count that moves backwards, are
-       errors
+     - a change of granted above requested at the port, a discarded change
+       of returned with no message lost, a change of idle used or idle
+       returned above the idle credit held at the OM, and a requested count
+       that moves backwards, are errors
    * - idle credits
      - invariant: at most one idle credit per port, as each end counts it
 
@@ -84,36 +98,52 @@ them, so such a change can only come from the protocol itself.
      - 2
      - 1
      - 2 cells, 1 loss, 1 flush, 1 hold return, 2 parks
-     - passes, 4,112,969 states
+     - passes, 4,112,969 states, 154 s
    * - ``plane_lane``
      - 1
      - 1
      - 2
      - as above
-     - passes, 1,365,717 states
+     - passes, 1,365,717 states, 50 s
    * - ``plane_sources``
      - 2
      - 1
      - 1
      - 1 cell per port, 2 parks, no loss, flush or hold return
-     - passes, 1,500,932 states
+     - passes, 1,500,932 states, 60 s
    * - ``plane_flush_idle``
      - 1
      - 2
      - 1
-     - flush also drops cells riding an idle credit
-     - counterexample 1
+     - flush also drops cells riding an idle credit, discards allowed
+       (``DISCARD_ERROR`` 0)
+     - passes, 4,693,783 states, 144 s
+   * - ``plane_return_race``
+     - 1
+     - 2
+     - 1
+     - as ``plane_flush_idle`` with ``DISCARD_ERROR`` 1
+     - known issue 3
+   * - ``plane_bound_wrap``
+     - 1
+     - 2
+     - 1
+     - idle used starts two steps before the wrap (``IUSE_START`` 6)
+     - known issue 4
    * - ``plane_port_reset``
      - 1
      - 2
      - 1
      - port 0 may reset its counters once
-     - counterexample 2
+     - known issue 2
 
 The cap is 2, so the idle limit is 1. Every pass reaches each of the covers
 that its configuration allows (output at its cap, a cell on an idle credit,
 an idle credit returned, a lost message, a flush, a credit-hold return, two
-ports holding credits at once).
+ports holding credits at once, and in ``plane_flush_idle`` a discarded
+returned change). The times are from ``make model`` with two threads on a
+shared machine. Under heavier load the longest run, ``plane_classes``, took
+219 s, so the margin to the five-minute limit is small.
 
 Decisions made for the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -144,6 +174,10 @@ an increment) is only checked with one class. The model has one output, so
 the sharing of the OM buffer by the outputs of an OM is not covered, nor is
 the output stop while it is off the plan. Corruption of a message is
 modelled as its loss, which is what the SECDED check turns it into.
+The passing runs start idle used at 0, so none of them crosses the wrap of
+the returned bound (``plane_bound_wrap`` does, and fails). Every discarded
+returned change is a plain error in every run except ``plane_flush_idle``, so
+only that run shows that the next absolute value repairs a discard.
 
 Allocator and port pipeline
 ---------------------------
@@ -252,20 +286,61 @@ and a flow from IM 1, whose cells arrive between services. Directed order
 tests must build that occupancy, or a fault in the release slot goes
 unseen.
 
-A flushed cell that rides an idle credit has no way home. The microarchitecture
-returns the credits of flushed cells through the returned counter, but the
-OM accepts a returned change only up to what it has granted less what it
-counts as returned, and an idle credit was never granted. The change is
-discarded as a plane error and the credit stays outstanding for good. This
-is counterexample 1 (``plane_flush_idle``). The shortest case is:
+A flushed cell that rides an idle credit returns its credit through the
+returned counter of its class. The OM now accepts a returned change up to
+granted plus idle used less returned, so the credit comes home.
+``plane_flush_idle`` shows it with every discard allowed: conservation holds,
+and from every state the credits drain to the idle level. Under the earlier
+rule (granted less returned) the same run left the credit outstanding for
+good, which was counterexample 1.
+
+The new rule has two faults of its own. The first is known issue 3
+(``plane_return_race``). A port sends its pending counters in round-robin
+order, so the returned change of a flushed idle-credited cell can reach the
+OM before the idle used change that makes room for it. The OM discards the
+change and counts a plane error although no message was lost. The next
+absolute value of returned repairs the copy once idle used has arrived, so
+the credit is only delayed, but the plane error count of a fault-free fabric
+is no longer zero. The shortest case is:
 
 * state: one port, no cells, nothing outstanding,
 * messages: the OM parks an idle credit and the port sees it, a class-0 cell
-  takes it (idle used), the VOQ is flushed and the port sends returned(0)
-  plus 1,
-* expected: the OM's outstanding count falls back to 0,
-* observed: the change exceeds granted less returned (0), the OM discards it
-  and outstanding stays at 1.
+  takes it (idle used plus 1), the VOQ is flushed (returned(0) plus 1), and
+  the port sends the returned increment before the idle used increment,
+* expected: the OM applies the return, whatever the order of the two
+  counters,
+* observed: the change exceeds granted(0) plus idle used less returned(0),
+  which is 0 as the OM sees it, so it is discarded and counted.
+
+Either a port sends a pending idle used of an output before any returned
+counter of that output, or the OM bounds the change by counters it owns
+(granted plus parked less returned), which does not wait for a message.
+
+The second is known issue 4 (``plane_bound_wrap``). Granted, idle used and
+returned are cumulative 12-bit counters, so the bound is their sum modulo
+4,096. Granted less returned grows by one for every cell that launches on a
+granted credit, and idle used by one for every cell that launches on an idle
+credit. Once that sum for one (source, output, class) passes a multiple of
+4,096 the bound falls to a few credits, and a legitimate return larger than
+that is discarded. If no later grant of that class raises the bound, as after
+a flush, the credit stays outstanding for good. The shortest case, with 3-bit
+counters and idle used starting at 6, is:
+
+* state: one port, no cells, granted(0), returned(0) and idle used at 6, so
+  the bound is 6,
+* messages: a class-0 cell is requested and flushed, the OM parks an idle
+  credit, a new class-0 cell takes it (idle used 7, seen by the OM), the OM
+  grants the earlier request (granted(0) 7), and the port, which has no
+  uncredited cell, returns the grant at once (returned(0) plus 1),
+* expected: the OM applies the return,
+* observed: the bound is 7 plus 7 less 6, which wraps to 0, so the return is
+  discarded and the credit stays outstanding.
+
+The granted less returned term of the earlier rule has the same exposure,
+found by reasoning, after about 4,096 cells of one (source, output, class)
+launch on granted credits. Adding idle used only makes the sum wrap sooner. A
+bound that does not grow with traffic is needed, for example the credits
+the OM counts as held by that source for that output.
 
 A port that resets its counters alone breaks the plane. This is known issue
 2 (``plane_port_reset``). The first case found is:
@@ -288,16 +363,23 @@ credits.
 Known issues
 ~~~~~~~~~~~~
 
+Counterexample 1 (the idle credit of a flushed cell leaks) no longer occurs
+with the returned rule above. Its run, ``plane_flush_idle``, now passes.
+
 .. list-table::
    :header-rows: 1
 
    * - Issue
      - Run
      - Reason
-   * - 1. idle credit of a flushed cell leaks
-     - ``plane_flush_idle``
-     - the returned counter is the only path back, and its range check
-       excludes idle credits
    * - 2. port reset corrupts the plane
      - ``plane_port_reset``
      - no reset handshake, so restarted counters are read as huge changes
+   * - 3. returned change ahead of its idle used
+     - ``plane_return_race``
+     - the range check of returned reads the OM's copy of idle used, which
+       can lag behind the port's returned counter
+   * - 4. returned bound wraps
+     - ``plane_bound_wrap``
+     - the bound is a sum of cumulative modular counters, so it can fall
+       below a legitimate return

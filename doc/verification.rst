@@ -65,19 +65,22 @@ compile time, not run time, dominates a test run.
      - Simulation speed
    * - 16 ports
      - about 3 minutes
-     - about 12 minutes
-     - 2.4 GB
-     - 400 cycles per second at 0.98 load, 2,000 when lightly loaded
+     - about 9 minutes (11.5 minutes in all)
+     - 2.5 GB
+     - 400 cycles per second at 0.98 load, 1,500 when lightly loaded
    * - 64 ports
-     - more than 15 minutes (stopped)
+     - killed after 5 minutes
      - not reached
-     - more than 11 GB
+     - more than 11.4 GB
      - not measured
 
-The 64-port figures come from one verilation that was stopped when it had
-used 11 GB after 15 minutes, to protect the shared machine. The 64-port
-model has therefore not been built, and ``make test`` runs the harness on the
-16-port fabric. These figures depend on the RTL and will change with it.
+The 64-port figures come from ``make harness-build HARNESS_PORTS=64
+HARNESS_JOBS=2`` under ``/usr/bin/time -v``, after every unit took its index
+as an input port. Verilation was killed by the kernel's out-of-memory
+handler after 4 minutes 59 seconds at a resident size of 11.4 GB, while
+other jobs held about 12 GB of the machine's 23 GB. The 64-port model has
+therefore not been built, and ``make test`` runs the harness on the 16-port
+fabric. These figures depend on the RTL and will change with it.
 
 You can pass extra plusargs to every run with ``HARNESS_ARGS``, for example
 ``HARNESS_ARGS=+enable_delay=2000`` to write ``CTRL.ENABLE`` 2,000 cycles
@@ -207,8 +210,10 @@ Tests
 
 You run a test with ``make harness-<name>``, for example
 ``make harness-all-pairs``. ``make test`` runs the set in ``HARNESS_TESTS``
-on seed 1. Each test writes its log to ``build/verif/<name>.log`` and ends
-with a ``PASS`` or ``FAIL`` line. You can change the seed with
+on seed 1 on the 16-port fabric. Add ``HARNESS_PORTS=64`` to run a test on
+the 64-port fabric, or use ``make harness-all-pairs-64``. Each test writes
+its log to ``build/verif/<name>.log`` (``<name>-64.log`` at 64 ports) and
+ends with a ``PASS`` or ``FAIL`` line. You can change the seed with
 ``HARNESS_SEED=n``.
 
 Every test writes ``CTRL.ENABLE`` 2,000 cycles after reset
@@ -242,10 +247,12 @@ does not fail the target. Remove it from the list once it passes.
        clear and ``irq_o``
    * - ``harness-all-pairs``
      - yes
-     - one cell from every input to every output, classes 0 to 3
-     - all 4,096 pairs delivered exactly once, no drops
+     - two cells (``+rounds=2``) of every (input, output, class), queued
+       round by round with the output and class rotating per input
+     - every flow delivers both its cells exactly once and in order (16,384
+       flows at 64 ports, 1,024 at 16), no drops
    * - ``harness-enable-after-reset``
-     - yes, known issue
+     - yes
      - ``CTRL.ENABLE`` written in the first access after reset, then uniform
        0.5 for 300 slots
      - as the scoreboard
@@ -256,7 +263,7 @@ does not fail the target. Remove it from the list once it passes.
      - receiver drop counts, ``RX_DROP`` status and interrupt, empty error
        log
    * - ``harness-backpressure``
-     - yes, known issue
+     - yes
      - uniform 0.3, egress ready 0.6 per cycle, ingress gaps 0.1
      - no drops
    * - ``harness-reset``
@@ -273,7 +280,7 @@ does not fail the target. Remove it from the list once it passes.
        to one output, then a 300-cell flow from one input (finding D8)
      - every cell delivered, no drops
    * - ``harness-cap-change``
-     - yes, known issue
+     - yes
      - uniform 0.3 while ``CREDIT_CAP`` steps through 8, 128, 32, 1 and 128
        and ``IDLE_LIMIT`` through 2 and 64 (finding D8)
      - no drops, no hang
@@ -283,7 +290,7 @@ does not fail the target. Remove it from the list once it passes.
        0.98 from one input to that output (finding D4)
      - stream delivered within 1% of offered over its last third
    * - ``harness-egress-stall``
-     - yes, known issue
+     - yes
      - uniform 0.98, one egress port held not ready for 20 slots (finding D7)
      - no drops, and that output delivers within 1% of its offered load in
        the 3,000 slots that start 1,000 slots after the stall
@@ -295,7 +302,7 @@ does not fail the target. Remove it from the list once it passes.
      - the other inputs' cells to D delivered within 1% of offered, every
        class-3 cell delivered after the class-0 stream stops
    * - ``harness-random``
-     - yes, known issue
+     - yes
      - random cells at 0.7 with 3% receiver errors, egress ready 0.9,
        ingress gaps 0.02
      - as the scoreboard
@@ -376,15 +383,15 @@ fails the target.
      - background loses nothing, mean delay within 10%
 
 You can shorten a throughput run with ``THROUGHPUT_SLOTS=n``. Results are
-kept in ``build/verif/throughput.txt``.
+kept in ``build/verif/throughput.txt`` (``throughput-64.txt`` at 64 ports).
 
 Results
 ~~~~~~~
 
 The 64-port model has not been built (see Builds), so no figure below is a
-64-port figure. The 16-port figures were measured on the final RTL, seed 1,
-with ``CTRL.ENABLE`` written 2,000 cycles after reset and taking effect when
-``STATUS.INIT_DONE`` sets. The 16-port patterns are scaled as described in
+64-port figure. The 16-port figures were measured on the RTL in which every
+unit takes its index as an input, seed 1, with ``CTRL.ENABLE`` written 2,000
+cycles after reset and taking effect when ``STATUS.INIT_DONE`` sets. The 16-port patterns are scaled as described in
 Traffic patterns (hot spot to (src + 8) mod 16, permutation over 4 x 4
 modules).
 
@@ -398,17 +405,17 @@ modules).
      - Measured by
    * - uniform, delivered / offered
      - 0.99, no drops
-     - 1.0001, no drops (met)
+     - 1.0000, no drops (met)
      - 1.0001, no drops
      - ``make throughput MEASURE_PORTS=16``
    * - ON-OFF burst 10
      - 0.99, no drops
-     - 0.9745, no drops (miss)
+     - 0.9844, no drops (miss)
      - 0.9890, no drops
      - ``make throughput MEASURE_PORTS=16``
    * - ON-OFF burst 30
      - 0.99, no drops
-     - 0.9338, 12,098 drops (miss)
+     - 0.9529, 5,779 drops (miss)
      - 0.9827, 31 drops
      - ``make throughput MEASURE_PORTS=16``
    * - unbalanced 0.6
@@ -418,7 +425,7 @@ modules).
      - ``make throughput MEASURE_PORTS=16``
    * - hot spot
      - 0.99, no drops
-     - 0.9569, 3,482 drops (miss)
+     - 0.9971, no drops (met)
      - 0.9997, no drops
      - ``make throughput MEASURE_PORTS=16``
    * - flows into one OM
@@ -428,7 +435,7 @@ modules).
      - ``make throughput MEASURE_PORTS=16``
    * - permutation of finding D1
      - 0.99, no drops
-     - 0.4463, 173,714 drops (miss)
+     - 0.6917, 93,823 drops (miss)
      - 1.0000, no drops
      - ``make throughput MEASURE_PORTS=16``
    * - zero-load latency, idle credits
@@ -443,7 +450,7 @@ modules).
      - ``make latency MEASURE_PORTS=16``
    * - isolation, background mean delay
      - within 10%, no background loss
-     - 70.70 to 70.89 cycles, ratio 1.003, no loss (met)
+     - 70.85 to 71.07 cycles, ratio 1.003, no loss (met)
      - 2.40 to 2.40 cycles
      - ``make isolation MEASURE_PORTS=16``
 
@@ -464,11 +471,11 @@ Known issues
    * - RAM address assertions fire in the first clock of reset with random
        initial state on seed 2
      - ``harness-rx-errors HARNESS_SEED=2``
-   * - the permutation of finding D1 runs at 0.45 of offered with
-       threshold and buffer-full drops
+   * - the permutation of finding D1 runs at 0.69 of offered with
+       threshold and buffer-full drops at 16 ports
      - ``make throughput``
-   * - throughput misses on ON-OFF bursts and hot spot
-     - ``make throughput``
+   * - throughput misses on ON-OFF bursts of 10 and 30 at 16 ports
+     - ``make throughput MEASURE_PORTS=16``
    * - the 64-port model runs out of memory in verilation, so the 64-port
        figures are not measured
      - ``make throughput``, ``make latency``, ``make isolation``
@@ -492,7 +499,14 @@ Planned tests for later builds
        case R3)
    * - idle-credited cell with a header error
      - the credit of a dropped cell that rode an idle credit returns to its
-       output (plane model counterexample 1)
+       output, and no plane error is counted when its returned change
+       reaches the OM before its idle used change (plane model known issue
+       3)
+   * - returned bound at the counter wrap
+     - exactly 4,095 cells of one (source, output, class) are delivered,
+       then that flow is starved as in ``harness-starvation`` until its
+       credits are hold-returned; no plane error is counted and every cell
+       is delivered (plane model known issue 4)
 
 Known limitations
 -----------------

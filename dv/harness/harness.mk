@@ -5,21 +5,24 @@ HARNESS_PORTS ?= 16
 MEASURE_PORTS ?= 64
 HARNESS_OBJ := $(HARNESS_DIR)/obj$(HARNESS_PORTS)
 HARNESS_BIN := $(HARNESS_OBJ)/msf_harness
-HARNESS_TOP := $(if $(filter 16,$(HARNESS_PORTS)),msf_fabric_cell_16,msf_fabric_cell)
-HARNESS_TOP_FILE := $(if $(filter 16,$(HARNESS_PORTS)),rtl/top/msf_fabric_cell_16.sv)
+HARNESS_TOP := msf_fabric_cell_$(HARNESS_PORTS)
+HARNESS_TOP_FILE := rtl/top/$(HARNESS_TOP).sv
+HARNESS_LOG_SUFFIX := $(if $(filter 16,$(HARNESS_PORTS)),,-$(HARNESS_PORTS))
+HARNESS_VLT := $(if $(filter 64,$(HARNESS_PORTS)),dv/harness/harness.vlt)
 HARNESS_JOBS ?= 2
 HARNESS_SEED ?= 1
 HARNESS_ARGS ?=
+HARNESS_VEXTRA ?=
 HARNESS_ENABLE_DELAY ?= 2000
 HARNESS_PATTERNS := uniform burst10 burst30 unbalanced hotspot om_flows permutation
 THROUGHPUT_SLOTS ?= 20000
 
 HARNESS_CPP := $(wildcard dv/harness/*.cpp) dv/model/msf_ref_model.cpp
-HARNESS_DEPS := $(HARNESS_CPP) $(wildcard dv/harness/*.h dv/model/*.h) $(wildcard rtl/*.f rtl/*/*.sv)
+HARNESS_DEPS := $(HARNESS_CPP) $(wildcard dv/harness/*.h dv/harness/*.vlt dv/model/*.h) $(wildcard rtl/*.f rtl/*/*.sv)
 HARNESS_VFLAGS := --cc --exe --build --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                   --x-assign unique --x-initial unique -O2 --build-jobs $(HARNESS_JOBS) --prefix Vfabric \
                   -CFLAGS "-std=c++20 -DTB_PORTS=$(HARNESS_PORTS) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
-                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(HARNESS_VEXTRA)
 
 HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-after-reset harness-rx-errors \
                  harness-backpressure harness-reset harness-credit-cap32 harness-cap-change \
@@ -29,7 +32,7 @@ HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-aft
 # but does not fail the target
 HARNESS_KNOWN :=
 
-.PHONY: harness-build harness-model harness-long throughput latency isolation \
+.PHONY: harness-build harness-model harness-long harness-all-pairs-64 throughput latency isolation \
         measure-throughput measure-latency measure-isolation
 
 # Build the fabric model once for every test
@@ -39,15 +42,15 @@ $(HARNESS_BIN): $(HARNESS_DEPS)
 	@echo "harness: building $(HARNESS_TOP) ($(HARNESS_PORTS) ports), log in $(HARNESS_OBJ).log"
 	@mkdir -p $(HARNESS_DIR)
 	@start=$$(date +%s); \
-	$(VERILATOR) $(HARNESS_VFLAGS) -Mdir $(HARNESS_OBJ) -o msf_harness \
+	$(VERILATOR) $(HARNESS_VFLAGS) -Mdir $(HARNESS_OBJ) -o msf_harness $(HARNESS_VLT) \
 	  -f rtl/fabric_cell.f $(HARNESS_TOP_FILE) --top-module $(HARNESS_TOP) $(addprefix $(CURDIR)/,$(HARNESS_CPP)) \
 	  > $(HARNESS_OBJ).log 2>&1 || { tail -40 $(HARNESS_OBJ).log; exit 1; }; \
 	echo "harness: built in $$(( $$(date +%s) - start )) s"
 
-# Run one test: name, plusargs, log name
+# Run one test: name, plusargs, log name (64-port logs end in -64)
 harness_run = cd $(HARNESS_DIR) && set -o pipefail && \
   ./obj$(HARNESS_PORTS)/msf_harness +test=$(1) +seed=$(HARNESS_SEED) +verilator+seed+$(HARNESS_SEED) \
-  +verilator+rand+reset+2 +enable_delay=$(HARNESS_ENABLE_DELAY) $(2) $(HARNESS_ARGS) 2>&1 | tee $(3).log
+  +verilator+rand+reset+2 +enable_delay=$(HARNESS_ENABLE_DELAY) $(2) $(HARNESS_ARGS) 2>&1 | tee $(3)$(HARNESS_LOG_SUFFIX).log
 
 harness-model:
 	@echo "harness model: building the reference model self-test"
@@ -65,6 +68,10 @@ harness-%: $(HARNESS_BIN)
 	  $(if $(filter harness-$*,$(HARNESS_KNOWN)),true,false); \
 	fi
 
+# Every (source, output, class) on the 64-port fabric
+harness-all-pairs-64:
+	@$(MAKE) --no-print-directory harness-all-pairs HARNESS_PORTS=64
+
 harness-long: $(HARNESS_BIN)
 	@set -e; for seed in 11 12 13; do \
 	  echo "harness long: random, seed $$seed"; \
@@ -80,14 +87,14 @@ throughput latency isolation:
 	@$(MAKE) --no-print-directory measure-$@ HARNESS_PORTS=$(MEASURE_PORTS)
 
 measure-throughput: $(HARNESS_BIN)
-	@rm -f $(HARNESS_DIR)/throughput.txt; status=0; \
+	@rm -f $(HARNESS_DIR)/throughput$(HARNESS_LOG_SUFFIX).txt; status=0; \
 	for pattern in $(HARNESS_PATTERNS); do \
 	  echo "throughput: $$pattern"; \
 	  ( $(call harness_run,throughput,+pattern=$$pattern +slots=$(THROUGHPUT_SLOTS),throughput_$$pattern) ) || status=1; \
-	  grep -h "^RESULT" $(HARNESS_DIR)/throughput_$$pattern.log >> $(HARNESS_DIR)/throughput.txt || \
-	    echo "RESULT throughput $$pattern: no result (run failed)" >> $(HARNESS_DIR)/throughput.txt; \
+	  grep -h "^RESULT" $(HARNESS_DIR)/throughput_$$pattern$(HARNESS_LOG_SUFFIX).log >> $(HARNESS_DIR)/throughput$(HARNESS_LOG_SUFFIX).txt || \
+	    echo "RESULT throughput $$pattern: no result (run failed)" >> $(HARNESS_DIR)/throughput$(HARNESS_LOG_SUFFIX).txt; \
 	done; \
-	echo "throughput summary:"; cat $(HARNESS_DIR)/throughput.txt; exit $$status
+	echo "throughput summary:"; cat $(HARNESS_DIR)/throughput$(HARNESS_LOG_SUFFIX).txt; exit $$status
 
 measure-latency: $(HARNESS_BIN)
 	@echo "latency: running"

@@ -95,19 +95,23 @@ Rate measure(const Env& env, Window window, Select select) {
 }
 
 
-bool test_all_pairs(Env& env, const Args&) {
+bool test_all_pairs(Env& env, const Args& args) {
+  const int rounds = static_cast<int>(args.num("rounds", 2));
   start(env);
-  env.note("queueing one cell from every input to every output");
-  for (int n = 0; n < kPorts; ++n)
-    for (int src = 0; src < kPorts; ++src) env.send(src, tuser_of((src + n) % kPorts, n % kClasses));
+  env.note("queueing %d cells per flow from every input to every output in every class", rounds);
+  for (int round = 0; round < rounds; ++round)
+    for (int n = 0; n < kPorts; ++n)
+      for (int cls = 0; cls < kClasses; ++cls)
+        for (int src = 0; src < kPorts; ++src) env.send(src, tuser_of((src + n) % kPorts, (cls + n) % kClasses));
   finish(env, false);
 
-  std::vector<int> pairs(kPorts * kPorts, 0);
+  // Count deliveries per flow
+  std::vector<int> flows(kPorts * kPorts * kClasses, 0);
   for (const auto& cell : env.cells)
-    if (cell.state == State::Delivered) pairs[cell.src * kPorts + cell.dst()]++;
-  const int covered = static_cast<int>(std::count(pairs.begin(), pairs.end(), 1));
-  env.note("pairs delivered exactly once: %d of %d", covered, kPorts * kPorts);
-  if (covered != kPorts * kPorts) env.error("not every pair delivered exactly one cell");
+    if (cell.state == State::Delivered) flows[(cell.src * kPorts + cell.dst()) * kClasses + cell.cls()]++;
+  const int covered = static_cast<int>(std::count(flows.begin(), flows.end(), rounds));
+  env.note("flows with all %d cells delivered exactly once: %d of %d", rounds, covered, kPorts * kPorts * kClasses);
+  if (covered != kPorts * kPorts * kClasses) env.error("not every (source, output, class) delivered its cells exactly once");
   return true;
 }
 

@@ -6,8 +6,9 @@ const
   CAP: 2;             -- credit_cap
   IDLE_LIMIT: 1;      -- half of the cap
   MODV: 8;            -- counter modulus
-  START: 6;           -- every counter starts two steps before the wrap
-  PARK_START: 4;      -- parked starts at used plus returned, so no idle credit is held
+  START: 6;           -- every counter but idle used starts two steps before the wrap
+  IUSE_START: 0;      -- idle used, which also enters the returned range check
+  PARK_START: (IUSE_START + START) % MODV;  -- no idle credit is held at the start
   QMAX: 2;            -- cells waiting at one port
   CELL_BUDGET: 2;     -- cells enqueued at port 0
   HOLD_BUDGET: 1;     -- credit-hold returns at port 0
@@ -19,6 +20,7 @@ const
   RESYNC: 2;          -- one absolute message in this many
   FLUSH_IDLE: 0;      -- 1: a flush also drops cells riding an idle credit
   PORT_RESET: 0;      -- 1: port 0 may be reset once
+  DISCARD_ERROR: 1;   -- 1: a discarded returned change with no message lost is an error
 
   -- port counters, as the OM copies them
   P_REQ: 0;           -- P_REQ + class
@@ -84,6 +86,7 @@ var
   flushes_left: 0..FLUSH_BUDGET;
   losses_left: 0..LOSS_BUDGET;
   resets_left: 0..1;
+  discarded: boolean;
 
 -- Modular counter arithmetic
 function add(a: ctr_t; b: ctr_t): ctr_t;
@@ -193,9 +196,23 @@ begin
 
   if m.idx >= P_RET & m.idx < P_RET + NCLS then
     c := m.idx - P_RET;
-    if change > diff(om[s].ctr[C_GRANT + c], om[s].seen[m.idx]) then
-      error "OM: returned credits beyond granted";
+
+    -- Check the change against granted plus idle used less returned
+    if change > diff(add(om[s].ctr[C_GRANT + c], om[s].seen[P_IUSE]), om[s].seen[m.idx]) then
+      if DISCARD_ERROR = 1 & losses_left = LOSS_BUDGET then
+        if om[s].seen[P_IUSE] != port[s].ctr[P_IUSE] then
+          error "OM: returned change ahead of its idle used";
+        else
+          error "OM: returned credits beyond granted and idle used";
+        endif;
+      endif;
+
+      -- Discard it like the RTL and leave the copy for the next absolute value
+      discarded := true;
+      new_val := om[s].seen[m.idx];
+      change := 0;
     endif;
+
     if change > outstanding then
       error "OM: returned credits beyond outstanding";
     endif;
@@ -265,6 +282,8 @@ begin
     port[s].ctr[i] := START;
     port[s].sent[i] := START;
   endfor;
+  port[s].ctr[P_IUSE] := IUSE_START;
+  port[s].sent[P_IUSE] := IUSE_START;
   for i: cidx_t do
     port[s].seen[i] := START;
   endfor;
@@ -293,6 +312,7 @@ begin
     for i: pidx_t do
       om[s].seen[i] := START;
     endfor;
+    om[s].seen[P_IUSE] := IUSE_START;
     om[s].since_abs := 0;
     om[s].abs_ptr := 0;
     om[s].parks_left := PARK_BUDGET;
@@ -306,6 +326,7 @@ begin
   flushes_left := FLUSH_BUDGET;
   losses_left := LOSS_BUDGET;
   resets_left := PORT_RESET;
+  discarded := false;
 end;
 
 ruleset s: src_t do
@@ -546,6 +567,9 @@ cover "idle credit returned"
 
 cover "message lost"
   LOSS_BUDGET = 0 | losses_left < LOSS_BUDGET;
+
+cover "returned change discarded"
+  DISCARD_ERROR = 1 | FLUSH_IDLE = 0 | discarded;
 
 cover "VOQ flushed"
   FLUSH_BUDGET = 0 | flushes_left < FLUSH_BUDGET;

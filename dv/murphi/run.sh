@@ -48,8 +48,15 @@ run_model() {
     sed -i "s/^  $const: [^;]*;/  $const: $value;/" "$model"
   done
 
+  # Search a known counterexample on one thread, so that the first error found,
+  # and its message, is the same on every run
+  local threads=2
+  if [ "$expect" != "pass" ]; then
+    threads=1
+  fi
+
   echo "model $name: generating and compiling"
-  if ! rumur --threads 2 --deadlock-detection stuck "$model" --output "$build/$name.c" \
+  if ! rumur --threads "$threads" --deadlock-detection stuck "$model" --output "$build/$name.c" \
     > "$build/$name.gen.log" 2>&1; then
     echo "model $name: FAIL, rumur rejected the model"
     tail -5 "$build/$name.gen.log"
@@ -101,8 +108,15 @@ run_model plane_lane plane.m pass \
   "NSRC 1" "NCLS 1"
 run_model plane_sources plane.m pass \
   "NCLS 1" "LANE_CAP 1" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "CELL_BUDGET 1" "HOLD_BUDGET 0"
-run_model plane_flush_idle plane.m "OM: returned credits beyond granted" \
+run_model plane_flush_idle plane.m pass \
+  "NSRC 1" "LANE_CAP 1" "FLUSH_IDLE 1" "DISCARD_ERROR 0"
+if grep -q "No error found" "$build/plane_flush_idle.log" 2> /dev/null; then
+  echo "model plane_flush_idle: counterexample 1 (idle credit of a flushed cell leaks) no longer occurs"
+fi
+run_model plane_return_race plane.m "OM: returned change ahead of its idle used" \
   "NSRC 1" "LANE_CAP 1" "FLUSH_IDLE 1"
+run_model plane_bound_wrap plane.m "OM: returned credits beyond granted and idle used" \
+  "NSRC 1" "LANE_CAP 1" "IUSE_START 6"
 run_model plane_port_reset plane.m "OM: requested count moved backwards" \
   "NSRC 1" "LANE_CAP 1" "PORT_RESET 1"
 
