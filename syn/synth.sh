@@ -1,0 +1,120 @@
+#!/usr/bin/env bash
+# Block synthesis and timing on ASAP7
+set -euo pipefail
+
+block=${1:?usage: syn/synth.sh BLOCK [OUTDIR]}
+out=${2:-build/synth/$block}
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(dirname "$here")
+period=${CLOCK_PERIOD_PS:-2083}
+io_fraction=${IO_FRACTION:-0.3}
+ram_access=${RAM_ACCESS_PS:-218}
+ram_setup=${RAM_SETUP_PS:-50}
+ram_hold=${RAM_HOLD_PS:-50}
+max_flop_bits=${MAX_FLOP_BITS:-4096}
+export CLOCK_PERIOD_PS=$period IO_FRACTION=$io_fraction
+
+# Set the parameters of blocks whose defaults are not their CFG_64 use
+params=()
+case $block in
+  msf_isched_table) params=(-G READS=2) ;;
+esac
+
+# Check the tools and the platform
+for tool in yosys sta python3; do
+  command -v $tool >/dev/null || { echo "synth: $tool not found"; exit 1; }
+done
+platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
+libdir=$platform/lib/NLDM
+[ -d "$libdir" ] || { echo "synth: no ASAP7 platform at $platform"; exit 1; }
+
+mkdir -p "$out/lib"
+out=$(cd "$out" && pwd)
+cd "$root"
+
+# Unpack the slow-corner RVT libraries
+libs=()
+for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+  SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
+  src=$libdir/asap7sc7p5t_$group.lib
+  dst=$out/lib/asap7sc7p5t_$group.lib
+  if [ -f "$src.gz" ]; then
+    zcat "$src.gz" > "$dst"
+  elif [ -f "$src" ]; then
+    cp "$src" "$dst"
+  else
+    echo "synth: missing library $src"
+    exit 1
+  fi
+  libs+=("$dst")
+done
+liberty_args=""
+read_libs=""
+for lib in "${libs[@]}"; do
+  liberty_args+=" -liberty $lib"
+  read_libs+="read_liberty -lib $lib; "
+done
+dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
+
+# Elaborate with the RAM wrappers as black boxes. Drop their definitions
+# before any hierarchy pass, because the frontend declares one set of port
+# widths for all sizes and the pass would resize the other connections.
+blackbox="--blackboxed-module msf_ram_sp --blackboxed-module msf_ram_1r1w"
+echo "synth: $block, elaborating"
+yosys -q -l "$out/elab.log" -p "
+  read_slang -D SYNTHESIS -f rtl/fabric_cell.f --top $block ${params[*]} $blackbox;
+  delete =A:blackbox;
+  proc;
+  opt_clean;
+  memory_collect;
+  write_rtlil $out/elab.il" > /dev/null
+
+python3 "$here/ram_macros.py" "$out/elab.il" "$out/ram.lib" "$out/ram.ys" \
+  --access-ps "$ram_access" --setup-ps "$ram_setup" --hold-ps "$ram_hold" \
+  --max-flop-bits "$max_flop_bits" | tee "$out/ram.txt"
+
+# Map to ASAP7 cells
+echo "set_driving_cell BUFx2_ASAP7_75t_R" > "$out/abc.constr"
+echo "set_load 3.898" >> "$out/abc.constr"
+echo "synth: $block, mapping to ASAP7 with a delay target of $period ps"
+yosys -q -l "$out/synth.log" -p "
+  read_rtlil $out/elab.il;
+  $read_libs
+  read_liberty -lib $out/ram.lib;
+  script $out/ram.ys;
+  hierarchy -check -top $block;
+  synth -top $block -flatten -noabc;
+  select -assert-none t:\$dlatch t:\$adlatch t:\$_DLATCH_*;
+  rename -wire -suffix _reg t:\$_*DFF*;
+  dfflibmap $liberty_args $dont_use;
+  opt -undriven;
+  abc -D $period -constr $out/abc.constr $liberty_args $dont_use;
+  setundef -zero;
+  hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L;
+  insbuf -buf BUFx2_ASAP7_75t_R A Y;
+  opt_clean -purge;
+  check -assert -mapped;
+  tee -o $out/stat.txt stat $liberty_args;
+  write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v" > /dev/null
+
+if grep -q "Resizing cell port" "$out/synth.log"; then
+  echo "synth: RAM port widths do not match their macros"
+  exit 1
+fi
+
+# Time the netlist
+echo "synth: $block, timing at $period ps"
+export SYN_OUT=$out SYN_TOP=$block SYN_LIBS="${libs[*]} $out/ram.lib"
+sta -no_init -no_splash -exit "$here/sta.tcl" > "$out/sta.txt" 2>&1 || {
+  echo "synth: sta failed"
+  tail -20 "$out/sta.txt"
+  exit 1
+}
+if grep -q "^Error" "$out/sta.txt"; then
+  echo "synth: sta reported errors"
+  grep "^Error" "$out/sta.txt" | head
+  exit 1
+fi
+
+python3 "$here/summary.py" "$block" "$out" | tee "$out/summary.txt"
+grep -q "^PASS" "$out/summary.txt" || exit 2
