@@ -220,7 +220,8 @@ reserved bits return zero. Writes to reserved bits are ignored. An access to
 an unmapped address, or a write to a read-only register, completes with
 ``pslverr_o`` high and changes nothing. Byte strobes apply to writable
 registers. Accesses take one wait state, except statistics reads, which take
-up to eight.
+up to eight. ``pslverr_o`` is high only in the cycle in which ``pready_o`` is
+high, and low at all other times, in reset too.
 
 .. list-table:: Register map
    :header-rows: 1

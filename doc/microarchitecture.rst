@@ -185,8 +185,9 @@ Cell links
 A cell link (``link_t``) carries one beat per cycle. The first beat of a
 cell is in phase 0 of the slot with ``sop`` set and the header valid. The
 second beat follows in phase 1 with ``sop`` clear. ``vld`` is set on both
-beats of a cell or void, and clear on an idle slot. A beat is four 72-bit
-SECDED words over 64 data bits each.
+beats of a cell or void, and clear on an idle slot. While ``vld`` is low,
+``sop``, the header and the beat are ignored. A beat is four 72-bit SECDED
+words over 64 data bits each.
 
 The header (``hdr_t``, 67 bits) holds the routing fields twice, each copy
 under its own SECDED, and the metadata under a third.
@@ -374,7 +375,7 @@ credit message from that OM marked the output as starved (at its cap with
 requests waiting). A quiet fabric therefore keeps its idle credits.
 
 A port also returns the granted credits of a VOQ whose credited head cell has
-not launched for ``credit_hold_time`` slots, and requests them again at once.
+not launched for at least ``credit_hold_time`` slots, and requests them again at once.
 A port starved by strict priority therefore cannot collect an output's whole
 cap.
 
