@@ -294,7 +294,7 @@ and from every state the credits drain to the idle level. Under the earlier
 rule (granted less returned) the same run left the credit outstanding for
 good, which was counterexample 1.
 
-The new rule has two faults of its own. The first is known issue 3
+The rule has two faults of its own. The first is known issue 3
 (``plane_return_race``). A port sends its pending counters in round-robin
 order, so the returned change of a flushed idle-credited cell can reach the
 OM before the idle used change that makes room for it. The OM discards the
@@ -314,7 +314,8 @@ is no longer zero. The shortest case is:
 
 Either a port sends a pending idle used of an output before any returned
 counter of that output, or the OM bounds the change by counters it owns
-(granted plus parked less returned), which does not wait for a message.
+(granted plus parked less returned), which do not wait for a message. A
+bound made of cumulative counters still wraps, as the next case shows.
 
 The second is known issue 4 (``plane_bound_wrap``). Granted, idle used and
 returned are cumulative 12-bit counters, so the bound is their sum modulo

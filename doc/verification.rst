@@ -65,22 +65,34 @@ compile time, not run time, dominates a test run.
      - Simulation speed
    * - 16 ports
      - about 3 minutes
-     - about 9 minutes (11.5 minutes in all)
-     - 2.5 GB
-     - 400 cycles per second at 0.98 load, 1,500 when lightly loaded
+     - about 5 minutes (8.3 minutes in all)
+     - 1.4 GB
+     - 1,700 cycles per second at 0.98 load, 2,000 to 2,900 in the
+       ``make test`` set
    * - 64 ports
-     - killed after 5 minutes
-     - not reached
-     - more than 11.4 GB
+     - about 13 minutes
+     - not completed (747 files, 1.0 GB of C++)
+     - 11.5 GB in verilation
      - not measured
 
 The 64-port figures come from ``make harness-build HARNESS_PORTS=64
 HARNESS_JOBS=2`` under ``/usr/bin/time -v``, after every unit took its index
-as an input port. Verilation was killed by the kernel's out-of-memory
-handler after 4 minutes 59 seconds at a resident size of 11.4 GB, while
-other jobs held about 12 GB of the machine's 23 GB. The 64-port model has
-therefore not been built, and ``make test`` runs the harness on the 16-port
-fabric. These figures depend on the RTL and will change with it.
+as an input port. Verilation completed but flattened the whole fabric into
+its root module, so no code is shared between the 64 copies of a unit. The
+C++ compile started, with Verilator still resident at 11.3 GB, and finished
+7 of 747 files in about four minutes. Verilator was then stopped by the
+kernel's out-of-memory handler, because other jobs held most of the rest of
+the machine's 23 GB. At that rate the compile needs several hours, so it was
+not continued. An earlier attempt was stopped by the same handler in
+verilation. A third attempt that kept the per-port, per-point and per-OM
+units out of line (Verilator ``no_inline``) reached 13.4 GB after six and a
+half minutes of verilation and was stopped to protect the machine, so that
+setting was not kept. The 64-port model has therefore not been built, and
+``make test`` runs the harness on the 16-port fabric. The testbench C++ has
+been compiled with ``-DTB_PORTS=64`` only as a syntax check, with
+``g++ -fsyntax-only`` against a stub of the model's port list, and has never
+run at 64 ports. These figures depend
+on the RTL and will change with it.
 
 You can pass extra plusargs to every run with ``HARNESS_ARGS``, for example
 ``HARNESS_ARGS=+enable_delay=2000`` to write ``CTRL.ENABLE`` 2,000 cycles
@@ -476,8 +488,8 @@ Known issues
      - ``make throughput``
    * - throughput misses on ON-OFF bursts of 10 and 30 at 16 ports
      - ``make throughput MEASURE_PORTS=16``
-   * - the 64-port model runs out of memory in verilation, so the 64-port
-       figures are not measured
+   * - the 64-port model needs 11.5 GB to verilate and several hours to
+       compile (see Builds), so the 64-port figures are not measured
      - ``make throughput``, ``make latency``, ``make isolation``
 
 Planned tests for later builds

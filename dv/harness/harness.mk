@@ -8,21 +8,19 @@ HARNESS_BIN := $(HARNESS_OBJ)/msf_harness
 HARNESS_TOP := msf_fabric_cell_$(HARNESS_PORTS)
 HARNESS_TOP_FILE := rtl/top/$(HARNESS_TOP).sv
 HARNESS_LOG_SUFFIX := $(if $(filter 16,$(HARNESS_PORTS)),,-$(HARNESS_PORTS))
-HARNESS_VLT := $(if $(filter 64,$(HARNESS_PORTS)),dv/harness/harness.vlt)
 HARNESS_JOBS ?= 2
 HARNESS_SEED ?= 1
 HARNESS_ARGS ?=
-HARNESS_VEXTRA ?=
 HARNESS_ENABLE_DELAY ?= 2000
 HARNESS_PATTERNS := uniform burst10 burst30 unbalanced hotspot om_flows permutation
 THROUGHPUT_SLOTS ?= 20000
 
 HARNESS_CPP := $(wildcard dv/harness/*.cpp) dv/model/msf_ref_model.cpp
-HARNESS_DEPS := $(HARNESS_CPP) $(wildcard dv/harness/*.h dv/harness/*.vlt dv/model/*.h) $(wildcard rtl/*.f rtl/*/*.sv)
+HARNESS_DEPS := $(HARNESS_CPP) $(wildcard dv/harness/*.h dv/model/*.h) $(wildcard rtl/*.f rtl/*/*.sv)
 HARNESS_VFLAGS := --cc --exe --build --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                   --x-assign unique --x-initial unique -O2 --build-jobs $(HARNESS_JOBS) --prefix Vfabric \
                   -CFLAGS "-std=c++20 -DTB_PORTS=$(HARNESS_PORTS) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
-                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(HARNESS_VEXTRA)
+                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-after-reset harness-rx-errors \
                  harness-backpressure harness-reset harness-credit-cap32 harness-cap-change \
@@ -42,7 +40,7 @@ $(HARNESS_BIN): $(HARNESS_DEPS)
 	@echo "harness: building $(HARNESS_TOP) ($(HARNESS_PORTS) ports), log in $(HARNESS_OBJ).log"
 	@mkdir -p $(HARNESS_DIR)
 	@start=$$(date +%s); \
-	$(VERILATOR) $(HARNESS_VFLAGS) -Mdir $(HARNESS_OBJ) -o msf_harness $(HARNESS_VLT) \
+	$(VERILATOR) $(HARNESS_VFLAGS) -Mdir $(HARNESS_OBJ) -o msf_harness \
 	  -f rtl/fabric_cell.f $(HARNESS_TOP_FILE) --top-module $(HARNESS_TOP) $(addprefix $(CURDIR)/,$(HARNESS_CPP)) \
 	  > $(HARNESS_OBJ).log 2>&1 || { tail -40 $(HARNESS_OBJ).log; exit 1; }; \
 	echo "harness: built in $$(( $$(date +%s) - start )) s"
