@@ -49,7 +49,8 @@ Ports
        after ``rst_ni``, so every port shares one elaborated module
    * - ``tb_i``
      - in
-     - time base; the slot number is the same in both phases
+     - time base; the slot number is the same in both phases, and the
+       phase alternates in every cycle after reset (asserted)
    * - ``cfg_i``
      - in
      - uses ``credit_hold_time``, ``idle_ret_time`` and ``resync_interval``
@@ -341,6 +342,15 @@ The count report of slot Y sums, per OM and class, the saturated credited
 count (0 to 3) of every VOQ not held at Y + ``RPT_AHEAD``, and counts those
 VOQs, each saturating at 3.
 
+The report path is kept short for the clock. Each VOQ steps its own
+saturated count for the pick and the increment of phase 1, so the report
+never waits for a read of the NV credited counts, and the per-group sums
+are trees of saturating adds. The compare values X + ``GRANT_LEAD`` + 1 and
+X + ``RPT_AHEAD`` + 1 and the release slot of the pick are registered in
+phase 0, which is why the slot number must not change within a slot. The
+read ports of the credited counts are switched between the phases by a
+local flop that follows ``tb_i.ph``.
+
 A void carries route {vd 1, drp 0, dst j n, src ``port_idx_i``, class c},
 metadata zero and an all-zero data beat, which is a valid SECDED codeword.
 
@@ -389,6 +399,10 @@ is a multiple of NV), plus the slots the sweep was held. More credits for a
 VOQ that already holds some do not make it fresh, so a VOQ starved by
 strict priority still returns its credits.
 
+The count n is read with the visit in phase 1, with that cycle's increment
+or pick applied, and registered, so the return in phase 0 does not wait for
+a read of the NV credited counts.
+
 The idle sweep visits one output per slot, every P slots. A park marks the
 idle credit as new, and the next visit clears the mark and the age. After
 that the credit ages at each visit while it stays unused. It is returned
@@ -425,6 +439,11 @@ messages and over-grants. It checks:
 
 The cases run in one simulation. Each case, and each trial of the two
 timing cases, starts from reset.
+
+The stimulus and checks of a slot run in one ``always`` block, and the
+test sequence hands it one slot at a time. Verilator would otherwise copy
+the slot task into each of its callers, and the build of the unit test
+took about four minutes instead of about one.
 
 .. list-table:: Cases
    :header-rows: 1

@@ -41,7 +41,8 @@ Interface
    * - ``tb_i``
      - in
      - ``tb_t``
-     - time base; only the phase is used
+     - time base; only the phase is used, and it must alternate in every
+       cycle after reset (asserted)
    * - ``thresh_shift_i``
      - in
      - 4
@@ -181,6 +182,12 @@ therefore enough for back-to-back cells in any phase.
      - ``deq_o`` first beat with ``sop``, header and status
    * - X + 3, phase 1
      - ``deq_o`` second beat
+
+The beat decoder takes the first beat in phase 1 and the second in phase 0.
+Its input is selected by a flop that runs one cycle ahead of ``tb_i.ph``,
+because the phase net reaches hundreds of loads and would otherwise sit in
+front of the decoder. The free pool counters change in phase 1 only, and
+the phase is their enable rather than an input of their adders.
 
 Order of operations and bypasses
 --------------------------------
@@ -341,3 +348,7 @@ model. Double-bit errors in the sequence, head, tail, link and free memories
 are not injected. The link rules on ``cell_i`` and on the response
 ``deq_o`` (a first beat is always followed by its second beat in the next
 cycle) are asserted by ``msf_link_check``.
+
+The slot driver of the testbench is one ``always`` block that the test
+phases hand one slot at a time. A task would be copied by Verilator into
+each of its callers, which made the build take about twice as long.

@@ -59,6 +59,8 @@ module msf_isched_elig
   logic     [       NV-1:0][       1:0] min3_inc;
   logic     [       NV-1:0][       1:0] min3_dec;
   logic     [       NV-1:0][       1:0] min3_next;
+  logic     [       NV-1:0]             voq_pick;
+  logic     [       NV-1:0]             voq_inc;
   logic     [       NV-1:0]             held_pick_next;
   logic     [       NV-1:0]             held_rpt_next;
 
@@ -82,12 +84,15 @@ module msf_isched_elig
   logic                                 pick_hold_rpt_q;
   logic     [     VI_W-1:0]             pick_voq;
 
+  logic                                 port_ph_q;
   logic     [     VI_W-1:0]             port_a_voq;
-  logic     [     VI_W-1:0]             port_b_voq;
   logic     [   CRED_W-1:0]             cred_a;
   logic     [   CRED_W-1:0]             cred_b;
+  logic                                 rd_hit_inc;
+  logic                                 rd_hit_pick;
+  logic     [   CRED_W-1:0]             rd_cred_q;
   logic     [   CRED_W-1:0]             add_base;
-  logic                                 same_ab;
+  logic                                 pick_dec;
   logic     [       SW-1:0]             slot;
   logic     [       SW-1:0]             hold;
   logic     [       SW-1:0]             pick_end_q;
@@ -95,6 +100,12 @@ module msf_isched_elig
 
   cnt_rpt_t                             cnt_d;
   cnt_rpt_t                             cnt_q;
+
+  function automatic logic [1:0] sat_add(logic [1:0] a, logic [1:0] b);
+    logic [2:0] sum;
+    sum = 3'(a) + 3'(b);
+    return sum[2] ? 2'd3 : sum[1:0];
+  endfunction
 
   assign slot = tb_i.slot[SW-1:0];
 
@@ -174,49 +185,86 @@ module msf_isched_elig
   assign pick_cls_o = pick_cls_q;
   assign pick_voq_o = pick_voq;
 
-  // Share two read ports over the phases
-  assign port_a_voq = tb_i.ph ? inc_voq_i : add_voq_i;
-  assign port_b_voq = tb_i.ph ? pick_voq : rd_voq_i;
+  // Select the read port from a local copy of the phase, so the 256-way read
+  // does not wait for the buffered phase net. The copy can be wrong only in
+  // the first cycle after reset, when every count is still zero.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_ph_q <= 1'b0;
+    end else begin
+      port_ph_q <= !tb_i.ph;
+    end
+  end
+
+  // Read the added VOQ in phase 0, the swept VOQ in phase 1 and the picked
+  // VOQ in both
+  assign port_a_voq = port_ph_q ? rd_voq_i : add_voq_i;
   assign cred_a = cred_q[port_a_voq];
-  assign cred_b = cred_q[port_b_voq];
-  assign same_ab = inc_i && pick_found_q && (inc_voq_i == pick_voq);
-  assign rd_cred_o = cred_b;
+  assign cred_b = cred_q[pick_voq];
+  assign pick_dec = pick_found_q && !(inc_i && inc_voq_i == pick_voq);
   assign add_base = (clr_i && add_voq_i == clr_voq_i) ? '0 : cred_a;
   assign stale_o    = cred_nz[rd_voq_i] && !fresh_q[rd_voq_i]
                       && !(pick_found_q && pick_voq == rd_voq_i);
 
+  // Capture the swept count as it will be in phase 0, when the sweep uses it
+  // with the same address. Registering it keeps the 256-way read off the
+  // path into the counter tables.
+  assign rd_hit_inc = inc_i && (inc_voq_i == rd_voq_i);
+  assign rd_hit_pick = pick_found_q && (pick_voq == rd_voq_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_cred_q <= '0;
+    end else if (tb_i.ph) begin
+      unique case ({
+        rd_hit_inc, rd_hit_pick
+      })
+        2'b10:   rd_cred_q <= cred_a + 1'b1;
+        2'b01:   rd_cred_q <= cred_a - 1'b1;
+        default: rd_cred_q <= cred_a;
+      endcase
+    end
+  end
+
+  assign rd_cred_o = rd_cred_q;
+
   // Evaluate holds and counts for the next slot. Each VOQ steps its own
-  // count, which keeps the shared read ports out of the report path.
+  // count, which keeps the shared read ports out of the report path. A pick
+  // and an increment of one VOQ in the same slot cancel.
   for (genvar v = 0; v < NV; v++) begin : g_next
     logic is_pick;
     logic is_inc;
     assign is_pick = pick_found_q && (pick_voq == VI_W'(v));
     assign is_inc = inc_i && (inc_voq_i == VI_W'(v));
-    assign min3_next[v] = (is_pick && !is_inc) ? min3_dec[v]
-                          : ((is_inc && !is_pick) ? min3_inc[v] : min3[v]);
+    assign voq_pick[v] = is_pick && !is_inc;
+    assign voq_inc[v] = is_inc && !is_pick;
+    assign min3_next[v] = voq_pick[v] ? min3_dec[v] : (voq_inc[v] ? min3_inc[v] : min3[v]);
     assign held_pick_next[v] = is_pick ? pick_hold_pick_q
                                : held_pick_q[v] && (rel_q[v] != pick_end_q);
-    assign held_rpt_next[v] = is_pick ? pick_hold_rpt_q
-                              : held_rpt_q[v] && (rel_q[v] != rpt_end_q);
+    assign held_rpt_next[v] = is_pick ? pick_hold_rpt_q : held_rpt_q[v] && (rel_q[v] != rpt_end_q);
   end
 
+  // Sum each group in a tree of saturating adds, which gives the same result
+  // as a full sum saturated at the end
   always_comb begin
     cnt_d = '0;
     for (int unsigned g = 0; g < NG; g++) begin
-      logic [4:0] cells;
-      logic [3:0] flows;
-      cells = '0;
-      flows = '0;
+      logic [CFG.n-1:0][1:0] cells;
+      logic [CFG.n-1:0][1:0] flows;
       for (int unsigned d = 0; d < CFG.n; d++) begin
         int unsigned v;
         v = (((g / NUM_CLS) * CFG.n) + d) * NUM_CLS + (g % NUM_CLS);
-        if (!held_rpt_next[v]) begin
-          cells = cells + 5'(min3_next[v]);
-          flows = flows + 4'(min3_next[v] != 2'd0);
+        cells[d] = held_rpt_next[v] ? 2'd0 : min3_next[v];
+        flows[d] = {1'b0, !held_rpt_next[v] && min3_next[v] != 2'd0};
+      end
+      for (int unsigned width = CFG.n >> 1; width >= 1; width = width >> 1) begin
+        for (int unsigned d = 0; d < width; d++) begin
+          cells[d] = sat_add(cells[2*d], cells[2*d+1]);
+          flows[d] = sat_add(flows[2*d], flows[2*d+1]);
         end
       end
-      cnt_d[g/NUM_CLS][g%NUM_CLS].cells = (cells > 5'd3) ? 2'd3 : cells[1:0];
-      cnt_d[g/NUM_CLS][g%NUM_CLS].flows = (flows > 4'd3) ? 2'd3 : flows[1:0];
+      cnt_d[g/NUM_CLS][g%NUM_CLS].cells = cells[0];
+      cnt_d[g/NUM_CLS][g%NUM_CLS].flows = flows[0];
     end
   end
 
@@ -243,10 +291,12 @@ module msf_isched_elig
         fresh_q[add_voq_i] <= 1'b1;
       end
     end else begin
-      if (inc_i && !same_ab) begin
-        cred_q[inc_voq_i] <= cred_a + 1'b1;
+      for (int unsigned v = 0; v < NV; v++) begin
+        if (voq_inc[v]) begin
+          cred_q[v] <= cred_q[v] + 1'b1;
+        end
       end
-      if (pick_found_q && !same_ab) begin
+      if (pick_dec) begin
         cred_q[pick_voq] <= cred_b - 1'b1;
       end
       if (pick_found_q) begin
@@ -260,8 +310,10 @@ module msf_isched_elig
       if (pick_found_q) begin
         fresh_q[pick_voq] <= 1'b1;
       end
-      if (inc_i && !same_ab && cred_a == '0) begin
-        fresh_q[inc_voq_i] <= 1'b1;
+      for (int unsigned v = 0; v < NV; v++) begin
+        if (voq_inc[v] && !cred_nz[v]) begin
+          fresh_q[v] <= 1'b1;
+        end
       end
       cnt_q <= init_i ? '0 : cnt_d;
     end
@@ -284,8 +336,17 @@ module msf_isched_elig
   else $error("msf_isched_elig: credited count beyond the buffer");
 
   a_inc_no_wrap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) inc_i |-> 32'(cred_a) < CFG.ibuf_cells)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   inc_i |-> 32'(cred_q[inc_voq_i]) < CFG.ibuf_cells)
   else $error("msf_isched_elig: credited count beyond the buffer");
+
+  a_sweep_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tb_i.ph |=> rd_voq_i == $past(rd_voq_i))
+  else $error("msf_isched_elig: sweep address changed between phase 1 and phase 0");
+
+  a_port_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> port_ph_q == tb_i.ph)
+  else $error("msf_isched_elig: phase did not alternate");
 
   a_pick_credited :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tb_i.ph && pick_found_q |-> cred_b != '0)

@@ -327,12 +327,19 @@ module tb_voq_mgr;
     drv_data = '0;
   endtask
 
-  task automatic run_slot();
+  // Run every slot from one process. A task would be copied into each of
+  // its callers, which made the build several times longer.
+  bit   slot_req;
+  event slot_done;
+
+  always begin : slot_driver
     plan_t cur;
     plan_t nxt;
     plan_t idle;
+    wait (slot_req);
+    slot_req = 0;
     idle = '{has_cell: 1'b0, case_b: 1'b0, item: null, has_deq: 1'b0, deq_voq: 0};
-    cur  = plans.size() != 0 ? plans.pop_front() : idle;
+    cur = plans.size() != 0 ? plans.pop_front() : idle;
     if (cur.has_cell && cur.case_b && !early_beat) cur.case_b = 1'b0;
     early_beat = 1'b0;
     if (plans.size() != 0 && cur.has_cell && !cur.case_b && plans[0].has_cell && plans[0].case_b)
@@ -372,6 +379,13 @@ module tb_voq_mgr;
     model_slot(cur);
     slot++;
     tb.slot = SLOT_W_MAX'(slot);
+    ->slot_done;
+  end
+
+  // Hand one slot to the driver and wait for its end
+  task automatic run_slot();
+    slot_req = 1;
+    @(slot_done);
   endtask
 
   task automatic run_plans();
