@@ -1,4 +1,3 @@
-rtl/common/msf_rr_arb_tree.sv
 rtl/output/msf_om_alloc.sv
 rtl/output/msf_om_rows.sv
 rtl/output/msf_om_aq.sv

@@ -162,8 +162,10 @@ its outstanding count is below ``credit_cap`` (clamped to
 ``CFG.credit_cap_max``), ``stop`` is low and the tables are not being
 cleared.
 
-In phase 0 one ``msf_rr_arb`` per class picks the next source with a
-non-zero budget. In phase 1 class 0 wins if it has a candidate. Otherwise the
+In phase 0 one round-robin arbiter per class picks the next source with a
+non-zero budget. The arbiters (``msf_rr_arb``) pick the lowest request at or
+above the pointer or else the lowest request, and find it with a prefix OR in
+log2(P) levels instead of a scan over P sources. In phase 1 class 0 wins if it has a candidate. Otherwise the
 weighted classes take turns: the class in turn keeps it for
 ``credit_weight`` grants (0 acts as 1) while it has candidates, then the
 turn passes to the next class in the order 1, 2, 3 that has one. Only the
@@ -172,10 +174,15 @@ chosen class's arbiter advances.
 When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is
 set, as long as fewer than min(``idle_limit``, cap / 2) sources hold one.
+This pick is made in phase 1 by a tree arbiter of the same kind. It is not
+registered in phase 0, because an idle return in phase 0 can change which
+sources hold an idle credit.
 
 The outstanding count rises by one for every credit and idle credit issued
 and falls by ``freed`` once per slot and by every returned and idle-returned
-change. A port holds an idle credit while parked - used - returned is not
+change. The returned changes arrive in phase 1, are summed in a tree and
+are taken off in phase 0 of the next slot, so the count that phase 1
+checks against the cap is the same as if they were taken off at once. A port holds an idle credit while parked - used - returned is not
 zero.
 
 Credit messages
@@ -254,6 +261,11 @@ port's granted and parked copies equal to the credits issued, the design's
 outstanding count equal to the model's, and that count equal to the idle
 credits the ports hold. The number of plane errors reported must equal the
 number of corrupted messages.
+
+Alongside the scenarios, the testbench drives ``msf_rr_arb`` with random
+requests and advances, at 64 and at 5 sources, compares its grant, index and
+valid in every cycle with a scan from its own copy of the pointer, and
+requires at least 100 picks that wrap below the pointer.
 
 Known limits
 ------------

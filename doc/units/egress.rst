@@ -76,13 +76,31 @@ When a cell is judged, the next expected number is written back. A read in
 the same cycle as that write takes the written value, so back-to-back cells
 of one flow are checked correctly.
 
-Delivered cells wait in a FIFO of ``CFG.eg_fifo_cells`` cells (``msf_fifo``,
-both beats and tuser per entry). The head cell is sent as two beats with
-``tlast`` on the second, and each beat is held until ``tready`` is high. A
-beat once offered stays offered even if ``port_en_i`` falls, as AXI4-Stream
-requires, so a disabled port stops at the next beat boundary.
+Delivered cells wait in a queue of ``CFG.eg_fifo_cells`` cells. The beats
+are kept as received, under their SECDED code, in a 1R1W beat RAM
+(``msf_ram_1r1w``, two entries per cell, 16 x 288 bits for ``CFG_64``),
+and the tuser fields in a small ``msf_fifo`` of the same depth. Each beat
+is written in the cycle it arrives, the first one into the free cell slot
+at the write pointer before the sequence check, and the slot is taken only
+when the cell is delivered. A dropped cell's beats are overwritten by the
+next cell.
 
-.. list-table:: Egress tuser (same on both beats)
+The head cell is sent as two beats with ``tlast`` on the second, and each
+beat is held until ``tready`` is high. The RAM reads the beat to be shown
+next in every cycle in which no offered beat is waiting, and the read data
+is decoded (``msf_beat_dec``) on its way to ``m_axis_tdata_o``. A cell is
+therefore offered in the cycle after its second beat, as it would be from a
+flop FIFO, and one beat per cycle can leave the port. A beat once offered
+stays offered even if ``port_en_i`` falls, as AXI4-Stream requires, so a
+disabled port stops at the next beat boundary.
+
+A beat that went bad in the RAM is corrected on the way out if one bit
+flipped. With an uncorrectable word it is sent with the error mark, and so
+is the second beat of the cell when the first one was bad. The cell is
+counted in ``err_marked``. Note that the mark can then be set on the second
+beat only, because the first one has already left.
+
+.. list-table:: Egress tuser (same on both beats, except for the mark of a stored-beat error)
    :header-rows: 1
 
    * - Bits
@@ -103,18 +121,18 @@ Flow control to the OM
 
 The port counts every cell from its first beat until the cell is dropped or
 its last beat is taken. ``rdy_o`` is registered and is high when that count
-plus four fits in the FIFO. Because the OM keeps at most three reads in
-flight and reads only while ``rdy_o`` is high, the FIFO never overflows. With
+plus four fits in the queue. Because the OM keeps at most three reads in
+flight and reads only while ``rdy_o`` is high, the queue never overflows. With
 ``CFG_64`` (eight cells) the port can hold four cells before ``rdy_o``
 falls.
 
 Reset
 -----
 
-Reset empties the FIFO and the pipeline. After reset the sequence table is
+Reset empties the queue and the pipeline. After reset the sequence table is
 cleared to zero, one entry per cycle (P x 4 cycles, 256 for ``CFG_64``).
 ``rdy_o`` stays low until the clear is done, so the OM sends nothing in that
-time, and ``m_axis_tvalid_o`` is low because the FIFO is empty.
+time, and ``m_axis_tvalid_o`` is low because the queue is empty.
 
 Verification
 ------------
@@ -127,6 +145,9 @@ event, and checks ``rdy_o`` against its own count of held cells. The test
 covers in-order flows, gap, repeat, old numbers, the exact half-space
 boundary, the wrap of the 16-bit space, error marks from the ``err`` bit and
 from double-bit data errors, corrected single-bit data and metadata errors,
+bit errors written into the beat RAM while cells wait (two flips in the
+head cell's second beat must mark that beat, one flip in the next cell's
+first beat must be corrected),
 header drops (both copies bad, wrong destination, void), 4,000 random cells
 with 45 percent ``tready`` and 85 percent port enable, and a reset in
 mid-traffic followed by traffic that starts again at sequence number zero.

@@ -104,7 +104,8 @@ in slot R.
    * - Slot, phase
      - Step
    * - A, 0
-     - headers decoded (``msf_hdr_dec``), first beats captured
+     - headers decoded (``msf_hdr_dec``) and checked against ``om_idx_i``,
+       first beats captured
    * - A, 1
      - arrival classified, rank among the slot's writes to the same output,
        planned slot computed, header re-encoded, second beats captured
@@ -174,7 +175,10 @@ Planned slot
 
 Every written cell gets a planned departure slot, the later of its earliest
 read slot A + 4 and one after its output's previous plan. Cells of one
-output in one slot take consecutive plans in lane order. The control block
+output in one slot take consecutive plans in lane order. A lane's rank among
+them is the number of earlier lanes that write to the same output, from
+pairwise compares, and each output's write count is a population count over
+the lanes, so neither waits on the lanes before it. The control block
 keeps, per output, the distance from the next slot's earliest read slot to
 the next free plan, so the rule needs no modular comparison. Plans are held
 modulo a window of 2^PLAN_W slots, with PLAN_W = clog2(credit_cap_max + m +
@@ -325,7 +329,9 @@ Memories
      - up to 8 pushes (one per lane RAM), one read
 
 A free-row list hands out never-used rows from a counter before it reuses
-returned rows, so it needs no initial fill after reset. An address queue is
+returned rows, so it needs no initial fill after reset. Each bank also keeps
+its free-row count in a register, moved by the same pops and pushes, so the
+allocator's bank ranking and row checks start from a flop. An address queue is
 spread over m lane RAMs, so that m cells of one output in one slot each go
 to their own RAM. The entry behind the head is read in phase 0 of every
 slot, so a pop at the end of the slot always has its successor ready. An
@@ -344,7 +350,9 @@ output's queue.
 * An output off its plan is read when ``eg_rdy_i`` is high and its head's
   bank has a spare read cycle in this slot, that is no planned read and no
   second write. Outputs off the plan are served from a start that rotates
-  with the slot number, so two of them that want one bank take turns.
+  with the slot number, so two of them that want one bank take turns. The
+  turn is resolved in parallel, and a request loses only to a request for
+  the same bank that comes earlier in the turn.
 
 ``status_o[d].stop`` is high while output d is off its plan and holds at
 least one cell, counting cells still in the write pipeline. When such an

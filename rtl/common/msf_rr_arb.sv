@@ -19,29 +19,45 @@ module msf_rr_arb
 );
 
   localparam logic [IDX_W-1:0] LastIdx = IDX_W'(N - 1);
+  localparam int unsigned SPAN = 1 << IDX_W;
 
   logic [IDX_W-1:0] ptr_q;
   logic [    N-1:0] upper;
   logic [    N-1:0] req_upper;
-  logic [    N-1:0] pick;
+  logic [IDX_W-1:0] idx_all;
+  logic [IDX_W-1:0] idx_upper;
+  logic             any_all;
+  logic             any_upper;
+
+  // Find the lowest set bit in log2(N) levels of 2:1 selects
+  function automatic logic [IDX_W:0] lowest(input logic [N-1:0] bits);
+    logic [SPAN-1:0]            any;
+    logic [SPAN-1:0][IDX_W-1:0] idx;
+    any = SPAN'(bits);
+    for (int i = 0; i < SPAN; i++) idx[i] = IDX_W'(i);
+    for (int span = 1; span < SPAN; span = span * 2) begin
+      for (int i = 0; i < SPAN; i = i + 2 * span) begin
+        if (!any[i]) idx[i] = idx[i+span];
+        any[i] = any[i] | any[i+span];
+      end
+    end
+    return {any[0], idx[0]};
+  endfunction
 
   // Requests at or above the pointer go first
   assign upper = {N{1'b1}} << ptr_q;
 
   assign req_upper = req_i & upper;
-  assign pick = (|req_upper) ? req_upper : req_i;
 
-  // Grant the lowest picked request
+  // Search with and without the pointer side by side
+  assign {any_all, idx_all}     = lowest(req_i);
+  assign {any_upper, idx_upper} = lowest(req_upper);
+
+  assign idx_o = any_upper ? idx_upper : idx_all;
+
   always_comb begin
     gnt_o = '0;
-    idx_o = '0;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (pick[i]) begin
-        gnt_o = '0;
-        gnt_o[i] = 1'b1;
-        idx_o = IDX_W'(i);
-      end
-    end
+    if (any_all) gnt_o[idx_o] = 1'b1;
   end
 
   assign vld_o = |req_i;

@@ -66,7 +66,8 @@ module msf_credit_out
 
   logic [   CLS_W-1:0]                          wrr_cls_q;
   logic [         7:0]                          wrr_used_q;
-  logic [         7:0]                          wrr_weight;
+  logic [ NUM_CLS-1:0]                          keep_turn;
+  logic                                         wrr_more;
   logic [   CLS_W-1:0]                          pick_cls;
   logic                                         pick_any;
 
@@ -99,7 +100,7 @@ module msf_credit_out
   // Budgets change only at the end of phase 1, so the arbiters show the
   // same winner in both cycles and advance past the source granted.
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_arb
-    msf_rr_arb_tree #(
+    msf_rr_arb #(
         .N(P)
     ) u_arb (
         .clk_i (clk_i),
@@ -128,10 +129,11 @@ module msf_credit_out
   // Class 0 is strict. The weighted classes keep the turn until they have
   // used their weight or run dry, then pass it to the next class with work.
   always_comb begin
-    wrr_weight = weight_i[wrr_cls_q-1];
-    if (wrr_weight == '0) begin
-      wrr_weight = 8'd1;
+    keep_turn = '0;
+    for (int c = 1; c < NUM_CLS; c++) begin
+      keep_turn[c] = wrr_used_q < ((weight_i[c-1] == '0) ? 8'd1 : weight_i[c-1]);
     end
+    wrr_more = keep_turn[wrr_cls_q];
   end
 
   function automatic logic [CLS_W-1:0] next_wrr(input logic [CLS_W-1:0] cls);
@@ -147,7 +149,7 @@ module msf_credit_out
     pick_cls = '0;
     if (cls_any_q[0]) begin
       pick_cls = '0;
-    end else if (cls_any_q[wrr_cls_q] && wrr_used_q < wrr_weight) begin
+    end else if (cls_any_q[wrr_cls_q] && wrr_more) begin
       pick_cls = wrr_cls_q;
     end else if (cls_any_q[second]) begin
       pick_cls = second;
@@ -172,7 +174,7 @@ module msf_credit_out
       wrr_cls_q  <= CLS_W'(1);
       wrr_used_q <= '0;
     end else if (issue_grant && pick_cls != '0) begin
-      if (pick_cls == wrr_cls_q && wrr_used_q < wrr_weight) begin
+      if (pick_cls == wrr_cls_q && wrr_more) begin
         wrr_used_q <= wrr_used_q + 1'b1;
       end else begin
         wrr_cls_q  <= pick_cls;
@@ -184,7 +186,7 @@ module msf_credit_out
   // Park idle credits when nothing waits
   assign park_req = ~hold_q & park_en_i;
 
-  msf_rr_arb_tree #(
+  msf_rr_arb #(
       .N(P)
   ) u_park_arb (
       .clk_i (clk_i),
@@ -260,25 +262,35 @@ module msf_credit_out
   end
 
   // Track credits outstanding
-  // Returns land one cycle after the lane checked them, so a credit can be
-  // held back for a cycle but never issued beyond the cap.
+  logic [LANES-1:0][SumW-1:0] ret_part;
+  logic [ SumW-1:0]           ret_sum_q;
+
+  // The returns of phase 1 are summed and taken off in the next phase 0, so
+  // the count is exact again when the next credit is issued. A credit can be
+  // held back but never issued beyond the cap.
   always_comb begin
-    ret_sum = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (ret_vld_i[lane] && 32'(ret_out_i[lane]) == D_IDX) begin
-        ret_sum = ret_sum + SumW'(ret_amount_i[lane]);
+      ret_part[lane] = (ret_vld_i[lane] && 32'(ret_out_i[lane]) == D_IDX) ?
+          SumW'(ret_amount_i[lane]) : '0;
+    end
+    for (int span = 1; span < LANES; span = span * 2) begin
+      for (int lane = 0; lane + span < LANES; lane = lane + 2 * span) begin
+        ret_part[lane] = ret_part[lane] + ret_part[lane+span];
       end
     end
+    ret_sum  = ret_part[0];
     out_rise = SumW'(outstanding_q) + SumW'(issue_grant || issue_park);
-    out_fall = ret_sum + (ph_i ? SumW'(freed_i) : '0);
+    out_fall = ret_sum_q + (ph_i ? SumW'(freed_i) : '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
       starved_q     <= 1'b0;
+      ret_sum_q     <= '0;
     end else begin
       outstanding_q <= (out_fall >= out_rise) ? '0 : OutW'(out_rise - out_fall);
+      ret_sum_q     <= ret_sum;
       if (ph_i) begin
         starved_q <= pick_any && 32'(outstanding_q) >= 32'(cap_i);
       end
@@ -319,6 +331,10 @@ module msf_credit_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     park_o |-> 32'(hold_count) < 32'(idle_cap) && !hold_q[park_src_o])
   else $error("msf_credit_out: idle credit beyond the limit or to a holder");
+
+  a_returns_in_phase1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ph_i |-> ret_sum == '0)
+  else $error("msf_credit_out: credit return outside phase 1");
 
   a_budget_no_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

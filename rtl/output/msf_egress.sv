@@ -353,8 +353,8 @@ module msf_egress
   assign cell_err = head_cell.err || first_err_q || out_uncorr;
 
   assign m_axis_tvalid_o = tvalid;
-  assign m_axis_tdata_o  = out_data;
-  assign m_axis_tlast_o  = second_sel_q;
+  assign m_axis_tdata_o = out_data;
+  assign m_axis_tlast_o = second_sel_q;
 
   always_comb begin
     m_axis_tuser_o      = '0;

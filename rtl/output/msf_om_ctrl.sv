@@ -123,6 +123,8 @@ module msf_om_ctrl
   logic   [LANES-1:0] hd_route_ok_q;
   logic   [LANES-1:0] hd_meta_ok_q;
   logic   [LANES-1:0] hd_corr_q;
+  logic   [LANES-1:0] dec_om_ok;
+  logic   [LANES-1:0] hd_om_ok_q;
 
   for (genvar a = 0; a < LANES; a++) begin : g_in
     msf_hdr_dec u_dec (
@@ -133,6 +135,8 @@ module msf_om_ctrl
         .meta_ok_o (dec_meta_ok[a]),
         .corr_o    (dec_corr[a])
     );
+
+    assign dec_om_ok[a] = (dec_route[a].dst >> OUT_W) == PORT_W'(om_idx_i);
 
     msf_hdr_enc u_enc (
         .route_i(hd_route_q[a]),
@@ -149,6 +153,7 @@ module msf_om_ctrl
       hd_route_ok_q <= '0;
       hd_meta_ok_q  <= '0;
       hd_corr_q     <= '0;
+      hd_om_ok_q    <= '0;
     end else if (phase0) begin
       hd_vld_q      <= in_vld_i & in_sop_i;
       hd_route_q    <= dec_route;
@@ -156,6 +161,7 @@ module msf_om_ctrl
       hd_route_ok_q <= dec_route_ok;
       hd_meta_ok_q  <= dec_meta_ok;
       hd_corr_q     <= dec_corr & in_vld_i & in_sop_i;
+      hd_om_ok_q    <= dec_om_ok;
     end
   end
 
@@ -174,15 +180,13 @@ module msf_om_ctrl
 
   always_comb begin
     for (int a = 0; a < LANES; a++) begin
-      logic [PORT_W-1:0] dst;
-      dst = hd_route_q[a].dst;
       if (!hd_vld_q[a]) begin
         kind[a] = ARR_NONE;
       end else if (!hd_route_ok_q[a]) begin
         kind[a] = ARR_ROUTE_BAD;
       end else if (hd_route_q[a].vd) begin
         kind[a] = ARR_VOID;
-      end else if ((dst >> OUT_W) != PORT_W'(om_idx_i)) begin
+      end else if (!hd_om_ok_q[a]) begin
         kind[a] = ARR_MODULE_BAD;
       end else if (hd_route_q[a].drp) begin
         kind[a] = ARR_DROP;
@@ -390,12 +394,12 @@ module msf_om_ctrl
 
   always_comb begin
     for (int a = 0; a < LANES; a++) begin
-      alloc_fail[a]     = wb_q[a].wr && !wb_ok_q[a];
-      wb_entry[a].dead  = !wb_ok_q[a];
-      wb_entry[a].bank  = wb_bank_q[a];
-      wb_entry[a].row   = wb_second_q[a] ? row_out[wb_bank_q[a]] : first_row_q[wb_bank_q[a]];
-      wb_entry[a].cls   = wb_q[a].cls;
-      wb_entry[a].plan  = wb_q[a].plan;
+      alloc_fail[a]    = wb_q[a].wr && !wb_ok_q[a];
+      wb_entry[a].dead = !wb_ok_q[a];
+      wb_entry[a].bank = wb_bank_q[a];
+      wb_entry[a].row  = wb_second_q[a] ? row_out[wb_bank_q[a]] : first_row_q[wb_bank_q[a]];
+      wb_entry[a].cls  = wb_q[a].cls;
+      wb_entry[a].plan = wb_q[a].plan;
       for (int d = 0; d < OUTS; d++) begin
         push_hit[d][a] = wb_q[a].wr && (wb_q[a].out == OUT_W'(d));
         fail_hit[d][a] = alloc_fail[a] && (wb_q[a].out == OUT_W'(d));
@@ -478,7 +482,7 @@ module msf_om_ctrl
   // is that of a scan in turn order without its serial chain.
   always_comb begin
     for (int d = 0; d < OUTS; d++) begin
-      turn[d]       = OUT_W'(d) - tb_i.slot[OUT_W-1:0];
+      turn[d] = OUT_W'(d) - tb_i.slot[OUT_W-1:0];
       spare_dead[d] = !planned_q[d] && head_vld[d] && head[d].dead;
       spare_req[d]  = !planned_q[d] && head_vld[d] && !head[d].dead && eg_rdy_i[d] &&
           !plan_taken[head[d].bank];
@@ -603,28 +607,43 @@ module msf_om_ctrl
     return (value > (EV_W + 2)'(15)) ? EV_W'(15) : value[EV_W-1:0];
   endfunction
 
-  always_comb begin
-    ev_now = '0;
-    for (int a = 0; a < LANES; a++) begin
-      if (slot_end) begin
-        ev_now.corr += (EV_W + 2)'(hd_corr_q[a]);
-        ev_now.void_drop += (EV_W + 2)'(kind[a] == ARR_VOID);
-        ev_now.hdr_drop  += (EV_W + 2)'(kind[a] == ARR_ROUTE_BAD || kind[a] == ARR_MODULE_BAD ||
-                                         kind[a] == ARR_META_BAD);
-        ev_now.fatal |= (kind[a] == ARR_ROUTE_BAD) || (kind[a] == ARR_MODULE_BAD) || alloc_fail[a];
+  localparam int unsigned FLAGS = LANES + BANKS + 2 * OUTS;
+
+  // Add up event flags in a balanced tree
+  function automatic logic [EV_W+1:0] count_flags(input logic [FLAGS-1:0] flags);
+    logic [FLAGS-1:0][EV_W+1:0] sum;
+    for (int i = 0; i < FLAGS; i++) begin
+      sum[i] = (EV_W + 2)'(flags[i]);
+    end
+    for (int span = 1; span < FLAGS; span = span * 2) begin
+      for (int i = 0; i + span < FLAGS; i = i + 2 * span) begin
+        sum[i] = sum[i] + sum[i+span];
       end
     end
-    for (int b = 0; b < BANKS; b++) begin
-      ev_now.corr += (EV_W + 2)'(row_corr[b]);
-      ev_now.fatal |= row_fatal[b];
+    return sum[0];
+  endfunction
+
+  logic [LANES-1:0] arr_corr;
+  logic [LANES-1:0] arr_void;
+  logic [LANES-1:0] arr_hdr_drop;
+  logic [LANES-1:0] arr_fatal;
+
+  always_comb begin
+    for (int a = 0; a < LANES; a++) begin
+      arr_corr[a] = slot_end && hd_corr_q[a];
+      arr_void[a] = slot_end && (kind[a] == ARR_VOID);
+      arr_hdr_drop[a] = slot_end && (kind[a] == ARR_ROUTE_BAD || kind[a] == ARR_MODULE_BAD ||
+                                     kind[a] == ARR_META_BAD);
+      arr_fatal[a]    = slot_end && ((kind[a] == ARR_ROUTE_BAD) || (kind[a] == ARR_MODULE_BAD) ||
+                                     alloc_fail[a]);
     end
-    for (int d = 0; d < OUTS; d++) begin
-      ev_now.corr += (EV_W + 2)'(aq_corr[d]) + (EV_W + 2)'(chk_corr_i[d]);
-      ev_now.uncorr += (EV_W + 2)'(chk_uncorr_i[d]);
-      ev_now.hdr_drop += (EV_W + 2)'(chk_hdr_drop_i[d]);
-      ev_now.mismatch += (EV_W + 2)'(chk_mismatch_i[d]);
-      ev_now.fatal |= aq_fatal[d];
-    end
+    ev_now.corr        = count_flags({arr_corr, row_corr, aq_corr, chk_corr_i});
+    ev_now.uncorr      = count_flags(FLAGS'(chk_uncorr_i));
+    ev_now.hdr_drop    = count_flags(FLAGS'({arr_hdr_drop, chk_hdr_drop_i}));
+    ev_now.void_drop   = count_flags(FLAGS'(arr_void));
+    ev_now.mismatch    = count_flags(FLAGS'(chk_mismatch_i));
+    ev_now.fatal       = |arr_fatal || |row_fatal || |aq_fatal;
+
     ev_total.corr      = ev_acc_q.corr + ev_now.corr;
     ev_total.uncorr    = ev_acc_q.uncorr + ev_now.uncorr;
     ev_total.hdr_drop  = ev_acc_q.hdr_drop + ev_now.hdr_drop;

@@ -1,5 +1,5 @@
 `verilator_config
 // Compile each repeated block once to keep the build short
-no_inline -module "msf_rr_arb_tree"
+no_inline -module "msf_rr_arb"
 no_inline -module "msf_credit_out"
 no_inline -module "msf_credit_lane"

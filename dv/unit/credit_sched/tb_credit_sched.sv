@@ -77,12 +77,10 @@ module tb_credit_sched;
     localparam int unsigned AW = AN > 1 ? $clog2(AN) : 1;
     logic [AN-1:0] req;
     logic adv;
-    logic [AN-1:0] gnt_scan;
-    logic [AN-1:0] gnt_tree;
-    logic [AW-1:0] idx_scan;
-    logic [AW-1:0] idx_tree;
-    logic vld_scan;
-    logic vld_tree;
+    logic [AN-1:0] gnt_dut;
+    logic [AW-1:0] idx_dut;
+    logic vld_dut;
+    logic [AW-1:0] ref_ptr_q = '0;
     logic [AW-1:0] idx_last_q = '0;
 
     always_comb begin
@@ -94,38 +92,38 @@ module tb_credit_sched;
 
     msf_rr_arb #(
         .N(AN)
-    ) u_scan (
+    ) u_arb (
         .clk_i (clk),
         .rst_ni(rst_n),
         .req_i (req),
         .adv_i (adv),
-        .gnt_o (gnt_scan),
-        .idx_o (idx_scan),
-        .vld_o (vld_scan)
+        .gnt_o (gnt_dut),
+        .idx_o (idx_dut),
+        .vld_o (vld_dut)
     );
 
-    msf_rr_arb_tree #(
-        .N(AN)
-    ) u_tree (
-        .clk_i (clk),
-        .rst_ni(rst_n),
-        .req_i (req),
-        .adv_i (adv),
-        .gnt_o (gnt_tree),
-        .idx_o (idx_tree),
-        .vld_o (vld_tree)
-    );
-
+    // Compare with a scan from the pointer, wrapping once
     always @(posedge clk) begin
-      if (armed && rst_n) begin
-        if (vld_tree != vld_scan || gnt_tree != gnt_scan || (vld_scan && idx_tree != idx_scan)) begin
-          $fatal(1, "arbiter of %0d: tree picks %0d (valid %0b), scan picks %0d (valid %0b)", AN,
-                 idx_tree, vld_tree, idx_scan, vld_scan);
+      if (!rst_n) begin
+        ref_ptr_q <= '0;
+      end else if (armed) begin
+        int want;
+        want = -1;
+        for (int step = 0; step < AN && want < 0; step++) begin
+          int at;
+          at = (int'(ref_ptr_q) + step) % AN;
+          if (req[at]) want = at;
+        end
+        if (vld_dut != (want >= 0) || (want >= 0 && (idx_dut != AW'(want) || gnt_dut != AN'(1) << want))
+            || (want < 0 && gnt_dut != '0)) begin
+          $fatal(1, "arbiter of %0d: picks %0d (valid %0b), reference picks %0d", AN, idx_dut,
+                 vld_dut, want);
         end
         arb_checks++;
-        if (vld_scan && adv) begin
-          if (idx_scan < idx_last_q) arb_wraps++;
-          idx_last_q <= idx_scan;
+        if (want >= 0 && adv) begin
+          ref_ptr_q <= AW'((want + 1) % AN);
+          if (AW'(want) < idx_last_q) arb_wraps++;
+          idx_last_q <= AW'(want);
         end
       end
     end
@@ -887,7 +885,7 @@ module tb_credit_sched;
     if (arb_checks < 1000 || arb_wraps < 100) begin
       $fatal(1, "arbiter check: %0d cycles and %0d wraps, too few", arb_checks, arb_wraps);
     end
-    $display("tb_credit_sched: tree and scan arbiters agreed in %0d checks, %0d wraps", arb_checks,
+    $display("tb_credit_sched: arbiter agreed with the reference scan in %0d checks, %0d wraps", arb_checks,
              arb_wraps);
 
     $display("PASS tb_credit_sched: %0d grants, %0d parks, %0d absolutes checked", grants_seen,
