@@ -151,107 +151,101 @@ register-to-register paths alone.
      - ``free_i[94]`` to ``c1_second_q[3]_reg``, 29 cells
      - ``make synth-block BLOCK=msf_om_alloc``
    * - ``msf_om_ctrl``
-     - 189,182
-     - 7,305
-     - 20,316
-     - -980 (in2reg)
-     - -434
-     - ``om_idx_i[1]`` to ``occ_q[53]_reg``, 52 cells
+     - 180,380
+     - 7,406
+     - 19,620
+     - 21 (reg2reg)
+     - 21
+     - address-queue RAM of lane 7 to ``ev_o[21]_reg``, 34 cells
      - ``make synth-block BLOCK=msf_om_ctrl``
    * - ``msf_isched_elig``
-     - 81,920
-     - 6,383
-     - 9,665
-     - -562 (in2reg)
-     - 3
-     - ``tb_i[0]`` to ``cnt_q[115]_reg``, 43 cells
+     - 82,341
+     - 6,418
+     - 9,662
+     - 41 (in2out)
+     - 573
+     - ``rd_voq_i[2]`` to ``stale_o``, 19 cells
      - ``make synth-block BLOCK=msf_isched_elig``
+   * - ``msf_isched_req``
+     - 11,372
+     - 905
+     - 1,239
+     - 504 (in2reg)
+     - 848
+     - ``msg_val_i[0]`` to ``req_q[6]_reg``, 19 cells
+     - ``make synth-block BLOCK=msf_isched_req``
+   * - ``msf_isched_ctr``
+     - 5,344
+     - 411
+     - 607
+     - 224 (reg2out)
+     - 740
+     - grant table RAM to ``plane_err_o``, 21 cells
+     - ``make synth-block BLOCK=msf_isched_ctr``
+   * - ``msf_isched_launch``
+     - 3,833
+     - 789
+     - 514
+     - 636 (in2out)
+     - 1,501
+     - ``ph_i`` to ``ret_vld_o``, 4 cells
+     - ``make synth-block BLOCK=msf_isched_launch``
    * - ``msf_isched_table``
      - 253
      - 14
      - 24
-     - 1063 (reg2out)
-     - 1751
+     - 1,063 (reg2out)
+     - 1,751
      - ``g_copy[1].u_ram`` to ``rdata_o[13]``, 4 cells
      - ``make synth-block BLOCK=msf_isched_table``
+   * - ``msf_voq_mgr``
+     - 21,680
+     - 2,374
+     - 2,701
+     - 86 (in2reg)
+     - 410
+     - ``tb_i[0]`` to ``corr_cnt_q[1]_reg``, 29 cells
+     - ``make synth-block BLOCK=msf_voq_mgr``
+   * - ``msf_ingress_rx``
+     - 7,127
+     - 839
+     - 872
+     - 939 (in2reg)
+     - 1,033
+     - ``port_idx_i[2]`` to ``cell_q[316]_reg``, 10 cells
+     - ``make synth-block BLOCK=msf_ingress_rx``
    * - ``msf_credit_out``
-     - 26,527
-     - 1,237
-     - 2,906
-     - -580 (in2out)
-     - 210
-     - ``park_en_i[20]`` to ``park_src_o[0]``, 41 cells
+     - 26,720
+     - 1,252
+     - 2,914
+     - 85 (in2out)
+     - 775
+     - ``weight_i[15]`` to ``grant_src_o[5]``, 18 cells
      - ``make synth-block BLOCK=msf_credit_out``
    * - ``msf_egress``
-     - 31,450
-     - 4,504
-     - 4,027
-     - 478 (reg2out)
-     - 897
-     - ``u_seq_tbl`` to ``ev_o[3]``, 17 cells
-     - ``MAX_FLOP_BITS=4176 make synth-block BLOCK=msf_egress``
+     - 5,146
+     - 159
+     - 614
+     - 264 (reg2out)
+     - 887
+     - beat RAM to ``m_axis_tuser_o[8]``, 20 cells
+     - ``make synth-block BLOCK=msf_egress``
 
-Blocks that miss
-----------------
+Every block meets the clock except ``msf_om_alloc`` on its own. Its worst
+path starts at the free-row counts (``free_i``) under the 30 percent input
+budget. In the fabric those counts now leave a flop in ``msf_om_rows``, and
+``msf_om_ctrl``, which contains the allocator with its row lists, meets the
+clock. The 21 ps of ``msf_om_ctrl`` is thin: repeated runs with small
+changes gave 212, 88 and 21 ps on the same event-count path. Counting the
+address-queue and row corrections one cycle later would give it margin, at
+the cost of moving their ``ecc_corr`` count by one slot.
 
-Each entry gives the failing path as STA reports it and the RTL change that
-would remove it. None of these changes has been made or tested.
-
-``msf_om_ctrl`` (which contains ``msf_om_alloc``)
-   The register-to-register path runs from the decoded header routes
-   (``hd_route_q``) through the arrival classification and the per-output
-   write count (``arr_count``) into the occupancy register (``occ_q``),
-   51 cells deep. The count is built lane by lane, each lane adding one to
-   the entry of its output, so eight dependent increments sit in series
-   before the occupancy add. Count the writes of each output as a
-   population count over the decoded lane-to-output matches, and form
-   each lane's rank from pairwise compares with the earlier lanes, as the
-   bank allocator already does for its plans. That replaces the chain with
-   one compare level and a three-level adder tree. The input-to-register
-   path starts at ``om_idx_i``, which is a constant in the fabric, so it
-   is not a real path.
-
-``msf_om_alloc``
-   The worst path starts at the free-row counts (``free_i``), compares
-   them with the previous slot's picks to form the has-one-row and
-   has-two-rows masks, and then runs the first half of the allocation
-   chain (four lanes) into ``c1_second_q``. Inside the block the chain
-   alone has margin (register to register). The count comes from
-   ``msf_om_rows`` as ``recycled_q + (rows - fresh_q)``, an add after the
-   flops, so the 30 percent input budget is close to what the fabric will
-   see. Keep a registered free count in ``msf_om_rows``, updated with the
-   same pushes and pops, so that ``free_o`` leaves a flop. The block is
-   also three times the 40,000-cell leaf budget, because the reservation
-   bitmap (256 planned slots of 16 banks) sits in 4,096 flops with nine
-   256-way read multiplexers. That is already listed in the known issues.
-
-``msf_isched_elig``
-   The register-to-register path runs from the registered pick
-   (``pick_d_q``) through the shared read port of the credit counters
-   (``cred_b``, a 256-way multiplexer of 11-bit counts), the saturating
-   decrement ``min3_dec``, the per-VOQ select of ``min3_next``, and the
-   eight-term sums of cells and flows per (OM, class) into ``cnt_q``,
-   42 cells deep, with 3 ps of slack. The phase bit of the time base
-   selects the read address, so the same path also starts at ``tb_i`` and
-   misses by 562 ps under the 30 percent input budget. Even with ``tb_i``
-   straight from a flop the margin would be near zero, so any wire load
-   breaks it. Derive the increment and
-   decrement of ``min3`` for each VOQ from its own counter, since only the
-   counter's low bits and a non-zero test of the rest are needed, and keep
-   the shared read port for the written value alone. The count report then
-   no longer goes through a 256-way multiplexer.
-
-``msf_credit_out``
-   The 64-way park arbiter (``msf_rr_arb`` with N = 64) is built as a
-   linear priority scan, about 40 cells deep. Its index goes out
-   combinationally on ``park_src_o`` and feeds the outstanding-credit
-   update (``outstanding_q``) through ``issue_park``. The input-to-output
-   path from ``park_en_i`` to ``park_src_o`` and the register-to-output
-   path from the arbiter pointer both miss. Build the arbiter as two
-   levels of eight (a group pick and a pick within the group, each with
-   its own pointer), or as a parallel-prefix find-first, and register the
-   park pick in phase 0 for use in phase 1, where the park is issued. The
-   same applies to every ``msf_rr_arb`` instance with N = 64.
+The changes that closed the earlier misses were a registered free-row count
+in ``msf_om_rows``, population counts and pairwise lane ranks in
+``msf_om_ctrl`` in place of lane-by-lane chains, a find-first tree in
+``msf_rr_arb`` in place of a priority scan, a per-VOQ count step in
+``msf_isched_elig`` in place of a 256-way read, and the egress cell store in
+``msf_ram_1r1w`` in place of a 4,176-bit flop array.
 
 Notes on the results
 --------------------
@@ -261,14 +255,6 @@ margin. The loop from occupancy to grant to occupancy, including the
 column hand-over between slices, was timed inside ``msf_slot_alloc`` and
 not split at a block boundary. The slot allocator is 280,000 cells, so it
 must be laid out slice by slice (``msf_alloc_slice`` is about 30,000).
-
-``msf_egress`` meets the clock, but its cell FIFO (``msf_fifo`` with
-8 cells of 522 bits, 4,176 bits) is a flop array outside the RAM wrappers
-and above the 4,096-bit limit of the layout flow. The script stops on it at
-the default limit, and the figure in the table was taken with
-``MAX_FLOP_BITS=4176``. Either the FIFO data moves into ``msf_ram_1r1w`` or
-the limit is raised for this block with a written reason. The sequence
-table (16 x 256, exactly 4,096 bits) is at the limit.
 
 ``msf_isched_table`` was run with two read ports and the counter width and
 depth of the request table in ``msf_isched_ctr``.
@@ -282,7 +268,10 @@ What was not run
 * The RAM black boxes carry the typical-corner timing of the platform's
   fake macros, not characterized SRAMs.
 * ``msf_credit_sched``, ``msf_credit_lane``, ``msf_vomq_bank``,
-  ``msf_om_data``, ``msf_voq_mgr``, ``msf_isched_ctr`` and the other
-  ingress scheduler blocks, the Clos core, the registers and the top
-  level were not synthesized.
+  ``msf_om_data``, ``msf_om_aq``, the Clos core, the registers, the
+  statistics and the top level were not synthesized.
+* ``msf_alloc_port``, ``msf_alloc_slice`` and ``msf_slot_alloc`` were
+  timed before the last change of the arbiter, which they do not use, and
+  ``msf_isched_ctr``, ``msf_isched_launch`` and ``msf_ingress_rx`` before
+  the last change of the ingress blocks, which left their RTL unchanged.
 * ``make pnr`` and ``make synth`` of the full design were not run.
