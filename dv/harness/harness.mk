@@ -9,6 +9,7 @@ HARNESS_TOP := msf_fabric_cell_$(HARNESS_PORTS)
 HARNESS_TOP_FILE := rtl/top/$(HARNESS_TOP).sv
 HARNESS_LOG_SUFFIX := $(if $(filter 16,$(HARNESS_PORTS)),,-$(HARNESS_PORTS))
 HARNESS_JOBS ?= 2
+HARNESS_VLT := $(if $(filter 64,$(HARNESS_PORTS)),dv/harness/harness64.vlt)
 HARNESS_SEED ?= 1
 HARNESS_ARGS ?=
 HARNESS_ENABLE_DELAY ?= 2000
@@ -16,11 +17,11 @@ HARNESS_PATTERNS := uniform burst10 burst30 unbalanced hotspot om_flows permutat
 THROUGHPUT_SLOTS ?= 20000
 
 HARNESS_CPP := $(wildcard dv/harness/*.cpp) dv/model/msf_ref_model.cpp
-HARNESS_DEPS := $(HARNESS_CPP) $(wildcard dv/harness/*.h dv/model/*.h) $(wildcard rtl/*.f rtl/*/*.sv)
-HARNESS_VFLAGS := --cc --exe --build --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+HARNESS_DEPS := $(HARNESS_CPP) $(wildcard dv/harness/*.h dv/harness/*.vlt dv/model/*.h) $(wildcard rtl/*.f rtl/*/*.sv)
+HARNESS_VFLAGS := --cc --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                   --x-assign unique --x-initial unique -O2 --build-jobs $(HARNESS_JOBS) --prefix Vfabric \
-                  -CFLAGS "-std=c++20 -DTB_PORTS=$(HARNESS_PORTS) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness" \
-                  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+                  -CFLAGS "-std=c++20 -DTB_PORTS=$(HARNESS_PORTS) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness"
+HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-after-reset harness-rx-errors \
                  harness-backpressure harness-reset harness-credit-cap32 harness-cap-change \
@@ -36,13 +37,18 @@ HARNESS_KNOWN :=
 # Build the fabric model once for every test
 harness-build: $(HARNESS_BIN)
 
+# Verilate first and compile after, so that Verilator's memory (about 13 GB
+# at 64 ports) is free before the compiler starts
 $(HARNESS_BIN): $(HARNESS_DEPS)
 	@echo "harness: building $(HARNESS_TOP) ($(HARNESS_PORTS) ports), log in $(HARNESS_OBJ).log"
 	@mkdir -p $(HARNESS_DIR)
 	@start=$$(date +%s); \
-	$(VERILATOR) $(HARNESS_VFLAGS) -Mdir $(HARNESS_OBJ) -o msf_harness \
+	$(VERILATOR) $(HARNESS_VFLAGS) -Mdir $(HARNESS_OBJ) -o msf_harness $(HARNESS_VLT) \
 	  -f rtl/fabric_cell.f $(HARNESS_TOP_FILE) --top-module $(HARNESS_TOP) $(addprefix $(CURDIR)/,$(HARNESS_CPP)) \
 	  > $(HARNESS_OBJ).log 2>&1 || { tail -40 $(HARNESS_OBJ).log; exit 1; }; \
+	echo "harness: verilated in $$(( $$(date +%s) - start )) s"; \
+	$(MAKE) --no-print-directory -C $(HARNESS_OBJ) -f Vfabric.mk -j $(HARNESS_JOBS) $(HARNESS_OPT) msf_harness \
+	  >> $(HARNESS_OBJ).log 2>&1 || { tail -40 $(HARNESS_OBJ).log; exit 1; }; \
 	echo "harness: built in $$(( $$(date +%s) - start )) s"
 
 # Run one test: name, plusargs, log name (64-port logs end in -64)
@@ -84,11 +90,18 @@ harness-long: $(HARNESS_BIN)
 throughput latency isolation:
 	@$(MAKE) --no-print-directory measure-$@ HARNESS_PORTS=$(MEASURE_PORTS)
 
+# Run the patterns side by side, THROUGHPUT_JOBS at a time
+THROUGHPUT_JOBS ?= 1
+
+throughput-%: $(HARNESS_BIN)
+	@echo "throughput: $*"
+	@$(call harness_run,throughput,+pattern=$* +slots=$(THROUGHPUT_SLOTS),throughput_$*) > /dev/null
+
 measure-throughput: $(HARNESS_BIN)
 	@rm -f $(HARNESS_DIR)/throughput$(HARNESS_LOG_SUFFIX).txt; status=0; \
+	echo $(HARNESS_PATTERNS) | tr ' ' '\n' | \
+	  xargs -P $(THROUGHPUT_JOBS) -I{} $(MAKE) --no-print-directory -o $(HARNESS_BIN) throughput-{} || status=1; \
 	for pattern in $(HARNESS_PATTERNS); do \
-	  echo "throughput: $$pattern"; \
-	  ( $(call harness_run,throughput,+pattern=$$pattern +slots=$(THROUGHPUT_SLOTS),throughput_$$pattern) ) || status=1; \
 	  grep -h "^RESULT" $(HARNESS_DIR)/throughput_$$pattern$(HARNESS_LOG_SUFFIX).log >> $(HARNESS_DIR)/throughput$(HARNESS_LOG_SUFFIX).txt || \
 	    echo "RESULT throughput $$pattern: no result (run failed)" >> $(HARNESS_DIR)/throughput$(HARNESS_LOG_SUFFIX).txt; \
 	done; \

@@ -1,26 +1,54 @@
 #!/usr/bin/env bash
-# Apply each mutant to a copy and run the test that should catch it
+# Mutant runs
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 selected=$root/dv/mutants/ci_tests.txt
 waivers=$root/dv/mutants/waivers.tsv
-out=${1:-$root/build/mutants}
-scope=${2:-ci}
-jobs=${MUTANT_JOBS:-4}
+equiv=$root/dv/mutants/equiv
+out=${1:?usage: run.sh <out> ci|all|proofs | list <scope> | one <id> | check <scope>}
+mode=${2:-ci}
+jobs=${MUTANT_JOBS:-2}
+build_jobs=${MUTANT_BUILD_JOBS:-1}
 limit=${MUTANT_TIMEOUT:-1200}
 
 [ -f "$table" ] || { echo "mutants: $table missing"; exit 1; }
-mkdir -p "$out"
 
-# Run one mutant: id file line kind old new test
+# Print the rows of a scope, longest unit builds first
+rows_of() {
+  local rows
+  rows=$(tail -n +2 "$table")
+  if [ "$1" = ci ]; then
+    [ -f "$selected" ] || { echo "mutants: $selected missing" >&2; return 1; }
+    rows=$(echo "$rows" | awk -F'\t' 'NR == FNR { keep[$1] = 1; next } keep[$7]' "$selected" -)
+  elif [ "$1" != all ]; then
+    echo "mutants: unknown scope $1" >&2
+    return 1
+  fi
+  echo "$rows" | awk -F'\t' '
+    BEGIN {
+      split("unit-ingress_sched unit-om unit-clos_core unit-credit_sched unit-voq_mgr unit-regs", slow, " ")
+      for (i in slow) rank[slow[i]] = i
+    }
+    NF { print (($7 in rank) ? rank[$7] : 9) "\t" $0 }' | sort -s -t$'\t' -k1,1n | cut -f2-
+}
+
+# Run one mutant and record its verdict
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local id=$1
+  local row file line old new test
+  row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
+  if [ -z "$row" ]; then
+    echo "mutants: $id is not in $table"
+    return 1
+  fi
+  IFS=$'\t' read -r id file line _ old new test <<< "$row"
+
   local work=$out/$id
   rm -rf "$work"
   mkdir -p "$work"
-  rsync -a --exclude build --exclude .git "$root/" "$work/src/"
+  rsync -a --exclude /build --exclude .git "$root/" "$work/src/"
 
   # Find the drawn line, following it if edits above have moved it
   line=$(OLD="$old" LINE="$line" python3 - "$work/src/$file" <<'PY'
@@ -32,9 +60,10 @@ print(min(hits, key=lambda hit: abs(hit - at)) if hits else 0)
 PY
 )
   if [ "$line" = 0 ]; then
-    echo "$id GONE $file" > "$work/result"
+    echo "$id GONE $file $test" > "$work/result"
     echo "mutants: $id GONE ($file)"
-    return
+    rm -rf "$work/src"
+    return 0
   fi
 
   # Apply the fault, keeping the indentation
@@ -48,58 +77,95 @@ lines[index] = indent + os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
 
-  # Run the test; only a test that built and then failed is a kill
-  (cd "$work/src" && timeout "$limit" make --no-print-directory BUILD="$work/build" JOBS=2 "$test") \
+  # Run the test alone, outside any calling make's job server
+  local start=$SECONDS
+  (cd "$work/src" && unset MAKEFLAGS MFLAGS MAKELEVEL &&
+    timeout "$limit" make --no-print-directory BUILD="$work/build" JOBS="$build_jobs" "$test") \
     > "$work/log" 2>&1
   local status=$?
+
+  # Only a test that built and then failed is a kill
   local verdict
   if [ $status -eq 124 ]; then
     verdict=TIMEOUT
-  elif ! grep -q ": running" "$work/log"; then
+  elif ! grep -q ": running$" "$work/log"; then
     verdict=NOBUILD
   elif [ $status -ne 0 ]; then
     verdict=KILLED
   else
     verdict=SURVIVED
   fi
+
   echo "$id $verdict $file:$line $test" > "$work/result"
-  echo "mutants: $id $verdict ($test)"
+  echo "mutants: $id $verdict ($test, $((SECONDS - start)) s)"
   rm -rf "$work/build" "$work/src"
 }
-export -f run_one
-export root out limit
 
-# Pick the rows to run
-rows=$(tail -n +2 "$table")
-if [ "$scope" = ci ]; then
-  [ -f "$selected" ] || { echo "mutants: $selected missing"; exit 1; }
-  rows=$(echo "$rows" | awk -F'\t' 'NR==FNR { keep[$1] = 1; next } keep[$7]' "$selected" -)
-fi
-count=$(echo -n "$rows" | grep -c . || true)
-echo "mutants: running $count mutants with $jobs jobs"
-[ "$count" -gt 0 ] || { echo "mutants: nothing selected"; exit 1; }
+waived() {
+  [ -f "$waivers" ] && grep -q "^$1"$'\t' "$waivers"
+}
 
-echo "$rows" | while IFS=$'\t' read -r id file line kind old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+# Check the recorded verdicts of a scope
+check() {
+  local rows count fail=0 killed=0
+  rows=$(rows_of "$1") || return 1
+  count=$(echo -n "$rows" | grep -c .)
+  [ "$count" -gt 0 ] || { echo "mutants: nothing selected"; return 1; }
+  local id result verdict
+  for id in $(echo "$rows" | cut -f1 | sort); do
+    result=$(cat "$out/$id/result" 2>/dev/null || echo "$id MISSING")
+    verdict=$(echo "$result" | awk '{ print $2 }')
+    if [ "$verdict" = KILLED ]; then
+      killed=$((killed + 1))
+    elif [ "$verdict" = SURVIVED ] && waived "$id"; then
+      echo "mutants: $result (waived: $(grep "^$id"$'\t' "$waivers" | cut -f2))"
+    else
+      echo "mutants: $result"
+      fail=1
+    fi
+  done
+  echo "mutants: $killed of $count killed"
+  return $fail
+}
 
-# Summarize
-fail=0
-killed=0
-for id in $(echo "$rows" | cut -f1); do
-  result=$(cat "$out/$id/result" 2>/dev/null || echo "$id MISSING")
-  verdict=$(echo "$result" | awk '{print $2}')
-  case $verdict in
-    KILLED) killed=$((killed + 1)) ;;
-    *)
-      if [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
-        echo "mutants: $result (waived: $(grep "^$id"$'\t' "$waivers" | cut -f2))"
+case $mode in
+  list)
+    rows_of "${3:-ci}" | cut -f1,7
+    ;;
+  one)
+    mkdir -p "$out"
+    run_one "${3:?usage: run.sh <out> one <id>}"
+    ;;
+  check)
+    check "${3:-ci}"
+    ;;
+  ci | all)
+    mkdir -p "$out"
+    rows=$(rows_of "$mode") || exit 1
+    count=$(echo -n "$rows" | grep -c .)
+    echo "mutants: running $count mutants, $jobs at a time"
+    export -f run_one waived
+    export root table waivers equiv out limit build_jobs
+    echo "$rows" | cut -f1 | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+    check "$mode"
+    ;;
+  proofs)
+    # Run every equivalence proof set up for a waived mutant
+    fail=0
+    for proof in "$equiv"/*.eqy; do
+      id=$(basename "$proof" .eqy)
+      echo "mutants: proving $id equivalent"
+      if bash "$equiv/run.sh" "$id" "$out/equiv"; then
+        echo "mutants: $id PROVED"
       else
-        echo "mutants: $result"
+        echo "mutants: $id NOT PROVED"
         fail=1
       fi
-      ;;
-  esac
-done
-echo "mutants: $killed of $count killed"
-exit $fail
+    done
+    exit $fail
+    ;;
+  *)
+    echo "mutants: unknown mode $mode"
+    exit 2
+    ;;
+esac
