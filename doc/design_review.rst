@@ -36,7 +36,7 @@ Findings
        0.24, and every rotation of that family has such a permutation. The
        miss is listed.
      - ``make perf`` (permutation 0.24 of offered, still open);
-       ``make throughput`` (permutation, still open); the visit assertion in
+       ``make throughput`` (permutation 0.69 at 16 ports, still open); the visit assertion in
        ``msf_clos_core`` and ``make unit-clos_core``
    * - D2
      - Letting a cell enter a fuller VOMQ whenever its departure still
@@ -45,7 +45,9 @@ Findings
      - critical
      - Reference hold-down per flow at the port, release slot t + 1 + k q
        from the exact q of the grant; the allocator takes the shortest VOMQ
-       within the chosen class.
+       within the chosen class. A pair with one launchable flow enters only
+       an empty VOMQ, or one of at most one cell when the port has three
+       launchable flows and no pair passes the first rule.
      - ``make perf``; ``make throughput``; ``make unit-slot_alloc``;
        ``make unit-ingress_sched`` (hold check); harness order check
    * - D3
@@ -119,15 +121,17 @@ Findings
      - Leaf modules under about 40,000 cells: the allocator in k slices, the
        VOMQ bank per central point, the OM in a bank-side and a control
        block.
-     - ``make synth`` and ``make pnr`` are *planned*
+     - ``make synth-block`` per block (doc/timing.rst: the allocator slice
+       is about 30,000 cells, the OM bank allocator 125,000, over the
+       budget and listed); ``make synth`` and ``make pnr`` are *planned*
    * - D11
      - Eight sequential emptiest-bank picks take about 10 ns against a
        4.16 ns slot.
      - major
      - Banks ranked from the previous slot's counts, then a find-first chain.
-     - ``make unit-om``; timing in ``make synth`` is *planned*. A generic
-       synthesis of the bank allocator alone gave about 171,000 gates, far
-       over the leaf budget, which is listed.
+     - ``make unit-om``; ``make synth-block BLOCK=msf_om_ctrl`` meets
+       480 MHz by 21 ps with the allocator inside, and the allocator alone
+       misses by 100 ps on its input budget (listed).
    * - D12
      - One VOQ state table would need an enqueue, a launch, a credit update
        and a request update every slot, four read-modify-writes against two.

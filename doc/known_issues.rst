@@ -14,29 +14,32 @@ Targets missed
    * - Item
      - Figure and reason
    * - Throughput of the permutation IP(i,s) to OP((i - s) mod k, s)
-     - 0.45 of offered with drops at 16 ports (``make throughput
-       MEASURE_PORTS=16``), 0.24 in the slot-level model at 64 ports
-       (``make perf``), against 0.99 with no drops. All inputs bound for one
-       OM share one diagonal of central points in a frame, so each VOMQ takes
-       up to k cells at once, and the hold of 1 + k q slots then throttles
-       every single flow. The rotation (s + t + f + i) and the
-       exact-departure rule were tried in the model and lose elsewhere (see
-       the performance model chapter).
-   * - Throughput of ON-OFF bursts of mean 10 and 30, hot spot and diagonal
-     - At 16 ports 0.974, 0.934 and 0.957 of offered for bursts of 10, bursts
-       of 30 and hot spot (``make throughput MEASURE_PORTS=16``); at 64 ports
-       in the model 0.988, 0.964 and 0.926 for bursts of 10, bursts of 30 and
-       diagonal (``make perf``). Bursts of 30 also overflow the reference
-       model's 1,024-cell buffer (review finding D9).
-   * - Hot spot at 16 ports
-     - 0.957 of offered against 0.9996 in the reference model. The outputs
-       sit at their credit cap only 3 to 5 percent of the time, so the cap is
-       not the limit. The cause in the allocator and hold-down path is not
-       found yet.
-   * - Throughput of many flows into one OM at 64 ports
-     - 0.955 in the model (``make perf``). The plane carries one counter per
-       message and meets each OM every k slots, which limits the credit rate
-       per port and OM. The 16-port fabric meets the target.
+     - 0.2391 of offered with 956,249 drops at 64 ports (``make
+       throughput``) and 0.6917 with 93,823 drops at 16 ports (``make
+       throughput MEASURE_PORTS=16``), against 0.99 with no drops.
+       All inputs bound for one OM share one diagonal of central points in a
+       frame, so each VOMQ takes up to k cells at once, and the hold of
+       1 + k q slots then throttles every single flow. The rotations
+       (s + t + f + i) and (s + t + (f xor i)) lift the permutation in the
+       slot-level model to 0.91 and 0.88 at 64 ports but drop the transpose
+       to 0.24 and 0.47, and the exact-departure rule loses elsewhere (see
+       the performance model chapter), so the schedule is unchanged.
+   * - Throughput of ON-OFF bursts of mean 10 and 30
+     - At 64 ports 0.9819 without drops and 0.9280 with 54,330 drops
+       (``make throughput``), against 0.9914 and 0.9789 in the reference
+       model. At 16 ports 0.9844 without drops and 0.9529 with 5,779 drops
+       (``make throughput MEASURE_PORTS=16``), against 0.9890 and 0.9827. Bursts of 30 also overflow the
+       reference model's 1,024-cell buffer (review finding D9). The ports
+       hold their backlog as credited cells at the ingress while a lone flow
+       of a pair waits for a VOMQ of at most one cell.
+   * - Throughput of many flows into one OM and of hot spot at 64 ports
+     - Flows into one OM reach 0.7386 with 327,511 drops and hot spot 0.9894
+       without drops (``make throughput``), against 1.0000 in the reference
+       model. In the slot-level model with four classes, flows into one OM
+       reach 0.47 and the one-class diagonal 0.93 (``make perf``). The plane
+       carries one counter per message and meets each OM every k slots, which
+       limits the credit rate per port and OM. The 16-port fabric meets the
+       target on flows into one OM and on hot spot.
    * - OM bank rows at full size
      - 64 rows per bank cannot be shown sufficient at n = 8. The general
        bound needs 512 rows per bank. The bounded proof finds a failure with
@@ -44,9 +47,16 @@ Targets missed
        proof size (``dv/formal/om_bank``, depth 26 cycles). A write that
        finds no bank is counted as fatal and asserted.
    * - Leaf size of the OM bank allocator
-     - About 171,000 gates in a generic Yosys synthesis at n = 8, against
-       about 40,000 per leaf. The reservation bitmap in flops must move to
-       RAM per output.
+     - 124,705 cells in ASAP7 (``make synth-block BLOCK=msf_om_alloc``)
+       against a leaf budget of about 40,000 cells. The
+       4,096-flop reservation bitmap must move to RAM per output.
+   * - Timing of the OM bank allocator and the OM control block
+     - ``msf_om_alloc`` synthesized alone misses 480 MHz by 100 ps on its
+       input budget from ``free_i`` (``make synth-block BLOCK=msf_om_alloc``).
+       Inside ``msf_om_ctrl`` that input leaves a flop and the block meets
+       the clock, but by only 21 ps on an event-count path that gave 212,
+       88 and 21 ps in three runs. The figures come from synthesis without
+       wires, so layout will take margin away.
 
 Tests failing or not run
 ------------------------
@@ -56,25 +66,31 @@ Tests failing or not run
 
    * - Item
      - Reason
-   * - Top-level harness, lint and elaboration at 64 ports
+   * - Lint and elaboration at 64 ports
      - ``make lint-64`` and ``make elab-64`` were stopped after ten minutes
-       at about 9 GB each without finishing. Verilation of the 64-port
-       harness ran out of memory (signal 9 at about
-       11 GB), because every unit instance has its own index parameter and
-       Verilator elaborates 64 distinct copies. The harness runs the 16-port
-       build in ``make test``. Passing the index as a constant input instead
-       would let the copies share one model.
+       at about 9 GB each without finishing, before the unit indexes became
+       inputs. They have not been run since.
+   * - 64-port top-level set
+     - The 64-port harness builds (``make harness-build HARNESS_PORTS=64``:
+       verilation 18 minutes at 13.4 GB, compilation 10 minutes on six
+       cores) and runs at about 90 cycles per second. Only
+       ``make harness-all-pairs-64`` and the three measurement targets have
+       been run on it, not the rest of the CI set.
    * - CI time
-     - ``.ci/run`` takes well over its ten-minute aim. The 16-port harness
-       build takes about 8 minutes, the OM unit test about 7, and each of
-       the 30 mutants rebuilds its unit test.
-   * - Mutants M04 and M15
-     - Waived as equivalent (``dv/mutants/waivers.tsv``). Each adds a loop
-       pass that writes an index outside its declared range, which the
-       language discards. The argument was not run through eqy.
-   * - Random initial state on seed 2
-     - RAM address assertions fire in the first clock of reset
-       (``harness-rx-errors HARNESS_SEED=2``).
+     - ``.ci/run`` took 2,280 s on two cores of a loaded machine, against
+       its ten-minute aim. The 16-port harness build takes about 1,000 s of
+       it (verilation about 320 s and about 160 MB of generated C++), lint
+       and elaboration about 330 s and 450 s, and the mutants rebuild their
+       unit tests, of which the largest generate 20 to 60 MB of C++.
+   * - Mutants M04, M13, M15 and M21
+     - Survive their unit tests and are waived in ``dv/mutants/waivers.tsv``.
+       M15 is proved equivalent by eqy at a data width of 64 and M13 at the
+       proof size (``make mutant-proofs``, outside CI); the other sizes rest
+       on argument. M04's proof runs out of its 4 GB cap at ``CFG_64``, so
+       it rests on argument. M21 adds reads outside a vector: a simulator
+       reads them as zero or unknown and takes the else branch, so no test
+       can kill it, but eqy treats them as free values and shows the
+       synthesized mutant different.
 
 Not built
 ---------
@@ -93,13 +109,15 @@ Not built
        of review case R3. Until then ``rst_ni`` is the only reset.
    * - Error injection into memory arrays at the top level
      - Later release. Unit testbenches inject errors through the RAM
-       models instead.
+       models instead, so the dropped idle-credited cell of the plane model
+       is covered by ``make unit-ingress_sched`` (idle drop) and
+       ``make unit-credit_sched`` (idle return), not at the top.
    * - ``make coverage`` and ``make formal``
-     - Added once the 64-port fabric runs at the top level. The OM bank
-       proof runs alone (``dv/formal/om_bank/run.sh``).
-   * - ``make synth`` and ``make pnr`` with ASAP7 macros
-     - Not run. No timing or area figure is claimed, so the 480 MHz target
-       is unchecked for every unit.
+     - Not built. The OM bank proof runs alone
+       (``dv/formal/om_bank/run.sh``).
+   * - ``make synth`` and ``make pnr`` of the whole design
+     - Not run. Blocks are synthesized and timed one at a time
+       (``make synth-block``, doc/timing.rst), without wires or layout.
 
 Protocol counterexamples
 ------------------------
@@ -109,17 +127,22 @@ Protocol counterexamples
 
    * - Item
      - Reason
-   * - A dropped cell that rode an idle credit leaks that credit
-     - ``make model`` (counterexample 1). The port returns the credit through
-       the returned counter of its class, but the OM accepts returns only up
-       to granted less returned, so the output's outstanding count stays one
-       too high for good. In the cell build this needs a header error or a
-       queue mismatch on an idle-credited cell. The fix is a return path for
-       idle-credited cells, tested by a directed case of one idle-credited
-       cell with a header error.
    * - A reset of one port's counters breaks the plane
      - ``make model`` (counterexample 2). Per-port reset is not built, and it
        needs the handshake of review case R3.
+   * - A return sent before the idle use it rests on is discarded
+     - ``make model`` (``plane_return_race``). A cell takes an idle credit and
+       is flushed, and the port sends the returned change before the idle
+       used change. The OM sees no room for the return, discards it and
+       counts a plane error, and the next absolute value repairs it. The fix
+       is to send a pending idle used ahead of any returned counter of the
+       same output.
+   * - The return bound wraps after 4,096 cells of one source and output
+     - ``make model`` (``plane_bound_wrap``). The bound is a sum of cumulative
+       12-bit counters, so a legitimate return can be discarded after a wrap
+       and the credit of a flushed cell then leaks for good. The directed
+       test of 4,095 cells on one flow followed by a credit-hold return is
+       planned in doc/verification.rst, not written.
 
 Weaknesses found by reasoning
 -----------------------------
@@ -130,17 +153,24 @@ Weaknesses found by reasoning
    * - Item
      - Reason
    * - Starvation by the second-flow rule
-     - A lone flow whose VOMQs other ports keep non-empty may wait without
-       bound, because the allocator has no age override.
+     - A lone flow whose VOMQs other ports keep deeper than one cell, or a
+       port with fewer than three launchable flows, may wait without bound,
+       because the allocator has no age override.
+   * - Fixed fallback limits in the allocator
+     - The lone-flow fallback limits (a VOMQ of at most one cell, three
+       flows at the port) are constants chosen from the performance model,
+       not registers.
    * - Credit budget per (class, source) in the credit scheduler
      - A budget holds 15 credits. A heavy flow mixed with many light flows
        from one source can wait for its top-up. No test covers it.
    * - Credit scheduler tables without SECDED
      - The copies of the ports' counters are repaired by absolute messages,
        but the allowance and last-sent values are not.
-   * - Credit-hold and idle-return accuracy
-     - The ingress sweep visits each VOQ once every 256 slots, so credits
-       can return up to 256 slots before ``CREDIT_HOLD_TIME``.
-   * - Event counts lost in the ingress OR
-     - The top ORs the receiver's, VOQ manager's and scheduler's events, so
-       two corrections in one cycle count once.
+   * - Return bound of the credit scheduler
+     - The OM accepts a returned change up to grants less returns plus the
+       open idle uses of the source, an upper bound. A faulty port can
+       over-report returns by up to that count, and the output could then
+       issue credits beyond its cap.
+   * - Correction counts at the VOQ manager
+     - Corrections of several words in one cycle are queued in a counter
+       that saturates at 15, so a burst of corrections can be undercounted.

@@ -354,8 +354,10 @@ before it.
 
 A receiver never lets a message move its state beyond what the sender could
 have done. The OM applies a change of returned credits only up to what it
-has granted less what it already counts as returned, and a port applies a
-change of granted credits only up to what it has requested. A change outside
+has granted less what it already counts as returned, plus the idle credits
+the source has used and not yet returned (the credit scheduler chapter gives
+the count), and a port applies a change of granted credits only up
+to what it has requested. A change outside
 that range is discarded and counted as a plane error.
 
 Port side

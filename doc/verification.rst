@@ -66,33 +66,23 @@ compile time, not run time, dominates a test run.
    * - 16 ports
      - about 3 minutes
      - about 5 minutes (8.3 minutes in all)
-     - 1.4 GB
+     - 2.5 GB
      - 1,700 cycles per second at 0.98 load, 2,000 to 2,900 in the
        ``make test`` set
    * - 64 ports
-     - about 13 minutes
-     - not completed (747 files, 1.0 GB of C++)
-     - 11.5 GB in verilation
-     - not measured
+     - about 18 minutes
+     - about 10 minutes with six jobs (915 files, 0.9 GB of C++)
+     - 13.4 GB in verilation
+     - about 90 cycles per second
 
-The 64-port figures come from ``make harness-build HARNESS_PORTS=64
-HARNESS_JOBS=2`` under ``/usr/bin/time -v``, after every unit took its index
-as an input port. Verilation completed but flattened the whole fabric into
-its root module, so no code is shared between the 64 copies of a unit. The
-C++ compile started, with Verilator still resident at 11.3 GB, and finished
-7 of 747 files in about four minutes. Verilator was then stopped by the
-kernel's out-of-memory handler, because other jobs held most of the rest of
-the machine's 23 GB. At that rate the compile needs several hours, so it was
-not continued. An earlier attempt was stopped by the same handler in
-verilation. A third attempt that kept the per-port, per-point and per-OM
-units out of line (Verilator ``no_inline``) reached 13.4 GB after six and a
-half minutes of verilation and was stopped to protect the machine, so that
-setting was not kept. The 64-port model has therefore not been built, and
-``make test`` runs the harness on the 16-port fabric. The testbench C++ has
-been compiled with ``-DTB_PORTS=64`` only as a syntax check, with
-``g++ -fsyntax-only`` against a stub of the model's port list, and has never
-run at 64 ports. These figures depend
-on the RTL and will change with it.
+The build verilates first and compiles after, so that Verilator's memory is
+free before the compiler starts. At 64 ports ``dv/harness/harness64.vlt``
+keeps the units that repeat across ports, central points and OMs as shared
+classes (Verilator ``no_inline``). Flattened, the fabric compiled as a few
+very large files, 7 of 747 in four minutes, which projects to hours. The
+64-port figures come from ``verilator`` under ``/usr/bin/time -v`` and a
+compile with ``HARNESS_JOBS=6``. They depend on the RTL and will change
+with it.
 
 You can pass extra plusargs to every run with ``HARNESS_ARGS``, for example
 ``HARNESS_ARGS=+enable_delay=2000`` to write ``CTRL.ENABLE`` 2,000 cycles
@@ -400,71 +390,99 @@ kept in ``build/verif/throughput.txt`` (``throughput-64.txt`` at 64 ports).
 Results
 ~~~~~~~
 
-The 64-port model has not been built (see Builds), so no figure below is a
-64-port figure. The 16-port figures were measured on the RTL in which every
-unit takes its index as an input, seed 1, with ``CTRL.ENABLE`` written 2,000
-cycles after reset and taking effect when ``STATUS.INIT_DONE`` sets. The 16-port patterns are scaled as described in
-Traffic patterns (hot spot to (src + 8) mod 16, permutation over 4 x 4
-modules).
+The figures were measured with seed 1, with ``CTRL.ENABLE`` written 2,000
+cycles after reset and taking effect when ``STATUS.INIT_DONE`` sets. The
+64-port figures come from the targets as written (``MEASURE_PORTS=64``) and
+the 16-port figures from the same targets with ``MEASURE_PORTS=16``. The
+16-port patterns are scaled as described in Traffic patterns (hot spot to
+(src + 8) mod 16, permutation over 4 x 4 modules). The model columns give
+the reference model on the same traffic.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Target
+     - Fabric, 64 ports
+     - Model, 64 ports
      - Fabric, 16 ports
-     - Reference model
+     - Model, 16 ports
      - Measured by
    * - uniform, delivered / offered
      - 0.99, no drops
+     - 0.9999, no drops (met)
+     - 0.9998
      - 1.0000, no drops (met)
-     - 1.0001, no drops
-     - ``make throughput MEASURE_PORTS=16``
+     - 1.0001
+     - ``make throughput``
    * - ON-OFF burst 10
      - 0.99, no drops
+     - 0.9819, no drops (miss)
+     - 0.9914
      - 0.9844, no drops (miss)
-     - 0.9890, no drops
-     - ``make throughput MEASURE_PORTS=16``
+     - 0.9890
+     - ``make throughput``
    * - ON-OFF burst 30
      - 0.99, no drops
+     - 0.9280, 54,330 drops (miss)
+     - 0.9789, 829 drops
      - 0.9529, 5,779 drops (miss)
      - 0.9827, 31 drops
-     - ``make throughput MEASURE_PORTS=16``
+     - ``make throughput``
    * - unbalanced 0.6
      - 0.99, no drops
      - 1.0002, no drops (met)
-     - 1.0001, no drops
-     - ``make throughput MEASURE_PORTS=16``
+     - 1.0000
+     - 1.0002, no drops (met)
+     - 1.0001
+     - ``make throughput``
    * - hot spot
      - 0.99, no drops
+     - 0.9894, no drops (miss)
+     - 1.0000
      - 0.9971, no drops (met)
-     - 0.9997, no drops
-     - ``make throughput MEASURE_PORTS=16``
+     - 0.9997
+     - ``make throughput``
    * - flows into one OM
      - 0.99, no drops
+     - 0.7386, 327,511 drops (miss)
+     - 1.0000
      - 1.0000, no drops (met)
-     - 0.9998, no drops
-     - ``make throughput MEASURE_PORTS=16``
+     - 0.9998
+     - ``make throughput``
    * - permutation of finding D1
      - 0.99, no drops
+     - 0.2391, 956,249 drops (miss)
+     - 1.0000
      - 0.6917, 93,823 drops (miss)
-     - 1.0000, no drops
-     - ``make throughput MEASURE_PORTS=16``
+     - 1.0000
+     - ``make throughput``
    * - zero-load latency, idle credits
      - at most 80 cycles
+     - 48 to 62, mean 55.0 (met)
+     - 2
      - 47 to 54, mean 51.5 (met)
      - 2
-     - ``make latency MEASURE_PORTS=16``
+     - ``make latency``
    * - zero-load latency after 1,200 quiet slots
      - at most 80 cycles
+     - 48 to 62, mean 55.6 (met)
+     - 2
      - 48 to 54, mean 51.1 (met)
      - 2
-     - ``make latency MEASURE_PORTS=16``
+     - ``make latency``
    * - isolation, background mean delay
      - within 10%, no background loss
+     - ISO64
+     - ISO64MODEL
      - 70.85 to 71.07 cycles, ratio 1.003, no loss (met)
      - 2.40 to 2.40 cycles
-     - ``make isolation MEASURE_PORTS=16``
+     - ``make isolation``
+
+``make harness-all-pairs-64`` passes: two cells of each of the 16,384
+(source, output, class) flows of the 64-port fabric arrive in order, exactly
+once, at their own ports (13,664 cycles in 152 s). The rest of the CI set
+has not been run at 64 ports.
 
 Every run reconciles every accepted cell with the drop counters, and the
 voids sent equal the voids discarded. The delivered / offered figures count
@@ -480,17 +498,52 @@ Known issues
 
    * - Issue
      - Seen in
-   * - RAM address assertions fire in the first clock of reset with random
-       initial state on seed 2
-     - ``harness-rx-errors HARNESS_SEED=2``
-   * - the permutation of finding D1 runs at 0.69 of offered with
-       threshold and buffer-full drops at 16 ports
+   * - the permutation of finding D1 runs at 0.69 of offered at 16 ports
+       and 0.24 at 64 ports, with threshold drops
      - ``make throughput``
    * - throughput misses on ON-OFF bursts of 10 and 30 at 16 ports
      - ``make throughput MEASURE_PORTS=16``
-   * - the 64-port model needs 11.5 GB to verilate and several hours to
-       compile (see Builds), so the 64-port figures are not measured
-     - ``make throughput``, ``make latency``, ``make isolation``
+   * - throughput misses at 64 ports on hot spot, flows into one OM, ON-OFF
+       bursts and the permutation
+     - ``make throughput``
+
+Mutants
+-------
+
+The table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, drawn
+once by ``dv/mutants/draw.py`` across the units, half in control logic, each
+with the unit test that should catch it. ``make mutants`` applies each row
+to a copy of the tree, never to the product, and runs that test once the
+unmutated unit test has passed. A mutant is killed only when its test builds
+and then fails, by a check, an assertion or the testbench's cycle watchdog.
+A build error, a wall-clock time-out or a line that can no longer be found
+fails the run. A survivor fails it too, unless ``dv/mutants/waivers.tsv``
+lists it with its reason.
+
+.. list-table:: Waived mutants
+   :header-rows: 1
+
+   * - Mutant
+     - Reason
+   * - M04 (``msf_clos_core``)
+     - The added loop pass writes a table index outside the declared table,
+       which is discarded. Argued only: eqy ran out of its 4 GB cap at
+       ``CFG_64``.
+   * - M13 (``msf_stats``)
+     - The added loop pass reads an OM event row that does not exist and
+       writes increments for which no counter exists. Proved by eqy at the
+       proof size only.
+   * - M15 (``msf_secded_dec``)
+     - The added generate pass assigns a syndrome bit outside the declared
+       vector. Proved by eqy at a data width of 64.
+   * - M21 (``msf_regs``)
+     - The added loop passes read bits outside a vector. A simulator reads
+       them as zero or unknown and takes the else branch, so no test can
+       kill the mutant, but eqy treats them as free values and shows the
+       synthesized mutant different.
+
+``make mutant-proofs`` runs the eqy proofs outside CI
+(``dv/mutants/equiv/run.sh``, each under a 4 GB and 900 s cap).
 
 Planned tests for later builds
 ------------------------------

@@ -48,11 +48,18 @@ Verilator 5.052, Yosys with `read_slang`, and slang must be on `PATH`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the 16-port build |
 | `make lint-64`, `make elab-64` | the same checks on the 64-port build, outside CI; neither has completed on this machine (see doc/known_issues.rst) |
-| `make test` | unit testbenches and the short top-level set |
+| `make test` | unit testbenches and the short top-level set on the 16-port build |
 | `make elab` | Yosys elaboration of the 16-port build; fails on latches, loops, undriven or multiply driven nets |
-| `make mutants` | the mutant rows of units whose own tests pass |
+| `make mutants` | the mutant rows of units whose own tests pass (`make mutant-M07` runs one) |
+| `make mutant-proofs` | eqy proofs of the waived mutants (outside CI) |
+| `make harness-all-pairs-64` | every (source, output, class) flow of the 64-port fabric, in order and exactly once (outside CI) |
+| `make latency`, `make isolation`, `make throughput` | the requirement figures, at 64 ports unless `MEASURE_PORTS=16` |
 | `make model` | the two Murphi protocol models (outside CI) |
-| `make perf` | the slot-level performance model (outside CI) |
+| `make perf`, `make perf-rtl` | the slot-level performance model, and the probed 16-port RTL (outside CI) |
+| `make synth-block BLOCK=name` | synthesis and timing of one block on ASAP7 (outside CI, doc/timing.rst) |
+
+Unit, harness and mutant builds share compiled objects through ccache
+when it is installed, in `build/ccache`.
 
 ## Features
 
@@ -73,26 +80,36 @@ Verilator 5.052, Yosys with `read_slang`, and slang must be on `PATH`.
 
 ## Measured results
 
-All top-level figures are from the 16-port build, seed 1, 20,000 slots after
-warm-up at 0.98 load for throughput. The 64-port harness does
-not fit this machine's memory (see doc/known_issues.rst).
+Top-level figures are measured on the 64-port fabric and on the 16-port
+build, seed 1, with 20,000 slots after warm-up at 0.98 load for throughput,
+each beside the reference model's figure on the same traffic. The 64-port
+figures come from the default `MEASURE_PORTS=64`; add `THROUGHPUT_JOBS=7`
+to run the patterns side by side.
 
-| Figure | Target | Result | Measured by |
-|---|---|---|---|
-| zero-load latency, idle credits in place | at most 80 cycles | 47 to 54 cycles | `make latency MEASURE_PORTS=16` |
-| zero-load latency after a quiet period | at most 80 cycles | 48 to 54 cycles | `make latency MEASURE_PORTS=16` |
-| isolation, background mean delay | within 10% | 70.70 to 70.89 cycles, ratio 1.003, no loss | `make isolation MEASURE_PORTS=16` |
-| throughput, uniform 0.98 | within 1%, no drops | 1.0001, no drops | `make throughput MEASURE_PORTS=16` |
-| throughput, diagonal 0.6 | within 1%, no drops | 1.0002, no drops | `make throughput MEASURE_PORTS=16` |
-| throughput, flows into one OM | within 1%, no drops | 1.0000, no drops | `make throughput MEASURE_PORTS=16` |
-| throughput, ON-OFF bursts of 10 | within 1%, no drops | 0.9745, no drops (miss; reference model 0.9890) | `make throughput MEASURE_PORTS=16` |
-| throughput, ON-OFF bursts of 30 | within 1%, no drops | 0.9338, 12,098 drops (miss; reference model 0.9827, 31 drops) | `make throughput MEASURE_PORTS=16` |
-| throughput, hot spot | within 1%, no drops | 0.9569, 3,482 drops (miss; reference model 0.9997) | `make throughput MEASURE_PORTS=16` |
-| throughput, permutation of review finding D1 | within 1%, no drops | 0.4463, 173,714 drops (miss; reference model 1.0000) | `make throughput MEASURE_PORTS=16` |
+| Figure | Target | 64 ports | 16 ports | Measured by |
+|---|---|---|---|---|
+| zero-load latency, idle credits in place | at most 80 cycles | 48 to 62 cycles | 47 to 54 cycles | `make latency` |
+| zero-load latency after a quiet period | at most 80 cycles | 48 to 62 cycles | 48 to 54 cycles | `make latency` |
+| isolation, background mean delay | within 10% | ISO64 | 70.85 to 71.07 cycles, ratio 1.003, no loss | `make isolation` |
+| throughput, uniform 0.98 | within 1%, no drops | 0.9999, no drops | 1.0000, no drops | `make throughput` |
+| throughput, diagonal 0.6 | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
+| throughput, hot spot | within 1%, no drops | 0.9894, no drops (miss; model 1.0000) | 0.9971, no drops (model 0.9997) | `make throughput` |
+| throughput, flows into one OM | within 1%, no drops | 0.7386, 327,511 drops (miss; model 1.0000) | 1.0000, no drops | `make throughput` |
+| throughput, ON-OFF bursts of 10 | within 1%, no drops | 0.9819, no drops (miss; model 0.9914) | 0.9844, no drops (miss; model 0.9890) | `make throughput` |
+| throughput, ON-OFF bursts of 30 | within 1%, no drops | 0.9280, 54,330 drops (miss; model 0.9789, 829 drops) | 0.9529, 5,779 drops (miss; model 0.9827, 31 drops) | `make throughput` |
+| throughput, permutation of review finding D1 | within 1%, no drops | 0.2391, 956,249 drops (miss; model 1.0000) | 0.6917, 93,823 drops (miss; model 1.0000) | `make throughput` |
 
-The slot-level model (`make perf`) gives the 64-port figures of the same
-patterns in doc/perf_model.rst. Synthesis and layout have not been run, so
-no clock or area figure is claimed.
+`make harness-all-pairs-64` sends two cells of every (source, output, class)
+flow of the 64-port fabric, 16,384 flows, and passes: every cell arrives in
+order, exactly once, at its own port. The 64-port model takes about 18
+minutes and 13.4 GB to verilate and runs at about 90 cycles per second, so
+the CI set runs on the 16-port build.
+
+The slot-level model (`make perf`) gives the same patterns in
+doc/perf_model.rst. Blocks are synthesized and timed one at a time on ASAP7
+(`make synth-block`, doc/timing.rst): every block timed meets 480 MHz at the
+slow corner except the OM bank allocator on its own input budget, without
+wires or layout. Full synthesis and layout have not been run.
 
 ## Status
 
