@@ -473,8 +473,8 @@ the reference model on the same traffic.
      - ``make latency``
    * - isolation, background mean delay
      - within 10%, no background loss
-     - ISO64
-     - ISO64MODEL
+     - 75.34 to 75.48 cycles, ratio 1.002, no loss (met)
+     - 2.82 to 2.82 cycles
      - 70.85 to 71.07 cycles, ratio 1.003, no loss (met)
      - 2.40 to 2.40 cycles
      - ``make isolation``

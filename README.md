@@ -90,7 +90,7 @@ to run the patterns side by side.
 |---|---|---|---|---|
 | zero-load latency, idle credits in place | at most 80 cycles | 48 to 62 cycles | 47 to 54 cycles | `make latency` |
 | zero-load latency after a quiet period | at most 80 cycles | 48 to 62 cycles | 48 to 54 cycles | `make latency` |
-| isolation, background mean delay | within 10% | ISO64 | 70.85 to 71.07 cycles, ratio 1.003, no loss | `make isolation` |
+| isolation, background mean delay | within 10% | 75.34 to 75.48 cycles, ratio 1.002, no loss | 70.85 to 71.07 cycles, ratio 1.003, no loss | `make isolation` |
 | throughput, uniform 0.98 | within 1%, no drops | 0.9999, no drops | 1.0000, no drops | `make throughput` |
 | throughput, diagonal 0.6 | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
 | throughput, hot spot | within 1%, no drops | 0.9894, no drops (miss; model 1.0000) | 0.9971, no drops (model 0.9997) | `make throughput` |
