@@ -67,9 +67,12 @@ Tests failing or not run
    * - Item
      - Reason
    * - Lint and elaboration at 64 ports
-     - ``make lint-64`` and ``make elab-64`` were stopped after ten minutes
-       at about 9 GB each without finishing, before the unit indexes became
-       inputs. They have not been run since.
+     - ``make lint-64`` ran out of a 14.5 GB address-space limit after
+       267 s, with the unit indexes as inputs, and has not completed. Before
+       it stopped it reported one warning (a hidden loop variable in
+       ``msf_om_ctrl``), which was fixed; the block alone then lints clean at
+       ``CFG_64``. ``make elab-64`` was stopped after ten minutes at about
+       9 GB before the indexes became inputs and has not been run since.
    * - 64-port top-level set
      - The 64-port harness builds (``make harness-build HARNESS_PORTS=64``:
        verilation 18 minutes at 13.4 GB, compilation 10 minutes on six

@@ -89,12 +89,12 @@ module msf_om_ctrl
   // Add up lane flags in a balanced tree
   function automatic logic [RANK_W-1:0] count_lanes(input logic [LANES-1:0] flags);
     logic [LANES-1:0][RANK_W-1:0] sum;
-    for (int a = 0; a < LANES; a++) begin
-      sum[a] = RANK_W'(flags[a]);
+    for (int lane = 0; lane < LANES; lane++) begin
+      sum[lane] = RANK_W'(flags[lane]);
     end
     for (int span = 1; span < LANES; span = span * 2) begin
-      for (int a = 0; a + span < LANES; a = a + 2 * span) begin
-        sum[a] = sum[a] + sum[a+span];
+      for (int lane = 0; lane + span < LANES; lane = lane + 2 * span) begin
+        sum[lane] = sum[lane] + sum[lane+span];
       end
     end
     return sum[0];
