@@ -80,11 +80,13 @@ Tests failing or not run
        ``make harness-all-pairs-64`` and the three measurement targets have
        been run on it, not the rest of the CI set.
    * - CI time
-     - ``.ci/run`` took 2,280 s on two cores of a loaded machine, against
-       its ten-minute aim. The 16-port harness build takes about 1,000 s of
-       it (verilation about 320 s and about 160 MB of generated C++), lint
-       and elaboration about 330 s and 450 s, and the mutants rebuild their
-       unit tests, of which the largest generate 20 to 60 MB of C++.
+     - ``.ci/run`` passed in 1,553 s on a fresh clone with an empty HOME,
+       held to two cores, against its ten-minute aim. The 16-port harness
+       build takes 1,035 s of it (verilation 301 s and about 160 MB of
+       generated C++), and the unit builds 48 to 436 s each
+       (``unit-credit_sched`` the longest), with every mutant rebuilding its
+       unit test through the compiler cache. Shortening it needs smaller
+       generated code from the large unrolled blocks.
    * - Mutants M04, M13, M15 and M21
      - Survive their unit tests and are waived in ``dv/mutants/waivers.tsv``.
        M15 is proved equivalent by eqy at a data width of 64 and M13 at the

@@ -42,6 +42,8 @@ make -j4 JOBS=2 ci
 
 which runs `make lint`, `make test`, `make elab` and `make mutants`.
 `.ci/run` installs the packages it needs and then runs the same command.
+On two cores it passes in about 26 minutes, over its ten-minute aim
+(doc/known_issues.rst).
 Verilator 5.052, Yosys with `read_slang`, and slang must be on `PATH`.
 
 | Target | What it runs |
