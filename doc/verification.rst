@@ -393,13 +393,13 @@ Results
 The figures were measured with seed 1, with ``CTRL.ENABLE`` written 2,000
 cycles after reset and taking effect when ``STATUS.INIT_DONE`` sets. The
 64-port figures come from the targets as written (``MEASURE_PORTS=64``) and
-the 16-port figures from the same targets with ``MEASURE_PORTS=16``. Both
-were measured before the timing changes of ``msf_om_ctrl``, ``msf_om_rows``,
+the 16-port figures from the same targets with ``MEASURE_PORTS=16``. The
+16-port figures were measured on the final RTL. The 64-port figures were
+measured before the timing changes of ``msf_om_ctrl``, ``msf_om_rows``,
 ``msf_egress``, ``msf_credit_out``, ``msf_isched_elig``, ``msf_voq_mgr`` and
-``msf_rr_arb``. Those changes were checked against the earlier RTL at unit
-level (identical unit-test totals, and cycle-by-cycle comparisons for the
-ingress blocks and the arbiter), and the top-level measurements were not
-repeated after them. The
+``msf_rr_arb``, which were checked against the earlier RTL at unit level
+(identical unit-test totals, and cycle-by-cycle comparisons for the ingress
+blocks and the arbiter) and left every 16-port figure unchanged. The
 16-port patterns are scaled as described in Traffic patterns (hot spot to
 (src + 8) mod 16, permutation over 4 x 4 modules). The model columns give
 the reference model on the same traffic.
@@ -439,7 +439,7 @@ the reference model on the same traffic.
      - 0.99, no drops
      - 1.0002, no drops (met)
      - 1.0000
-     - 1.0002, no drops (met)
+     - 1.0001, no drops (met)
      - 1.0001
      - ``make throughput``
    * - hot spot

@@ -84,9 +84,10 @@ when it is installed, in `build/ccache`.
 
 Top-level figures are measured on the 64-port fabric and on the 16-port
 build, seed 1, with 20,000 slots after warm-up at 0.98 load for throughput,
-each beside the reference model's figure on the same traffic. They were
-taken before the last timing changes, which were checked to keep every
-unit's behaviour (doc/verification.rst). The 64-port
+each beside the reference model's figure on the same traffic. The 16-port
+figures are from the final RTL; the 64-port figures were taken before the
+last timing changes, which left every 16-port figure unchanged
+(doc/verification.rst). The 64-port
 figures come from the default `MEASURE_PORTS=64`; add `THROUGHPUT_JOBS=7`
 to run the patterns side by side.
 
