@@ -74,11 +74,16 @@ Tests failing or not run
        ``CFG_64``. ``make elab-64`` was stopped after ten minutes at about
        9 GB before the indexes became inputs and has not been run since.
    * - 64-port top-level set
-     - The 64-port harness builds (``make harness-build HARNESS_PORTS=64``:
-       verilation 18 minutes at 13.4 GB, compilation 10 minutes on six
-       cores) and runs at about 90 cycles per second. Only
-       ``make harness-all-pairs-64`` and the three measurement targets have
-       been run on it, not the rest of the CI set.
+     - ``make harness-all-pairs-64`` and the three measurement targets were
+       run on the 64-port model of the RTL before the last timing changes
+       (verilation 18 minutes at 13.4 GB, compilation 10 minutes on six
+       cores, about 90 cycles per second). On the final RTL the model
+       generates 1.8 GB of C++, 0.84 GB of it for the ingress scheduler, and
+       its compile had finished 13 of about 1,450 files after 15 minutes on
+       five cores, so it was stopped. The final RTL has therefore not run at
+       64 ports; its timing changes were checked at unit level and left
+       every 16-port figure unchanged. The rest of the CI set has not been
+       run at 64 ports.
    * - CI time
      - ``.ci/run`` passed in 1,553 s on a fresh clone with an empty HOME,
        held to two cores, against its ten-minute aim. The 16-port harness

@@ -69,11 +69,17 @@ compile time, not run time, dominates a test run.
      - 2.5 GB
      - 1,700 cycles per second at 0.98 load, 2,000 to 2,900 in the
        ``make test`` set
-   * - 64 ports
+   * - 64 ports, before the timing changes
      - about 18 minutes
      - about 10 minutes with six jobs (915 files, 0.9 GB of C++)
      - 13.4 GB in verilation
      - about 90 cycles per second
+   * - 64 ports, final RTL
+     - about 22 minutes
+     - not finished: 13 of about 1,450 files in 15 minutes with five jobs
+       (1.8 GB of C++, 0.84 GB of it ``msf_ingress_sched``)
+     - 13.4 GB in verilation, about 3 GB per compiler job
+     - not measured
 
 The build verilates first and compiles after, so that Verilator's memory is
 free before the compiler starts. At 64 ports ``dv/harness/harness64.vlt``
@@ -81,8 +87,10 @@ keeps the units that repeat across ports, central points and OMs as shared
 classes (Verilator ``no_inline``). Flattened, the fabric compiled as a few
 very large files, 7 of 747 in four minutes, which projects to hours. The
 64-port figures come from ``verilator`` under ``/usr/bin/time -v`` and a
-compile with ``HARNESS_JOBS=6``. They depend on the RTL and will change
-with it.
+compile with ``HARNESS_JOBS=6``. They depend on the RTL and change with
+it: the per-VOQ count step that closed timing in ``msf_isched_elig`` made
+Verilator's code for the ingress scheduler about 2.6 times larger, and the
+64-port model of the final RTL did not compile in the time available.
 
 You can pass extra plusargs to every run with ``HARNESS_ARGS``, for example
 ``HARNESS_ARGS=+enable_delay=2000`` to write ``CTRL.ENABLE`` 2,000 cycles
