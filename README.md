@@ -106,9 +106,10 @@ to run the patterns side by side.
 
 `make harness-all-pairs-64` sends two cells of every (source, output, class)
 flow of the 64-port fabric, 16,384 flows, and passes: every cell arrives in
-order, exactly once, at its own port. The 64-port model takes about 18
-minutes and 13.4 GB to verilate and runs at about 90 cycles per second, so
-the CI set runs on the 16-port build.
+order, exactly once, at its own port. That model took about 18 minutes and
+13.4 GB to verilate and ran at about 90 cycles per second, so the CI set runs
+on the 16-port build. The 64-port model of the final RTL generates 1.8 GB of
+C++ and did not compile in the time available (doc/known_issues.rst).
 
 The slot-level model (`make perf`) gives the same patterns in
 doc/perf_model.rst. Blocks are synthesized and timed one at a time on ASAP7
