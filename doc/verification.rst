@@ -316,11 +316,81 @@ does not fail the target. Remove it from the list once it passes.
      - random cells at 0.7 with 3% receiver errors, egress ready 0.9,
        ingress gaps 0.02
      - as the scoreboard
+   * - ``harness-vomq-race``
+     - yes
+     - the inputs of IM 1 send class 1 at 0.5 to outputs 4 and 5; every input
+       adds 0.3 to the outputs of OM 1 in bursts of 60 slots with gaps of 40,
+       for 12 rounds
+     - every tagged cell delivered exactly once, no drops
+   * - ``harness-slot-wrap``
+     - yes
+     - six bursts of 400 slots at 0.5 from every input to the outputs of
+       OM 2, each placed around one wrap of the slot counter (see below)
+     - every cell delivered exactly once, no drops, and in every step at
+       least one cell accepted before the wrap and delivered after it with a
+       delay of 200 cycles or more
+   * - ``harness-resync-race``
+     - yes
+     - uniform 0.75 plus 0.05 to OM 3 from every input, for 1,500 slots at
+       each ``RESYNC_INTERVAL`` of 1, 2, 3 and 0; then ``CREDIT_CAP`` 1, one
+       cell per (input, output), and 12 cells to every output from four
+       inputs
+     - every cell delivered exactly once, no plane errors, and at cap 1 no
+       two deliveries at one output closer than 24 cycles
    * - ``harness-long``
      - no
      - ``harness-random`` on three more seeds, long backpressure, random and
        reset runs
      - as the tests it runs
+
+Corner cases of the first release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The last three tests of the table aim at the corner cases that the
+requirements name for the cell build. Every flow in them is checked for
+order and exactly-once delivery by the scoreboard, and every run ends with
+the statistics reconciliation, so a plane error, a header drop, a void that
+is not discarded or a congestion drop fails it.
+
+``harness-vomq-race`` makes grants and departures meet on the VOMQs of one
+OM while the allocator's decisions and the grants with their q are still in
+flight. Every input feeds every central point in turn, so several inputs
+reach each VOMQ(r,p,1), and the bursts make the occupancy rise and fall.
+The checked flows start in IM 1, whose cells enter VOMQ(r,p,1) in its own
+service slot. A q returned stale by even one cell shortens a hold, and the
+next cell of the flow then overtakes its predecessor, which the order check
+reports. A VOMQ pushed past its depth stops the run on an RTL assertion.
+
+``harness-slot-wrap`` places the held cells of many flows across the wrap
+of the 10-bit slot counter. The counter shows slot 0, phase 0, in the first
+cycle out of reset, which is two clock edges after ``rst_ni`` rises, so
+slot 0 returns every 2,048 cycles after that cycle. The first wrap falls
+where the table clear of 2,048 cycles ends and ``CTRL.ENABLE`` takes
+effect, so the test uses the second, fourth and later wraps. Grants are
+decided up to ``ALLOC_AHEAD`` slots and holds are evaluated up to
+``RPT_AHEAD`` slots ahead of the real slot, and a hold lasts up to
+1 + 31 k slots, so a burst starts a fixed lead before the wrap and the lead
+is swept from 100 to 1,300 cycles in six steps, one every second wrap. The
+wrap then falls early in a burst, late in it, and in the backlog behind it,
+whatever the exact offset of the holds. Every port has 16 flows for OM 2,
+so by the hold rule the ports keep launching until holds of 1 + k q slots
+bring their total rate down to the k cells per slot that the VOMQs of OM 2
+serve, which is near q = 16. The check that a cell was in the fabric across the
+wrap with a long delay shows that the stimulus reached the wrap. It does not
+observe a hold directly, because the ports show no VOMQ occupancy.
+
+``harness-resync-race`` sends absolute plane messages at the shortest
+intervals while requests and credits run at high rates, so absolute values
+cross increments on every lane. It then lowers ``CREDIT_CAP`` to 1, where no
+idle credits are parked, spends the idle credits parked before, and sends
+12 cells to every output. A credit lost in the race leaves its output at the
+cap, so its probe cells are never delivered. A credit gained in the race
+lets an output start two cells in one credit loop. The loop is at least
+about 14 slots from ``LANE_LAT``, ``RPT_AHEAD``, ``VOMQ_IN_OFS`` and
+``OM_IN_OFS``, so two deliveries at one output closer than 24 cycles fail
+the test. The check catches a gained credit when it shortens a gap below
+that bound, which it does when two credits leave an idle output in
+consecutive slots, but not every gain.
 
 Cover points
 ~~~~~~~~~~~~

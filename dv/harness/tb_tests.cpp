@@ -95,6 +95,196 @@ Rate measure(const Env& env, Window window, Select select) {
 }
 
 
+// Select the ports of one module
+uint64_t module_ports(int module) { return ((1ULL << kModule) - 1) << (module * kModule); }
+
+// Cycle in which the slot counter shows slot 0 after the given number of wraps. The counter
+// starts at slot 0, phase 0 in the first cycle out of reset, which power_on ends on.
+constexpr int kSlotCount = 1024;
+int64_t wrap_cycle(int64_t reset_end, int wraps) { return reset_end + int64_t{2} * kSlotCount * wraps; }
+
+// Count the tagged cells sent, delivered and out of the scoreboard's order
+bool check_tagged(Env& env, uint8_t tag, const char* what) {
+  int64_t sent = 0;
+  int64_t delivered = 0;
+  for (const auto& cell : env.cells) {
+    if (cell.epoch != env.epoch || cell.tag != tag) continue;
+    sent++;
+    if (cell.state == State::Delivered) delivered++;
+  }
+  env.note("%s: %lld sent, %lld delivered", what, static_cast<long long>(sent), static_cast<long long>(delivered));
+  if (sent == 0) env.error(std::string(what) + ": no cells were sent");
+  if (delivered != sent) env.error(std::string(what) + ": not every cell was delivered exactly once");
+  return delivered == sent;
+}
+
+bool test_vomq_race(Env& env, const Args& args) {
+  const int64_t rounds = args.num("rounds", 12);
+  const int64_t on_slots = args.num("on", 60);
+  const int64_t off_slots = args.num("off", 40);
+  start(env);
+
+  // Aim every input at the outputs of one OM. The checked flows start in the IM of the same
+  // index, whose cells reach VOMQ(r,p,J) in its own service slot.
+  constexpr int kOm = 1 % kModule;
+  const int checked_out = kOm * kModule;
+  const double load = args.real("load", 0.3);
+  bool loaded = false;
+  env.set_generator([&env, &loaded, checked_out, load](int64_t) {
+    for (int src = 0; src < kPorts; ++src) {
+      const bool checked = ((module_ports(kOm) >> src) & 1) != 0;
+      if (checked && env.rng.chance(0.5)) {
+        env.send(src, tuser_of(checked_out + (src % kModule == 0), 1), Kind::Good, 1);
+        continue;
+      }
+      if (loaded && env.rng.chance(load))
+        env.send(src, tuser_of(kOm * kModule + env.rng.below(kModule), env.rng.below(kClasses)), Kind::Good, 2);
+    }
+  });
+  env.note("inputs of IM %d send class 1 to outputs %d and %d at 0.5; every input adds %.2f to OM %d in bursts of "
+           "%lld slots with %lld-slot gaps, %lld rounds", kOm, checked_out, checked_out + 1, load, kOm,
+           static_cast<long long>(on_slots), static_cast<long long>(off_slots), static_cast<long long>(rounds));
+  for (int64_t round = 0; round < rounds; ++round) {
+    loaded = true;
+    env.run_slots(on_slots);
+    loaded = false;
+    env.run_slots(off_slots);
+    if ((round + 1) % 4 == 0)
+      env.note("  round %lld, %lld delivered, %zu queued at the testbench", static_cast<long long>(round + 1),
+               static_cast<long long>(env.delivered_total), env.queued_total());
+  }
+  finish(env, false, 6000);
+  check_tagged(env, 1, "checked flows");
+  check_tagged(env, 2, "load on the OM");
+  return true;
+}
+
+bool test_slot_wrap(Env& env, const Args& args) {
+  const int steps = static_cast<int>(args.num("steps", 6));
+  const int64_t burst = args.num("burst", 400);
+  const int64_t first_lead = args.num("first_lead", 100);
+  const int64_t last_lead = args.num("last_lead", 1300);
+  env.power_on();
+  const int64_t reset_end = env.cycle();
+  env.enable();
+
+  // Load one OM from every input so that its VOMQs run deep, and check every flow's order
+  constexpr int kOm = 2 % kModule;
+  const double load = args.real("load", 0.5);
+  bool loaded = false;
+  env.set_generator([&env, &loaded, load](int64_t) {
+    if (!loaded) return;
+    for (int src = 0; src < kPorts; ++src)
+      if (env.rng.chance(load))
+        env.send(src, tuser_of(kOm * kModule + env.rng.below(kModule), env.rng.below(kClasses)), Kind::Good, 1);
+  });
+
+  // Sweep the wrap over the burst and the backlog behind it, one step every second wrap
+  bool reached = true;
+  for (int step = 0; step < steps; ++step) {
+    const int64_t wrap = wrap_cycle(reset_end, 2 + 2 * step);
+    const int64_t lead = steps > 1 ? first_lead + (last_lead - first_lead) * step / (steps - 1) : first_lead;
+    const int64_t begin = wrap - lead;
+    if (env.cycle() > begin) throw Fatal("slot wrap sweep fell behind the slot counter");
+    env.run_cycles(begin - env.cycle());
+    env.note("step %d: burst of %lld slots at %.2f to OM %d starts %lld cycles before the wrap at cycle %lld", step,
+             static_cast<long long>(burst), load, kOm, static_cast<long long>(lead), static_cast<long long>(wrap));
+    loaded = true;
+    env.run_slots(burst);
+    loaded = false;
+
+    // Check that cells were queued in the fabric across the wrap
+    const int64_t settle = std::max<int64_t>(wrap + 2000, env.cycle()) - env.cycle();
+    env.run_cycles(settle);
+    int64_t across = 0;
+    int64_t longest = 0;
+    for (const auto& cell : env.cells) {
+      if (cell.epoch != env.epoch || cell.state != State::Delivered) continue;
+      if (cell.in_cycle >= wrap || cell.out_cycle < wrap) continue;
+      across++;
+      longest = std::max(longest, cell.out_cycle - cell.in_cycle);
+    }
+    env.note("  %lld cells in the fabric across the wrap, longest %lld cycles", static_cast<long long>(across),
+             static_cast<long long>(longest));
+    if (across == 0 || longest < 200) reached = false;
+  }
+  finish(env, false, 6000);
+  check_tagged(env, 1, "cells to the loaded OM");
+  if (!reached) env.error("a sweep step had no cell queued in the fabric across the slot counter wrap");
+  return true;
+}
+
+bool test_resync_race(Env& env, const Args& args) {
+  const int64_t slots = args.num("slots", 1500);
+  start(env);
+
+  // Run uniform traffic with flows into one OM on top, at short resync intervals
+  TrafficGen gen(Pattern::Uniform, 0.75, kPorts, kModule, env.rng);
+  constexpr int kOm = 3 % kModule;
+  env.set_generator([&env, &gen](int64_t) {
+    for (int src = 0; src < kPorts; ++src) {
+      Arrival arrival;
+      if (gen.next(src, arrival)) env.send(src, tuser_of(arrival.dst, arrival.cls), Kind::Good, 1);
+      if (env.rng.chance(0.05))
+        env.send(src, tuser_of(kOm * kModule + env.rng.below(kModule), env.rng.below(kClasses)), Kind::Good, 1);
+    }
+  });
+  for (uint32_t interval : {1u, 2u, 3u, 0u}) {
+    env.write_reg(reg::RESYNC_INTERVAL, interval);
+    env.note("RESYNC_INTERVAL %u: uniform 0.75 plus 0.05 to OM %d for %lld slots", interval, kOm,
+             static_cast<long long>(slots));
+    env.run_slots(slots);
+  }
+  env.note("draining");
+  env.drain(6000);
+  check_tagged(env, 1, "race traffic");
+
+  // Spend the parked idle credits at cap 1, where no new ones are parked
+  env.note("CREDIT_CAP 1: one cell from every input to every output uses the parked idle credits");
+  env.write_reg(reg::CREDIT_CAP, 1);
+  env.model.set_credit_cap(1);
+  env.run_slots(200);
+  for (int dst = 0; dst < kPorts; ++dst)
+    for (int src = 0; src < kPorts; ++src) env.send(src, tuser_of(dst, (src + dst) % kClasses), Kind::Good, 2);
+  env.drain(6000);
+  check_tagged(env, 2, "idle credit use");
+
+  // Probe every output with one credit. A credit lost in the race leaves the output at its cap
+  // and the cells stay queued; a credit created by it lets two cells share one loop.
+  const int per_output = static_cast<int>(args.num("probe", 12));
+  env.note("probing every output with %d cells from four inputs at cap 1", per_output);
+  for (int n = 0; n < per_output; ++n)
+    for (int dst = 0; dst < kPorts; ++dst) env.send((dst + 1 + 3 * (n % 4)) % kPorts, tuser_of(dst, n % kClasses), Kind::Good, 3);
+  const int64_t probe_begin = env.cycle();
+  env.drain(6000, 200000);
+  check_tagged(env, 3, "cap-1 probe");
+
+  // Check every delivery gap against the shortest credit loop of the pipeline offsets
+  // (LANE_LAT, RPT_AHEAD, VOMQ_IN_OFS, OM_IN_OFS), about 14 slots, with margin.
+  const int64_t min_gap = 2 * 12;
+  std::vector<std::vector<int64_t>> times(kPorts);
+  for (const auto& cell : env.cells)
+    if (cell.epoch == env.epoch && cell.tag == 3 && cell.state == State::Delivered) times[cell.dst()].push_back(cell.out_cycle);
+  int64_t shortest = INT64_MAX;
+  for (int dst = 0; dst < kPorts; ++dst) {
+    auto& list = times[dst];
+    std::sort(list.begin(), list.end());
+    for (size_t n = 1; n < list.size(); ++n) {
+      const int64_t gap = list[n] - list[n - 1];
+      shortest = std::min(shortest, gap);
+      if (gap < min_gap)
+        env.error("output " + std::to_string(dst) + " delivered two cells " + std::to_string(gap) +
+                  " cycles apart at cap 1, closer than one credit loop of " + std::to_string(min_gap));
+    }
+  }
+  env.note("cap-1 probe: shortest gap between deliveries at one output %lld cycles (bound %lld), %lld cycles in all",
+           static_cast<long long>(shortest), static_cast<long long>(min_gap),
+           static_cast<long long>(env.cycle() - probe_begin));
+  env.note("reading statistics");
+  env.reconcile(false);
+  return true;
+}
+
 bool test_all_pairs(Env& env, const Args& args) {
   const int rounds = static_cast<int>(args.num("rounds", 2));
   start(env);
@@ -664,6 +854,7 @@ const std::vector<TestEntry>& test_list() {
       {"cap_change", test_cap_change},     {"idle_class", test_idle_class},   {"egress_stall", test_egress_stall},
       {"starvation", test_starvation},     {"regs", test_regs},               {"throughput", test_throughput},
       {"latency", test_latency},           {"isolation", test_isolation},
+      {"vomq_race", test_vomq_race},       {"slot_wrap", test_slot_wrap},     {"resync_race", test_resync_race},
   };
   return tests;
 }
