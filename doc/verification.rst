@@ -318,9 +318,10 @@ does not fail the target. Remove it from the list once it passes.
      - as the scoreboard
    * - ``harness-vomq-race``
      - yes
-     - the inputs of IM 1 send class 1 at 0.5 to outputs 4 and 5; every input
-       adds 0.3 to the outputs of OM 1 in bursts of 60 slots with gaps of 40,
-       for 12 rounds
+     - input s of IM 1 sends class 1 at 0.4 to output s of OM 1; every input
+       adds 0.2 to the outputs of OM 1 in bursts of 60 slots with gaps of 40,
+       for 12 rounds, so each output of OM 1 is offered 1.2 in a burst and
+       0.88 on average
      - every tagged cell delivered exactly once, no drops
    * - ``harness-slot-wrap``
      - yes

@@ -125,24 +125,25 @@ bool test_vomq_race(Env& env, const Args& args) {
   start(env);
 
   // Aim every input at the outputs of one OM. The checked flows start in the IM of the same
-  // index, whose cells reach VOMQ(r,p,J) in its own service slot.
+  // index, whose cells reach VOMQ(r,p,J) in its own service slot, and each goes to its own
+  // output so that the load stays admissible between bursts.
   constexpr int kOm = 1 % kModule;
-  const int checked_out = kOm * kModule;
-  const double load = args.real("load", 0.3);
+  const double checked_load = args.real("checked", 0.4);
+  const double load = args.real("load", 0.2);
   bool loaded = false;
-  env.set_generator([&env, &loaded, checked_out, load](int64_t) {
+  env.set_generator([&env, &loaded, checked_load, load](int64_t) {
     for (int src = 0; src < kPorts; ++src) {
       const bool checked = ((module_ports(kOm) >> src) & 1) != 0;
-      if (checked && env.rng.chance(0.5)) {
-        env.send(src, tuser_of(checked_out + (src % kModule == 0), 1), Kind::Good, 1);
+      if (checked && env.rng.chance(checked_load)) {
+        env.send(src, tuser_of(kOm * kModule + src % kModule, 1), Kind::Good, 1);
         continue;
       }
       if (loaded && env.rng.chance(load))
         env.send(src, tuser_of(kOm * kModule + env.rng.below(kModule), env.rng.below(kClasses)), Kind::Good, 2);
     }
   });
-  env.note("inputs of IM %d send class 1 to outputs %d and %d at 0.5; every input adds %.2f to OM %d in bursts of "
-           "%lld slots with %lld-slot gaps, %lld rounds", kOm, checked_out, checked_out + 1, load, kOm,
+  env.note("input s of IM %d sends class 1 at %.2f to output s of OM %d; every input adds %.2f to OM %d in bursts "
+           "of %lld slots with %lld-slot gaps, %lld rounds", kOm, checked_load, kOm, load, kOm,
            static_cast<long long>(on_slots), static_cast<long long>(off_slots), static_cast<long long>(rounds));
   for (int64_t round = 0; round < rounds; ++round) {
     loaded = true;
@@ -216,28 +217,49 @@ bool test_slot_wrap(Env& env, const Args& args) {
 
 bool test_resync_race(Env& env, const Args& args) {
   const int64_t slots = args.num("slots", 1500);
+  const double extra = args.real("extra", 0.05);
+  env.options.egress_ready = args.real("ready", 1.0);
   start(env);
 
   // Run uniform traffic with flows into one OM on top, at short resync intervals
-  TrafficGen gen(Pattern::Uniform, 0.75, kPorts, kModule, env.rng);
+  TrafficGen gen(Pattern::Uniform, args.real("load", 0.75), kPorts, kModule, env.rng);
   constexpr int kOm = 3 % kModule;
-  env.set_generator([&env, &gen](int64_t) {
+  env.set_generator([&env, &gen, extra](int64_t) {
     for (int src = 0; src < kPorts; ++src) {
       Arrival arrival;
       if (gen.next(src, arrival)) env.send(src, tuser_of(arrival.dst, arrival.cls), Kind::Good, 1);
-      if (env.rng.chance(0.05))
+      if (env.rng.chance(extra))
         env.send(src, tuser_of(kOm * kModule + env.rng.below(kModule), env.rng.below(kClasses)), Kind::Good, 1);
     }
   });
   for (uint32_t interval : {1u, 2u, 3u, 0u}) {
     env.write_reg(reg::RESYNC_INTERVAL, interval);
-    env.note("RESYNC_INTERVAL %u: uniform 0.75 plus 0.05 to OM %d for %lld slots", interval, kOm,
+    env.note("RESYNC_INTERVAL %u: uniform %.2f plus %.2f to OM %d for %lld slots", interval, gen.load(), extra, kOm,
              static_cast<long long>(slots));
     env.run_slots(slots);
   }
   env.note("draining");
   env.drain(6000);
+  env.options.egress_ready = 1.0;
   check_tagged(env, 1, "race traffic");
+
+  // Time lone cells on the idle credits parked again after the race
+  env.note("quiet for 400 slots, then one lone cell to every output");
+  env.run_slots(400);
+  int64_t slowest = 0;
+  for (int dst = 0; dst < kPorts; ++dst) {
+    const uint32_t id = env.send((dst + 5) % kPorts, tuser_of(dst, dst % kClasses), Kind::Good, 4);
+    wait_delivered(env, id, 4000);
+    const CellRec& cell = env.cells[id];
+    if (cell.state != State::Delivered) continue;
+    const int64_t delay = cell.out_cycle - cell.in_cycle;
+    slowest = std::max(slowest, delay);
+    if (delay > 80)
+      env.error("lone cell to output " + std::to_string(dst) + " took " + std::to_string(delay) +
+                " cycles, so its port held no idle credit after the race");
+    env.run_slots(20);
+  }
+  env.note("lone cells after the race: slowest %lld cycles (limit 80)", static_cast<long long>(slowest));
 
   // Spend the parked idle credits at cap 1, where no new ones are parked
   env.note("CREDIT_CAP 1: one cell from every input to every output uses the parked idle credits");
