@@ -333,11 +333,21 @@ does not fail the target. Remove it from the list once it passes.
    * - ``harness-resync-race``
      - yes
      - uniform 0.75 plus 0.05 to OM 3 from every input, for 1,500 slots at
-       each ``RESYNC_INTERVAL`` of 1, 2, 3 and 0; then ``CREDIT_CAP`` 1, one
-       cell per (input, output), and 12 cells to every output from four
-       inputs
-     - every cell delivered exactly once, no plane errors, and at cap 1 no
-       two deliveries at one output closer than 24 cycles
+       each ``RESYNC_INTERVAL`` of 1, 2, 3 and 0; after 400 quiet slots one
+       lone cell to every output; then ``CREDIT_CAP`` 1, one cell per
+       (input, output), and 12 cells to every output from four inputs
+     - every cell delivered exactly once, no plane errors, every lone cell
+       within 80 cycles, and at cap 1 no two deliveries at one output closer
+       than 24 cycles
+   * - ``harness-return-wrap``
+     - yes, known to fail
+     - four class-3 flows from inputs 4 to 7 to outputs 8, 10, 12 and 14
+       deliver 4,095, 4,070, 4,040 and 4,010 cells, then each input sends
+       100 more class-3 cells and class 0 at 0.98 to the next output, while
+       the other inputs offer 0.03 of class 1 to each of the four outputs;
+       ``CREDIT_HOLD_TIME`` 512 (plane model known issue 4)
+     - every cell delivered exactly once, no plane errors, and the cap-1
+       probe of ``harness-resync-race``
    * - ``harness-long``
      - no
      - ``harness-random`` on three more seeds, long backpressure, random and
@@ -347,8 +357,9 @@ does not fail the target. Remove it from the list once it passes.
 Corner cases of the first release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The last three tests of the table aim at the corner cases that the
-requirements name for the cell build. Every flow in them is checked for
+``harness-vomq-race``, ``harness-slot-wrap`` and ``harness-resync-race`` aim
+at the corner cases that the requirements name for the cell build, and
+``harness-return-wrap`` at the wrap of the plane counters. Every flow in them is checked for
 order and exactly-once delivery by the scoreboard, and every run ends with
 the statistics reconciliation, so a plane error, a header drop, a void that
 is not discarded or a congestion drop fails it.
@@ -358,8 +369,8 @@ OM while the allocator's decisions and the grants with their q are still in
 flight. Every input feeds every central point in turn, so several inputs
 reach each VOMQ(r,p,1), and the bursts make the occupancy rise and fall.
 The checked flows start in IM 1, whose cells enter VOMQ(r,p,1) in its own
-service slot. A q returned stale by even one cell shortens a hold, and the
-next cell of the flow then overtakes its predecessor, which the order check
+service slot. A q returned stale by even one cell shortens a hold, so the
+next cell of the flow can overtake its predecessor, which the order check
 reports. A VOMQ pushed past its depth stops the run on an RTL assertion.
 
 ``harness-slot-wrap`` places the held cells of many flows across the wrap
@@ -376,13 +387,20 @@ wrap then falls early in a burst, late in it, and in the backlog behind it,
 whatever the exact offset of the holds. Every port has 16 flows for OM 2,
 so by the hold rule the ports keep launching until holds of 1 + k q slots
 bring their total rate down to the k cells per slot that the VOMQs of OM 2
-serve, which is near q = 16. The check that a cell was in the fabric across the
-wrap with a long delay shows that the stimulus reached the wrap. It does not
-observe a hold directly, because the ports show no VOMQ occupancy.
+serve, which is near q = 16. A cell accepted before the wrap and delivered
+after it with a delay of 200 cycles or more shows that the stimulus reached
+the wrap. That check does not observe a hold directly, because the ports
+show no VOMQ occupancy. You can move the sweep with ``+first_lead``,
+``+last_lead`` and ``+steps``. A lead of 0 or above about 1,700 cycles
+leaves no cell in the fabric at the wrap, and the check then fails.
 
 ``harness-resync-race`` sends absolute plane messages at the shortest
 intervals while requests and credits run at high rates, so absolute values
-cross increments on every lane. It then lowers ``CREDIT_CAP`` to 1, where no
+cross increments on every lane. After a quiet period every port must hold
+an idle credit for every output again, so a lone cell to each output must
+meet the zero-load latency limit of 80 cycles. An output whose outstanding
+count stayed at its cap parks none, and its lone cell waits for a request
+round trip. The test then lowers ``CREDIT_CAP`` to 1, where no
 idle credits are parked, spends the idle credits parked before, and sends
 12 cells to every output. A credit lost in the race leaves its output at the
 cap, so its probe cells are never delivered. A credit gained in the race
@@ -391,7 +409,19 @@ about 14 slots from ``LANE_LAT``, ``RPT_AHEAD``, ``VOMQ_IN_OFS`` and
 ``OM_IN_OFS``, so two deliveries at one output closer than 24 cycles fail
 the test. The check catches a gained credit when it shortens a gap below
 that bound, which it does when two credits leave an idle output in
-consecutive slots, but not every gain.
+consecutive slots, but not every gain. The test sets ``RESYNC_INTERVAL``
+back to 8 before the probes, because at an interval of 1 every message is
+absolute and a counter waits for its turn in the cycle, which lengthens the
+credit loop.
+
+``harness-return-wrap`` brings the cumulative 12-bit plane counters of four
+(source, output, class) flows close to their wrap, each at its own distance
+from it, and then has their credits hold-returned as in
+``harness-starvation``. A returned change that the OM discards against a
+wrapped bound is counted as an OM plane error, which the reconciliation
+reports. The cap-1 probe of ``harness-resync-race`` then shows whether the
+discarded credit stays outstanding. You can set the four counts with
+``+count0`` to ``+count3``.
 
 Cover points
 ~~~~~~~~~~~~
@@ -652,11 +682,6 @@ Planned tests for later builds
        output, and no plane error is counted when its returned change
        reaches the OM before its idle used change (plane model known issue
        3)
-   * - returned bound at the counter wrap
-     - exactly 4,095 cells of one (source, output, class) are delivered,
-       then that flow is starved as in ``harness-starvation`` until its
-       credits are hold-returned; no plane error is counted and every cell
-       is delivered (plane model known issue 4)
 
 Known limitations
 -----------------

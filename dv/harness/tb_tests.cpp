@@ -118,6 +118,51 @@ bool check_tagged(Env& env, uint8_t tag, const char* what) {
   return delivered == sent;
 }
 
+// Probe every output's outstanding credits at cap 1, using tags first and first + 1
+void probe_credits(Env& env, const Args& args, uint8_t first) {
+  // Spend the parked idle credits at cap 1, where no new ones are parked
+  env.note("CREDIT_CAP 1: one cell from every input to every output uses the parked idle credits");
+  env.write_reg(reg::CREDIT_CAP, 1);
+  env.model.set_credit_cap(1);
+  env.run_slots(200);
+  for (int dst = 0; dst < kPorts; ++dst)
+    for (int src = 0; src < kPorts; ++src) env.send(src, tuser_of(dst, (src + dst) % kClasses), Kind::Good, first);
+  env.drain(6000);
+  check_tagged(env, first, "idle credit use");
+
+  // Probe every output with one credit. A credit lost before leaves the output at its cap and
+  // the cells stay queued, and a credit created before lets two cells share one loop.
+  const int per_output = static_cast<int>(args.num("probe", 12));
+  env.note("probing every output with %d cells from four inputs at cap 1", per_output);
+  for (int n = 0; n < per_output; ++n)
+    for (int dst = 0; dst < kPorts; ++dst) env.send((dst + 1 + 3 * (n % 4)) % kPorts, tuser_of(dst, n % kClasses), Kind::Good, static_cast<uint8_t>(first + 1));
+  const int64_t probe_begin = env.cycle();
+  env.drain(6000, 200000);
+  check_tagged(env, first + 1, "cap-1 probe");
+
+  // Check every delivery gap against the shortest credit loop of the pipeline offsets
+  // (LANE_LAT, RPT_AHEAD, VOMQ_IN_OFS, OM_IN_OFS), about 14 slots, with margin.
+  const int64_t min_gap = 2 * 12;
+  std::vector<std::vector<int64_t>> times(kPorts);
+  for (const auto& cell : env.cells)
+    if (cell.epoch == env.epoch && cell.tag == first + 1 && cell.state == State::Delivered) times[cell.dst()].push_back(cell.out_cycle);
+  int64_t shortest = INT64_MAX;
+  for (int dst = 0; dst < kPorts; ++dst) {
+    auto& list = times[dst];
+    std::sort(list.begin(), list.end());
+    for (size_t n = 1; n < list.size(); ++n) {
+      const int64_t gap = list[n] - list[n - 1];
+      shortest = std::min(shortest, gap);
+      if (gap < min_gap)
+        env.error("output " + std::to_string(dst) + " delivered two cells " + std::to_string(gap) +
+                  " cycles apart at cap 1, closer than one credit loop of " + std::to_string(min_gap));
+    }
+  }
+  env.note("cap-1 probe: shortest gap between deliveries at one output %lld cycles (bound %lld), %lld cycles in all",
+           static_cast<long long>(shortest), static_cast<long long>(min_gap),
+           static_cast<long long>(env.cycle() - probe_begin));
+}
+
 bool test_vomq_race(Env& env, const Args& args) {
   const int64_t rounds = args.num("rounds", 12);
   const int64_t on_slots = args.num("on", 60);
@@ -240,6 +285,7 @@ bool test_resync_race(Env& env, const Args& args) {
   }
   env.note("draining");
   env.drain(6000);
+  env.write_reg(reg::RESYNC_INTERVAL, 8);
   env.options.egress_ready = 1.0;
   check_tagged(env, 1, "race traffic");
 
@@ -261,47 +307,63 @@ bool test_resync_race(Env& env, const Args& args) {
   }
   env.note("lone cells after the race: slowest %lld cycles (limit 80)", static_cast<long long>(slowest));
 
-  // Spend the parked idle credits at cap 1, where no new ones are parked
-  env.note("CREDIT_CAP 1: one cell from every input to every output uses the parked idle credits");
-  env.write_reg(reg::CREDIT_CAP, 1);
-  env.model.set_credit_cap(1);
-  env.run_slots(200);
-  for (int dst = 0; dst < kPorts; ++dst)
-    for (int src = 0; src < kPorts; ++src) env.send(src, tuser_of(dst, (src + dst) % kClasses), Kind::Good, 2);
-  env.drain(6000);
-  check_tagged(env, 2, "idle credit use");
+  probe_credits(env, args, 5);
+  env.note("reading statistics");
+  env.reconcile(false);
+  return true;
+}
 
-  // Probe every output with one credit. A credit lost in the race leaves the output at its cap
-  // and the cells stay queued; a credit created by it lets two cells share one loop.
-  const int per_output = static_cast<int>(args.num("probe", 12));
-  env.note("probing every output with %d cells from four inputs at cap 1", per_output);
-  for (int n = 0; n < per_output; ++n)
-    for (int dst = 0; dst < kPorts; ++dst) env.send((dst + 1 + 3 * (n % 4)) % kPorts, tuser_of(dst, n % kClasses), Kind::Good, 3);
-  const int64_t probe_begin = env.cycle();
-  env.drain(6000, 200000);
-  check_tagged(env, 3, "cap-1 probe");
+bool test_return_wrap(Env& env, const Args& args) {
+  env.power_on();
+  env.write_reg(reg::CREDIT_HOLD_TIME, 512);
+  env.enable();
 
-  // Check every delivery gap against the shortest credit loop of the pipeline offsets
-  // (LANE_LAT, RPT_AHEAD, VOMQ_IN_OFS, OM_IN_OFS), about 14 slots, with margin.
-  const int64_t min_gap = 2 * 12;
-  std::vector<std::vector<int64_t>> times(kPorts);
-  for (const auto& cell : env.cells)
-    if (cell.epoch == env.epoch && cell.tag == 3 && cell.state == State::Delivered) times[cell.dst()].push_back(cell.out_cycle);
-  int64_t shortest = INT64_MAX;
-  for (int dst = 0; dst < kPorts; ++dst) {
-    auto& list = times[dst];
-    std::sort(list.begin(), list.end());
-    for (size_t n = 1; n < list.size(); ++n) {
-      const int64_t gap = list[n] - list[n - 1];
-      shortest = std::min(shortest, gap);
-      if (gap < min_gap)
-        env.error("output " + std::to_string(dst) + " delivered two cells " + std::to_string(gap) +
-                  " cycles apart at cap 1, closer than one credit loop of " + std::to_string(min_gap));
-    }
+  // Bring four (source, output, class 3) flows to just below 4,096 credited cells, each at its
+  // own distance from the wrap of the 12-bit plane counters
+  constexpr int kFlows = 4;
+  int sources[kFlows];
+  int outputs[kFlows];
+  for (int n = 0; n < kFlows; ++n) {
+    sources[n] = kModule + n;
+    outputs[n] = (kPorts / 2 + 2 * n) % kPorts;
   }
-  env.note("cap-1 probe: shortest gap between deliveries at one output %lld cycles (bound %lld), %lld cycles in all",
-           static_cast<long long>(shortest), static_cast<long long>(min_gap),
-           static_cast<long long>(env.cycle() - probe_begin));
+  const int64_t counts[kFlows] = {args.num("count0", 4095), args.num("count1", 4070), args.num("count2", 4040),
+                                  args.num("count3", 4010)};
+  env.note("sending %lld, %lld, %lld and %lld class-3 cells from inputs %d to %d to outputs %d, %d, %d and %d",
+           static_cast<long long>(counts[0]), static_cast<long long>(counts[1]), static_cast<long long>(counts[2]),
+           static_cast<long long>(counts[3]), sources[0], sources[kFlows - 1], outputs[0], outputs[1], outputs[2],
+           outputs[3]);
+  uint32_t last[kFlows] = {};
+  for (int n = 0; n < kFlows; ++n)
+    for (int64_t count = 0; count < counts[n]; ++count) last[n] = env.send(sources[n], tuser_of(outputs[n], 3), Kind::Good, 1);
+  for (int n = 0; n < kFlows; ++n) wait_delivered(env, last[n], 200000);
+  env.note("first phase delivered at cycle %lld", static_cast<long long>(env.cycle()));
+
+  // Starve the class-3 credits as in the starvation test, so that they are hold-returned
+  // after the counters have wrapped
+  int64_t slot_count = 0;
+  env.set_generator([&env, &sources, &outputs, &slot_count](int64_t) {
+    for (int src = 0; src < kPorts; ++src) {
+      bool starved = false;
+      for (int n = 0; n < kFlows; ++n) starved |= src == sources[n];
+      if (starved) continue;
+      for (int n = 0; n < kFlows; ++n)
+        if (env.rng.chance(0.03)) env.send(src, tuser_of(outputs[n], 1), Kind::Good, 2);
+    }
+    for (int n = 0; n < kFlows; ++n) {
+      if (slot_count < 100) env.send(sources[n], tuser_of(outputs[n], 3), Kind::Good, 3);
+      else if (env.rng.chance(0.98)) env.send(sources[n], tuser_of(outputs[n] + 1, 0), Kind::Good, 4);
+    }
+    slot_count++;
+  });
+  const int64_t slots = args.num("slots", 3000);
+  env.note("four inputs: 100 class-3 cells, then class 0 at 0.98 to the next output for %lld slots",
+           static_cast<long long>(slots));
+  env.run_slots(slots);
+  finish(env, false, 12000);
+  check_tagged(env, 3, "class-3 cells after the wrap");
+  check_tagged(env, 2, "other inputs' cells");
+  probe_credits(env, args, 5);
   env.note("reading statistics");
   env.reconcile(false);
   return true;
@@ -877,6 +939,7 @@ const std::vector<TestEntry>& test_list() {
       {"starvation", test_starvation},     {"regs", test_regs},               {"throughput", test_throughput},
       {"latency", test_latency},           {"isolation", test_isolation},
       {"vomq_race", test_vomq_race},       {"slot_wrap", test_slot_wrap},     {"resync_race", test_resync_race},
+      {"return_wrap", test_return_wrap},
   };
   return tests;
 }
