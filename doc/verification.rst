@@ -320,7 +320,7 @@ does not fail the target. Remove it from the list once it passes.
      - yes
      - input s of IM 1 sends class 1 at 0.4 to output s of OM 1; every input
        adds 0.2 to the outputs of OM 1 in bursts of 60 slots with gaps of 40,
-       for 12 rounds, so each output of OM 1 is offered 1.2 in a burst and
+       for 24 rounds, so each output of OM 1 is offered 1.2 in a burst and
        0.88 on average
      - every tagged cell delivered exactly once, no drops
    * - ``harness-slot-wrap``
@@ -348,6 +348,14 @@ does not fail the target. Remove it from the list once it passes.
        ``CREDIT_HOLD_TIME`` 512 (plane model known issue 4)
      - every cell delivered exactly once, no plane errors, and the cap-1
        probe of ``harness-resync-race``
+   * - ``harness-output-disable``
+     - yes
+     - uniform 0.6 plus 0.05 per input to output 9, so that output is offered
+       1.4; after 800 slots its ``PORT_EN_OUT`` bit is cleared between cells,
+       and after 800 more it is set again
+     - every cell of output 9 accepted before the write delivered, none of
+       those sent while it is disabled delivered (counted as bad
+       destination), every one sent after it is enabled again delivered
    * - ``harness-long``
      - no
      - ``harness-random`` on three more seeds, long backpressure, random and
@@ -357,9 +365,10 @@ does not fail the target. Remove it from the list once it passes.
 Corner cases of the first release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``harness-vomq-race``, ``harness-slot-wrap`` and ``harness-resync-race`` aim
-at the corner cases that the requirements name for the cell build, and
-``harness-return-wrap`` at the wrap of the plane counters. Every flow in them is checked for
+``harness-vomq-race``, ``harness-slot-wrap``, ``harness-resync-race`` and
+``harness-output-disable`` aim at the corner cases that the requirements
+name for the cell build, and ``harness-return-wrap`` at the wrap of the
+plane counters. Every flow in them is checked for
 order and exactly-once delivery by the scoreboard, and every run ends with
 the statistics reconciliation, so a plane error, a header drop, a void that
 is not discarded or a congestion drop fails it.
@@ -413,6 +422,14 @@ consecutive slots, but not every gain. The test sets ``RESYNC_INTERVAL``
 back to 8 before the probes, because at an interval of 1 every message is
 absolute and a counter waits for its turn in the cycle, which lengthens the
 credit loop.
+
+``harness-output-disable`` clears an output's enable with cells of that
+output in every stage, which the interface specifies for the cell build:
+cells already accepted are delivered, and new ones are dropped as bad
+destination. The testbench stops the ingress traffic for the write, so that
+no cell meets the window of up to 4 cycles in which the new value takes
+effect, and the reference model applies the new mask from that point. Port
+disable with drain and flush is a later feature and is not tested.
 
 ``harness-return-wrap`` brings the cumulative 12-bit plane counters of four
 (source, output, class) flows close to their wrap, each at its own distance

@@ -164,7 +164,7 @@ void probe_credits(Env& env, const Args& args, uint8_t first) {
 }
 
 bool test_vomq_race(Env& env, const Args& args) {
-  const int64_t rounds = args.num("rounds", 12);
+  const int64_t rounds = args.num("rounds", 24);
   const int64_t on_slots = args.num("on", 60);
   const int64_t off_slots = args.num("off", 40);
   start(env);
@@ -360,12 +360,79 @@ bool test_return_wrap(Env& env, const Args& args) {
   env.note("four inputs: 100 class-3 cells, then class 0 at 0.98 to the next output for %lld slots",
            static_cast<long long>(slots));
   env.run_slots(slots);
-  finish(env, false, 12000);
+  env.note("draining");
+  env.drain(12000);
   check_tagged(env, 3, "class-3 cells after the wrap");
   check_tagged(env, 2, "other inputs' cells");
   probe_credits(env, args, 5);
   env.note("reading statistics");
   env.reconcile(false);
+  return true;
+}
+
+bool test_output_disable(Env& env, const Args& args) {
+  const int64_t slots = args.num("slots", 800);
+  start(env);
+  constexpr int kOut = 9 % kPorts;
+  const uint64_t all = kPorts == 64 ? ~0ULL : (1ULL << kPorts) - 1;
+  TrafficGen gen(Pattern::Uniform, 0.6, kPorts, kModule, env.rng);
+  bool paused = false;
+  uint8_t tag = 1;
+  env.set_generator([&env, &gen, &paused, &tag](int64_t) {
+    if (paused) return;
+    for (int src = 0; src < kPorts; ++src) {
+      Arrival arrival;
+      if (gen.next(src, arrival)) env.send(src, tuser_of(arrival.dst, arrival.cls), Kind::Good, tag);
+      if (env.rng.chance(0.05)) env.send(src, tuser_of(kOut, env.rng.below(kClasses)), Kind::Good, tag);
+    }
+  });
+
+  // Write the output enable between two cells of every port, so that every cell meets one value
+  auto set_output = [&](bool enabled) {
+    paused = true;
+    while (env.queued_total() > 0) env.tick();
+    env.run_cycles(8);
+    const uint64_t mask = enabled ? all : all & ~(1ULL << kOut);
+    env.write_reg(reg::PORT_EN_OUT_LO, static_cast<uint32_t>(mask));
+    env.write_reg(reg::PORT_EN_OUT_HI, static_cast<uint32_t>(mask >> 32));
+    env.model.set_port_en_out(mask);
+    env.run_cycles(8);
+    paused = false;
+  };
+
+  env.note("uniform 0.6 plus 0.05 per input to output %d, which is offered 1.4, for %lld slots", kOut,
+           static_cast<long long>(slots));
+  env.run_slots(slots);
+  int64_t waiting = 0;
+  for (const auto& cell : env.cells)
+    if (cell.epoch == env.epoch && cell.dst() == kOut && cell.state == State::InFabric) waiting++;
+  env.note("disabling output %d with %lld of its cells accepted and not yet delivered", kOut,
+           static_cast<long long>(waiting));
+  if (waiting == 0) env.error("no cell for the output was in the fabric when it was disabled");
+  set_output(false);
+  tag = 2;
+  env.run_slots(slots);
+  env.note("enabling output %d again", kOut);
+  set_output(true);
+  tag = 3;
+  env.run_slots(slots);
+  finish(env, false, 6000);
+
+  // Check the cells of the output in each phase
+  int64_t counts[4][2] = {};
+  for (const auto& cell : env.cells) {
+    if (cell.epoch != env.epoch || cell.dst() != kOut || cell.tag < 1 || cell.tag > 3) continue;
+    counts[cell.tag][0]++;
+    if (cell.state == State::Delivered) counts[cell.tag][1]++;
+  }
+  env.note("output %d cells sent / delivered: before %lld / %lld, disabled %lld / %lld, after %lld / %lld", kOut,
+           static_cast<long long>(counts[1][0]), static_cast<long long>(counts[1][1]),
+           static_cast<long long>(counts[2][0]), static_cast<long long>(counts[2][1]),
+           static_cast<long long>(counts[3][0]), static_cast<long long>(counts[3][1]));
+  if (counts[1][1] != counts[1][0]) env.error("cells accepted before the output was disabled were not all delivered");
+  if (counts[2][1] != 0) env.error("cells sent to the disabled output were delivered");
+  if (counts[3][1] != counts[3][0]) env.error("cells sent after the output was enabled again were not all delivered");
+  if (counts[2][0] == 0 || counts[3][0] == 0) env.error("a phase sent no cell to the output");
   return true;
 }
 
@@ -939,7 +1006,7 @@ const std::vector<TestEntry>& test_list() {
       {"starvation", test_starvation},     {"regs", test_regs},               {"throughput", test_throughput},
       {"latency", test_latency},           {"isolation", test_isolation},
       {"vomq_race", test_vomq_race},       {"slot_wrap", test_slot_wrap},     {"resync_race", test_resync_race},
-      {"return_wrap", test_return_wrap},
+      {"return_wrap", test_return_wrap},   {"output_disable", test_output_disable},
   };
   return tests;
 }
