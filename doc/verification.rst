@@ -706,8 +706,9 @@ Known limitations
 * Error injection (single-bit and double-bit errors in the memories, plane
   message loss) is not built, so the error events are only checked to stay
   at zero.
-* Per-port reset, port disable with cells in flight and drain are not
-  tested, because release 1 does not have them.
+* Per-port reset, and port disable with drain and flush, are not tested,
+  because release 1 does not have them. Clearing a ``PORT_EN_OUT`` bit with
+  cells in flight is tested by ``harness-output-disable``.
 * The reference model has no fabric latency and no egress backpressure
   other than a stalled port, so its delays are a lower bound and its
   congestion drops are only indicative under random backpressure.

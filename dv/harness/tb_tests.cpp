@@ -98,12 +98,12 @@ Rate measure(const Env& env, Window window, Select select) {
 // Select the ports of one module
 uint64_t module_ports(int module) { return ((1ULL << kModule) - 1) << (module * kModule); }
 
-// Cycle in which the slot counter shows slot 0 after the given number of wraps. The counter
-// starts at slot 0, phase 0 in the first cycle out of reset, which power_on ends on.
+// Find the cycle in which the slot counter returns to slot 0. The counter shows slot 0, phase 0,
+// in the first cycle out of reset, which is the cycle that power_on ends on.
 constexpr int kSlotCount = 1024;
 int64_t wrap_cycle(int64_t reset_end, int wraps) { return reset_end + int64_t{2} * kSlotCount * wraps; }
 
-// Count the tagged cells sent, delivered and out of the scoreboard's order
+// Check that every tagged cell was delivered
 bool check_tagged(Env& env, uint8_t tag, const char* what) {
   int64_t sent = 0;
   int64_t delivered = 0;
