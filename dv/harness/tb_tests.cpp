@@ -95,6 +95,347 @@ Rate measure(const Env& env, Window window, Select select) {
 }
 
 
+// Select the ports of one module
+uint64_t module_ports(int module) { return ((1ULL << kModule) - 1) << (module * kModule); }
+
+// Find the cycle in which the slot counter returns to slot 0. The counter shows slot 0, phase 0,
+// in the first cycle out of reset, which is the cycle that power_on ends on.
+constexpr int kSlotCount = 1024;
+int64_t wrap_cycle(int64_t reset_end, int wraps) { return reset_end + int64_t{2} * kSlotCount * wraps; }
+
+// Check that every tagged cell was delivered
+bool check_tagged(Env& env, uint8_t tag, const char* what) {
+  int64_t sent = 0;
+  int64_t delivered = 0;
+  for (const auto& cell : env.cells) {
+    if (cell.epoch != env.epoch || cell.tag != tag) continue;
+    sent++;
+    if (cell.state == State::Delivered) delivered++;
+  }
+  env.note("%s: %lld sent, %lld delivered", what, static_cast<long long>(sent), static_cast<long long>(delivered));
+  if (sent == 0) env.error(std::string(what) + ": no cells were sent");
+  if (delivered != sent) env.error(std::string(what) + ": not every cell was delivered exactly once");
+  return delivered == sent;
+}
+
+// Probe every output's outstanding credits at cap 1, using tags first and first + 1
+void probe_credits(Env& env, const Args& args, uint8_t first) {
+  // Spend the parked idle credits at cap 1, where no new ones are parked
+  env.note("CREDIT_CAP 1: one cell from every input to every output uses the parked idle credits");
+  env.write_reg(reg::CREDIT_CAP, 1);
+  env.model.set_credit_cap(1);
+  env.run_slots(200);
+  for (int dst = 0; dst < kPorts; ++dst)
+    for (int src = 0; src < kPorts; ++src) env.send(src, tuser_of(dst, (src + dst) % kClasses), Kind::Good, first);
+  env.drain(6000);
+  check_tagged(env, first, "idle credit use");
+
+  // Probe every output with one credit. A credit lost before leaves the output at its cap and
+  // the cells stay queued, and a credit created before lets two cells share one loop.
+  const int per_output = static_cast<int>(args.num("probe", 12));
+  env.note("probing every output with %d cells from four inputs at cap 1", per_output);
+  for (int n = 0; n < per_output; ++n)
+    for (int dst = 0; dst < kPorts; ++dst) env.send((dst + 1 + 3 * (n % 4)) % kPorts, tuser_of(dst, n % kClasses), Kind::Good, static_cast<uint8_t>(first + 1));
+  const int64_t probe_begin = env.cycle();
+  env.drain(6000, 200000);
+  check_tagged(env, first + 1, "cap-1 probe");
+
+  // Check every delivery gap against the shortest credit loop of the pipeline offsets
+  // (LANE_LAT, RPT_AHEAD, VOMQ_IN_OFS, OM_IN_OFS), about 14 slots, with margin.
+  const int64_t min_gap = 2 * 12;
+  std::vector<std::vector<int64_t>> times(kPorts);
+  for (const auto& cell : env.cells)
+    if (cell.epoch == env.epoch && cell.tag == first + 1 && cell.state == State::Delivered) times[cell.dst()].push_back(cell.out_cycle);
+  int64_t shortest = INT64_MAX;
+  for (int dst = 0; dst < kPorts; ++dst) {
+    auto& list = times[dst];
+    std::sort(list.begin(), list.end());
+    for (size_t n = 1; n < list.size(); ++n) {
+      const int64_t gap = list[n] - list[n - 1];
+      shortest = std::min(shortest, gap);
+      if (gap < min_gap)
+        env.error("output " + std::to_string(dst) + " delivered two cells " + std::to_string(gap) +
+                  " cycles apart at cap 1, closer than one credit loop of " + std::to_string(min_gap));
+    }
+  }
+  env.note("cap-1 probe: shortest gap between deliveries at one output %lld cycles (bound %lld), %lld cycles in all",
+           static_cast<long long>(shortest), static_cast<long long>(min_gap),
+           static_cast<long long>(env.cycle() - probe_begin));
+}
+
+bool test_vomq_race(Env& env, const Args& args) {
+  const int64_t rounds = args.num("rounds", 24);
+  const int64_t on_slots = args.num("on", 60);
+  const int64_t off_slots = args.num("off", 40);
+  start(env);
+
+  // Aim every input at the outputs of one OM. The checked flows start in the IM of the same
+  // index, whose cells reach VOMQ(r,p,J) in its own service slot, and each goes to its own
+  // output so that the load stays admissible between bursts.
+  constexpr int kOm = 1 % kModule;
+  const double checked_load = args.real("checked", 0.4);
+  const double load = args.real("load", 0.2);
+  bool loaded = false;
+  env.set_generator([&env, &loaded, checked_load, load](int64_t) {
+    for (int src = 0; src < kPorts; ++src) {
+      const bool checked = ((module_ports(kOm) >> src) & 1) != 0;
+      if (checked && env.rng.chance(checked_load)) {
+        env.send(src, tuser_of(kOm * kModule + src % kModule, 1), Kind::Good, 1);
+        continue;
+      }
+      if (loaded && env.rng.chance(load))
+        env.send(src, tuser_of(kOm * kModule + env.rng.below(kModule), env.rng.below(kClasses)), Kind::Good, 2);
+    }
+  });
+  env.note("input s of IM %d sends class 1 at %.2f to output s of OM %d; every input adds %.2f to OM %d in bursts "
+           "of %lld slots with %lld-slot gaps, %lld rounds", kOm, checked_load, kOm, load, kOm,
+           static_cast<long long>(on_slots), static_cast<long long>(off_slots), static_cast<long long>(rounds));
+  for (int64_t round = 0; round < rounds; ++round) {
+    loaded = true;
+    env.run_slots(on_slots);
+    loaded = false;
+    env.run_slots(off_slots);
+    if ((round + 1) % 4 == 0)
+      env.note("  round %lld, %lld delivered, %zu queued at the testbench", static_cast<long long>(round + 1),
+               static_cast<long long>(env.delivered_total), env.queued_total());
+  }
+  finish(env, false, 6000);
+  check_tagged(env, 1, "checked flows");
+  check_tagged(env, 2, "load on the OM");
+  return true;
+}
+
+bool test_slot_wrap(Env& env, const Args& args) {
+  const int steps = static_cast<int>(args.num("steps", 6));
+  const int64_t burst = args.num("burst", 400);
+  const int64_t first_lead = args.num("first_lead", 100);
+  const int64_t last_lead = args.num("last_lead", 1300);
+  env.power_on();
+  const int64_t reset_end = env.cycle();
+  env.enable();
+
+  // Load one OM from every input so that its VOMQs run deep, and check every flow's order
+  constexpr int kOm = 2 % kModule;
+  const double load = args.real("load", 0.5);
+  bool loaded = false;
+  env.set_generator([&env, &loaded, load](int64_t) {
+    if (!loaded) return;
+    for (int src = 0; src < kPorts; ++src)
+      if (env.rng.chance(load))
+        env.send(src, tuser_of(kOm * kModule + env.rng.below(kModule), env.rng.below(kClasses)), Kind::Good, 1);
+  });
+
+  // Sweep the wrap over the burst and the backlog behind it, one step every second wrap
+  bool reached = true;
+  for (int step = 0; step < steps; ++step) {
+    const int64_t wrap = wrap_cycle(reset_end, 2 + 2 * step);
+    const int64_t lead = steps > 1 ? first_lead + (last_lead - first_lead) * step / (steps - 1) : first_lead;
+    const int64_t begin = wrap - lead;
+    if (env.cycle() > begin) throw Fatal("slot wrap sweep fell behind the slot counter");
+    env.run_cycles(begin - env.cycle());
+    env.note("step %d: burst of %lld slots at %.2f to OM %d starts %lld cycles before the wrap at cycle %lld", step,
+             static_cast<long long>(burst), load, kOm, static_cast<long long>(lead), static_cast<long long>(wrap));
+    loaded = true;
+    env.run_slots(burst);
+    loaded = false;
+
+    // Check that cells were queued in the fabric across the wrap
+    const int64_t settle = std::max<int64_t>(wrap + 2000, env.cycle()) - env.cycle();
+    env.run_cycles(settle);
+    int64_t across = 0;
+    int64_t longest = 0;
+    for (const auto& cell : env.cells) {
+      if (cell.epoch != env.epoch || cell.state != State::Delivered) continue;
+      if (cell.in_cycle >= wrap || cell.out_cycle < wrap) continue;
+      across++;
+      longest = std::max(longest, cell.out_cycle - cell.in_cycle);
+    }
+    env.note("  %lld cells in the fabric across the wrap, longest %lld cycles", static_cast<long long>(across),
+             static_cast<long long>(longest));
+    if (across == 0 || longest < 200) reached = false;
+  }
+  finish(env, false, 6000);
+  check_tagged(env, 1, "cells to the loaded OM");
+  if (!reached) env.error("a sweep step had no cell queued in the fabric across the slot counter wrap");
+  return true;
+}
+
+bool test_resync_race(Env& env, const Args& args) {
+  const int64_t slots = args.num("slots", 1500);
+  const double extra = args.real("extra", 0.05);
+  env.options.egress_ready = args.real("ready", 1.0);
+  start(env);
+
+  // Run uniform traffic with flows into one OM on top, at short resync intervals
+  TrafficGen gen(Pattern::Uniform, args.real("load", 0.75), kPorts, kModule, env.rng);
+  constexpr int kOm = 3 % kModule;
+  env.set_generator([&env, &gen, extra](int64_t) {
+    for (int src = 0; src < kPorts; ++src) {
+      Arrival arrival;
+      if (gen.next(src, arrival)) env.send(src, tuser_of(arrival.dst, arrival.cls), Kind::Good, 1);
+      if (env.rng.chance(extra))
+        env.send(src, tuser_of(kOm * kModule + env.rng.below(kModule), env.rng.below(kClasses)), Kind::Good, 1);
+    }
+  });
+  for (uint32_t interval : {1u, 2u, 3u, 0u}) {
+    env.write_reg(reg::RESYNC_INTERVAL, interval);
+    env.note("RESYNC_INTERVAL %u: uniform %.2f plus %.2f to OM %d for %lld slots", interval, gen.load(), extra, kOm,
+             static_cast<long long>(slots));
+    env.run_slots(slots);
+  }
+  env.note("draining");
+  env.drain(6000);
+  env.write_reg(reg::RESYNC_INTERVAL, 8);
+  env.options.egress_ready = 1.0;
+  check_tagged(env, 1, "race traffic");
+
+  // Time lone cells on the idle credits parked again after the race
+  env.note("quiet for 400 slots, then one lone cell to every output");
+  env.run_slots(400);
+  int64_t slowest = 0;
+  for (int dst = 0; dst < kPorts; ++dst) {
+    const uint32_t id = env.send((dst + 5) % kPorts, tuser_of(dst, dst % kClasses), Kind::Good, 4);
+    wait_delivered(env, id, 4000);
+    const CellRec& cell = env.cells[id];
+    if (cell.state != State::Delivered) continue;
+    const int64_t delay = cell.out_cycle - cell.in_cycle;
+    slowest = std::max(slowest, delay);
+    if (delay > 80)
+      env.error("lone cell to output " + std::to_string(dst) + " took " + std::to_string(delay) +
+                " cycles, so its port held no idle credit after the race");
+    env.run_slots(20);
+  }
+  env.note("lone cells after the race: slowest %lld cycles (limit 80)", static_cast<long long>(slowest));
+
+  probe_credits(env, args, 5);
+  env.note("reading statistics");
+  env.reconcile(false);
+  return true;
+}
+
+bool test_return_wrap(Env& env, const Args& args) {
+  env.power_on();
+  env.write_reg(reg::CREDIT_HOLD_TIME, 512);
+  env.enable();
+
+  // Bring four (source, output, class 3) flows to just below 4,096 credited cells, each at its
+  // own distance from the wrap of the 12-bit plane counters
+  constexpr int kFlows = 4;
+  int sources[kFlows];
+  int outputs[kFlows];
+  for (int n = 0; n < kFlows; ++n) {
+    sources[n] = kModule + n;
+    outputs[n] = (kPorts / 2 + 2 * n) % kPorts;
+  }
+  const int64_t counts[kFlows] = {args.num("count0", 4095), args.num("count1", 4070), args.num("count2", 4040),
+                                  args.num("count3", 4010)};
+  env.note("sending %lld, %lld, %lld and %lld class-3 cells from inputs %d to %d to outputs %d, %d, %d and %d",
+           static_cast<long long>(counts[0]), static_cast<long long>(counts[1]), static_cast<long long>(counts[2]),
+           static_cast<long long>(counts[3]), sources[0], sources[kFlows - 1], outputs[0], outputs[1], outputs[2],
+           outputs[3]);
+  uint32_t last[kFlows] = {};
+  for (int n = 0; n < kFlows; ++n)
+    for (int64_t count = 0; count < counts[n]; ++count) last[n] = env.send(sources[n], tuser_of(outputs[n], 3), Kind::Good, 1);
+  for (int n = 0; n < kFlows; ++n) wait_delivered(env, last[n], 200000);
+  env.note("first phase delivered at cycle %lld", static_cast<long long>(env.cycle()));
+
+  // Starve the class-3 credits as in the starvation test, so that they are hold-returned
+  // after the counters have wrapped
+  int64_t slot_count = 0;
+  env.set_generator([&env, &sources, &outputs, &slot_count](int64_t) {
+    for (int src = 0; src < kPorts; ++src) {
+      bool starved = false;
+      for (int n = 0; n < kFlows; ++n) starved |= src == sources[n];
+      if (starved) continue;
+      for (int n = 0; n < kFlows; ++n)
+        if (env.rng.chance(0.03)) env.send(src, tuser_of(outputs[n], 1), Kind::Good, 2);
+    }
+    for (int n = 0; n < kFlows; ++n) {
+      if (slot_count < 100) env.send(sources[n], tuser_of(outputs[n], 3), Kind::Good, 3);
+      else if (env.rng.chance(0.98)) env.send(sources[n], tuser_of(outputs[n] + 1, 0), Kind::Good, 4);
+    }
+    slot_count++;
+  });
+  const int64_t slots = args.num("slots", 3000);
+  env.note("four inputs: 100 class-3 cells, then class 0 at 0.98 to the next output for %lld slots",
+           static_cast<long long>(slots));
+  env.run_slots(slots);
+  env.note("draining");
+  env.drain(12000);
+  check_tagged(env, 3, "class-3 cells after the wrap");
+  check_tagged(env, 2, "other inputs' cells");
+  probe_credits(env, args, 5);
+  env.note("reading statistics");
+  env.reconcile(false);
+  return true;
+}
+
+bool test_output_disable(Env& env, const Args& args) {
+  const int64_t slots = args.num("slots", 800);
+  start(env);
+  constexpr int kOut = 9 % kPorts;
+  const uint64_t all = kPorts == 64 ? ~0ULL : (1ULL << kPorts) - 1;
+  TrafficGen gen(Pattern::Uniform, 0.6, kPorts, kModule, env.rng);
+  bool paused = false;
+  uint8_t tag = 1;
+  env.set_generator([&env, &gen, &paused, &tag](int64_t) {
+    if (paused) return;
+    for (int src = 0; src < kPorts; ++src) {
+      Arrival arrival;
+      if (gen.next(src, arrival)) env.send(src, tuser_of(arrival.dst, arrival.cls), Kind::Good, tag);
+      if (env.rng.chance(0.05)) env.send(src, tuser_of(kOut, env.rng.below(kClasses)), Kind::Good, tag);
+    }
+  });
+
+  // Write the output enable between two cells of every port, so that every cell meets one value
+  auto set_output = [&](bool enabled) {
+    paused = true;
+    while (env.queued_total() > 0) env.tick();
+    env.run_cycles(8);
+    const uint64_t mask = enabled ? all : all & ~(1ULL << kOut);
+    env.write_reg(reg::PORT_EN_OUT_LO, static_cast<uint32_t>(mask));
+    env.write_reg(reg::PORT_EN_OUT_HI, static_cast<uint32_t>(mask >> 32));
+    env.model.set_port_en_out(mask);
+    env.run_cycles(8);
+    paused = false;
+  };
+
+  env.note("uniform 0.6 plus 0.05 per input to output %d, which is offered 1.4, for %lld slots", kOut,
+           static_cast<long long>(slots));
+  env.run_slots(slots);
+  int64_t waiting = 0;
+  for (const auto& cell : env.cells)
+    if (cell.epoch == env.epoch && cell.dst() == kOut && cell.state == State::InFabric) waiting++;
+  env.note("disabling output %d with %lld of its cells accepted and not yet delivered", kOut,
+           static_cast<long long>(waiting));
+  if (waiting == 0) env.error("no cell for the output was in the fabric when it was disabled");
+  set_output(false);
+  tag = 2;
+  env.run_slots(slots);
+  env.note("enabling output %d again", kOut);
+  set_output(true);
+  tag = 3;
+  env.run_slots(slots);
+  finish(env, false, 6000);
+
+  // Check the cells of the output in each phase
+  int64_t counts[4][2] = {};
+  for (const auto& cell : env.cells) {
+    if (cell.epoch != env.epoch || cell.dst() != kOut || cell.tag < 1 || cell.tag > 3) continue;
+    counts[cell.tag][0]++;
+    if (cell.state == State::Delivered) counts[cell.tag][1]++;
+  }
+  env.note("output %d cells sent / delivered: before %lld / %lld, disabled %lld / %lld, after %lld / %lld", kOut,
+           static_cast<long long>(counts[1][0]), static_cast<long long>(counts[1][1]),
+           static_cast<long long>(counts[2][0]), static_cast<long long>(counts[2][1]),
+           static_cast<long long>(counts[3][0]), static_cast<long long>(counts[3][1]));
+  if (counts[1][1] != counts[1][0]) env.error("cells accepted before the output was disabled were not all delivered");
+  if (counts[2][1] != 0) env.error("cells sent to the disabled output were delivered");
+  if (counts[3][1] != counts[3][0]) env.error("cells sent after the output was enabled again were not all delivered");
+  if (counts[2][0] == 0 || counts[3][0] == 0) env.error("a phase sent no cell to the output");
+  return true;
+}
+
 bool test_all_pairs(Env& env, const Args& args) {
   const int rounds = static_cast<int>(args.num("rounds", 2));
   start(env);
@@ -664,6 +1005,8 @@ const std::vector<TestEntry>& test_list() {
       {"cap_change", test_cap_change},     {"idle_class", test_idle_class},   {"egress_stall", test_egress_stall},
       {"starvation", test_starvation},     {"regs", test_regs},               {"throughput", test_throughput},
       {"latency", test_latency},           {"isolation", test_isolation},
+      {"vomq_race", test_vomq_race},       {"slot_wrap", test_slot_wrap},     {"resync_race", test_resync_race},
+      {"return_wrap", test_return_wrap},   {"output_disable", test_output_disable},
   };
   return tests;
 }
