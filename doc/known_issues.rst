@@ -92,6 +92,14 @@ Tests failing or not run
        (``unit-credit_sched`` the longest), with every mutant rebuilding its
        unit test through the compiler cache. Shortening it needs smaller
        generated code from the large unrolled blocks.
+   * - ``harness-return-wrap``
+     - Fails on seeds 1 and 2 with ``OM_PLANE_ERR`` of OM 3 at 3 against 0.
+       After 4,010 class-3 cells from input 7 to output 14, the held credits
+       are returned past the wrap of the 12-bit plane counters, and the OM
+       discards the return against the wrapped bound (the plane model's
+       ``plane_bound_wrap``). Every cell is still delivered, and the cap-1
+       probe that follows finds no credit lost for good, because later
+       absolute messages repair it.
    * - Mutants M04, M13, M15 and M21
      - Survive their unit tests and are waived in ``dv/mutants/waivers.tsv``.
        M15 is proved equivalent by eqy at a data width of 64 and M13 at the
@@ -151,8 +159,8 @@ Protocol counterexamples
      - ``make model`` (``plane_bound_wrap``). The bound is a sum of cumulative
        12-bit counters, so a legitimate return can be discarded after a wrap
        and the credit of a flushed cell then leaks for good. The directed
-       test of 4,095 cells on one flow followed by a credit-hold return is
-       planned in doc/verification.rst, not written.
+       test is ``harness-return-wrap``, which fails and is listed in
+       ``HARNESS_KNOWN``.
 
 Weaknesses found by reasoning
 -----------------------------
