@@ -559,6 +559,130 @@ lists it with its reason.
 ``make mutant-proofs`` runs the eqy proofs outside CI
 (``dv/mutants/equiv/run.sh``, each under a 4 GB and 900 s cap).
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on four wrappers in ``dv/formal`` at the
+proof size (``CFG_PROOF``, n = k = m = 2). Each wrapper instantiates one
+unit or a short chain of units through their ports, drives every input that
+the environment owns from free inputs, and keeps a small reference model of
+its own. The environment rules are built into the wrappers rather than
+assumed, so any value of the free inputs is a legal stimulus and the proofs
+need no ``assume``. The reset is held for the first three cycles.
+
+Every property is written twice. The one-expression form (``a_*``, a
+clocked ``assert property`` of a single expression) is what Yosys proves.
+The concurrent form (``c_*``, with implication and ``$past``) is checked,
+together with the one-expression form, when Verilator runs the same wrapper
+from ``dv/formal/common/fv_sim.sv`` for 200,000 cycles with random free
+inputs and a fixed seed. The simulation runs are part of ``make formal``.
+
+.. list-table:: Proofs
+   :header-rows: 1
+
+   * - Task
+     - Units
+     - Properties
+   * - ``clos_perm``
+     - ``msf_clos_core``
+     - the slot counter advances one slot every two cycles; every cell
+       launched in slot t reaches central point (r,p) of the schedule two
+       cycles later, and the IM and CIM stages together are a permutation in
+       every cycle; the COM delivers bank output (r,p) of service slot S to
+       OM (p - S) mod k, as a permutation; request and credit messages reach
+       their OM and port two slots later, and both lanes are permutations;
+       every input meets every central point within every k m slots
+   * - ``vomq_cons``
+     - ``msf_slot_alloc``, four ``msf_vomq_bank``
+     - every cell written into a VOMQ leaves exactly once, in slot
+       t + w(i,j) + k q computed from its grant, with its routing fields
+       intact; every bank's occupancy equals the allocator's for the same
+       logical slot, ``ALLOC_AHEAD`` + ``VOMQ_IN_OFS`` slots later; no grant
+       is given into a full VOMQ; cells of one flow leave the central stage
+       in launch order under the hold-down rule
+   * - ``om_full``, ``om_ctrl``
+     - ``msf_om_ctrl`` and ``msf_om_data``, wired as in ``msf_om``
+     - every arrival is written exactly once into an empty row, and every
+       bank read takes the oldest cell of its output, so each cell is read
+       exactly once and in arrival order; no write finds no bank (``fatal``
+       stays low); reads of a slot never share a bank, and a read bank takes
+       no second write; a queued cell at a ready output is read within
+       ``cap`` + m + 8 slots; ``freed`` never returns more credits than are
+       outstanding. ``om_full`` also checks the cells on ``eg_o``.
+   * - ``grant_bound``
+     - ``msf_slot_alloc``
+     - a (port, OM, class) that the port reports launchable in
+       ``GRANT_BOUND`` consecutive slots is granted within them
+
+The wrappers model the units' neighbours as follows.
+
+* ``clos_perm`` tags every cell and message with its source port and two
+  free data bits, and launches cells, bank outputs and messages freely.
+* ``vomq_cons`` gives the allocator free launchable counts and class
+  weights. Every grant becomes a cell (a void or not, freely) that reaches
+  its bank in logical slot T + 1, as the ingress and the Clos core deliver
+  it. One cell at a time, chosen freely, is marked and followed. One flow
+  (source port, output, class), chosen freely at reset, may take any grant
+  of its (OM, class) while it is not held, and is held after each cell for
+  the number of slots that ``fv_hold_slots`` in
+  ``dv/formal/common/fv_hold_rule.svh`` returns, 1 + k q for the release
+  slot t + 1 + k q. A change of the ingress rule is made in that function.
+  The ingress scheduler itself is not part of the proof.
+* The OM wrappers give each output at most one credit per slot and never
+  more than ``cap`` outstanding, with ``cap`` = 4 (half of
+  ``credit_cap_max``, as the ``CREDIT_CAP`` register allows). A credited
+  cell or a void arrives on any lane in any slot, ``eg_rdy_i`` is free, and
+  returned credits follow ``freed``. ``om_ctrl`` drops the data path and
+  follows each cell as a tag at the interface between the two blocks.
+* ``grant_bound`` gives the allocator free counts and class weights that
+  are fixed from reset on.
+
+.. list-table:: Results (``make formal``)
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Time
+     - Result
+RESULTS_TABLE
+
+The bounded depths are counted in cycles from the first cycle of reset.
+At 44 cycles a cell granted in the first slots can leave a VOMQ after up to
+about two cells ahead of it, but a cell behind a full VOMQ does not leave
+within the depth. At 24 cycles ``om_full`` sees the first cells of the
+first few slots reach ``eg_o``. The simulation runs reach every state
+that random stimulus finds in 100,000 slots, with no bound on the depth.
+``abc pdr`` on ``vomq_cons`` did not finish in 10 minutes, so that task
+(``prove`` in ``vomq_cons.sby``) is not run by ``make formal``.
+UNBOUNDED_NOTE
+
+Every proof that passes was also run on copies of the RTL with one
+deliberate fault each, and failed on every one of them.
+
+.. list-table:: Faults caught
+   :header-rows: 1
+
+   * - Property
+     - Fault in the copy
+     - Failing assertion
+FAULT_TABLE
+
+The grant bound has no stated value yet, so ``GRANT_BOUND`` defaults to
+4 k m = 16 slots. The allocator as built fails it, and the task is a known
+issue. In the counterexample, port 3 reports (OM 0, class 2) launchable in
+16 slots in a row while it also reports class 0 launchable, and class 0 wins
+every slot by strict priority. A lone flow whose VOMQ never empties is
+passed over in the same way, because only a pair with a second launchable
+flow may enter a VOMQ that holds cells while any such pair exists.
+
+``dv/formal/om_bank`` holds the proof of the OM bank allocator alone (see
+the OM unit specification), which ``make formal`` runs as ``om_bank``.
+
+Every task writes ``pass``, ``fail`` or ``known-fail`` to
+``build/results/formal/<task>``. A task that errors out or ends without a
+verdict is a failure.
+
 Planned tests for later builds
 ------------------------------
 

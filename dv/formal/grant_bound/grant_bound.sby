@@ -1,0 +1,20 @@
+[tasks]
+bmc
+
+[options]
+bmc: mode bmc
+bmc: depth 48
+
+[engines]
+bmc: smtbmc yices
+
+[script]
+read_slang -DFORMAL --top fv_grant_bound msf_pkg.sv msf_alloc_port.sv msf_alloc_slice.sv msf_slot_alloc.sv fv_grant_bound.sv
+prep -top fv_grant_bound
+
+[files]
+../../../rtl/common/msf_pkg.sv
+../../../rtl/central/msf_alloc_port.sv
+../../../rtl/central/msf_alloc_slice.sv
+../../../rtl/central/msf_slot_alloc.sv
+fv_grant_bound.sv
