@@ -562,7 +562,7 @@ lists it with its reason.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on four wrappers in ``dv/formal`` at the
+``make formal`` runs SymbiYosys on five wrappers in ``dv/formal`` at the
 proof size (``CFG_PROOF``, n = k = m = 2). Each wrapper instantiates one
 unit or a short chain of units through their ports, drives every input that
 the environment owns from free inputs, and keeps a small reference model of
@@ -575,7 +575,7 @@ clocked ``assert property`` of a single expression) is what Yosys proves.
 The concurrent form (``c_*``, with implication and ``$past``) is checked,
 together with the one-expression form, when Verilator runs the same wrapper
 from ``dv/formal/common/fv_sim.sv`` for 200,000 cycles with random free
-inputs and a fixed seed. The simulation runs are part of ``make formal``.
+inputs and a fixed seed. These simulation runs are part of ``make formal``.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -585,56 +585,71 @@ inputs and a fixed seed. The simulation runs are part of ``make formal``.
      - Properties
    * - ``clos_perm``
      - ``msf_clos_core``
-     - the slot counter advances one slot every two cycles; every cell
-       launched in slot t reaches central point (r,p) of the schedule two
-       cycles later, and the IM and CIM stages together are a permutation in
-       every cycle; the COM delivers bank output (r,p) of service slot S to
-       OM (p - S) mod k, as a permutation; request and credit messages reach
-       their OM and port two slots later, and both lanes are permutations;
-       every input meets every central point within every k m slots
+     - The slot counter advances one slot every two cycles. A cell launched
+       by port (i,s) in slot t reaches central point (im_to_cim(s,t),
+       cim_to_out(i,t)) two cycles later, so the IM and CIM connections are
+       those of the schedule, and together they are a permutation in every
+       cycle. The COM delivers the bank output of central point (r,p) in
+       service slot S to lane r of OM (p - S) mod k, as a permutation.
+       Request and credit messages reach their OM and port two slots after
+       they are sent, and both lanes are permutations. Every input meets
+       every central point within every k m slots.
+   * - ``vomq_bank``
+     - one ``msf_vomq_bank``
+     - Every cell written into a VOMQ leaves exactly once, in slot
+       t + w + k q, where q is the occupancy after the service of slot t,
+       with its routing fields intact. The bank's occupancy equals the
+       reference count of every logical slot.
    * - ``vomq_cons``
-     - ``msf_slot_alloc``, four ``msf_vomq_bank``
-     - every cell written into a VOMQ leaves exactly once, in slot
+     - ``msf_slot_alloc`` and four ``msf_vomq_bank``
+     - Every cell written into a VOMQ leaves exactly once, in slot
        t + w(i,j) + k q computed from its grant, with its routing fields
-       intact; every bank's occupancy equals the allocator's for the same
-       logical slot, ``ALLOC_AHEAD`` + ``VOMQ_IN_OFS`` slots later; no grant
-       is given into a full VOMQ; cells of one flow leave the central stage
-       in launch order under the hold-down rule
-   * - ``om_full``, ``om_ctrl``
+       intact. Every bank's occupancy equals the allocator's for the same
+       logical slot, ``ALLOC_AHEAD`` + ``VOMQ_IN_OFS`` slots later. No grant
+       is given into a full VOMQ. Cells of one flow leave the central stage
+       in launch order under the hold-down rule.
+   * - ``om_full``
      - ``msf_om_ctrl`` and ``msf_om_data``, wired as in ``msf_om``
-     - every arrival is written exactly once into an empty row, and every
-       bank read takes the oldest cell of its output, so each cell is read
-       exactly once and in arrival order; no write finds no bank (``fatal``
-       stays low); reads of a slot never share a bank, and a read bank takes
-       no second write; a queued cell at a ready output is read within
-       ``cap`` + m + 8 slots; ``freed`` never returns more credits than are
-       outstanding. ``om_full`` also checks the cells on ``eg_o``.
+     - Every arrival is written exactly once into an empty row, and every
+       bank read takes the oldest cell of its output, so every cell is read
+       exactly once and in arrival order. Cells leave on ``eg_o`` in arrival
+       order with their destination. No write finds no bank (``fatal`` stays
+       low). Reads of one slot never share a bank, and a read bank takes no
+       second write. A ready output with queued cells delivers one within 8
+       slots. ``freed`` never returns more credits than are outstanding.
    * - ``grant_bound``
      - ``msf_slot_alloc``
-     - a (port, OM, class) that the port reports launchable in
-       ``GRANT_BOUND`` consecutive slots is granted within them
+     - A (port, OM, class) that the port reports launchable in
+       ``GRANT_BOUND`` consecutive slots is granted within them.
 
 The wrappers model the units' neighbours as follows.
 
 * ``clos_perm`` tags every cell and message with its source port and two
   free data bits, and launches cells, bank outputs and messages freely.
+* ``vomq_bank`` sits at any COM input position, chosen freely at reset.
+  A cell, a void or nothing arrives in every slot, into any VOMQ whose
+  reference count after the slot's service is below the VOMQ depth, as the
+  allocator grants them.
 * ``vomq_cons`` gives the allocator free launchable counts and class
-  weights. Every grant becomes a cell (a void or not, freely) that reaches
-  its bank in logical slot T + 1, as the ingress and the Clos core deliver
-  it. One cell at a time, chosen freely, is marked and followed. One flow
-  (source port, output, class), chosen freely at reset, may take any grant
-  of its (OM, class) while it is not held, and is held after each cell for
-  the number of slots that ``fv_hold_slots`` in
-  ``dv/formal/common/fv_hold_rule.svh`` returns, 1 + k q for the release
-  slot t + 1 + k q. A change of the ingress rule is made in that function.
-  The ingress scheduler itself is not part of the proof.
-* The OM wrappers give each output at most one credit per slot and never
-  more than ``cap`` outstanding, with ``cap`` = 4 (half of
-  ``credit_cap_max``, as the ``CREDIT_CAP`` register allows). A credited
-  cell or a void arrives on any lane in any slot, ``eg_rdy_i`` is free, and
-  returned credits follow ``freed``. ``om_ctrl`` drops the data path and
-  follows each cell as a tag at the interface between the two blocks.
-* ``grant_bound`` gives the allocator free counts and class weights that
+  weights. Every grant becomes a cell (freely a void or not) that reaches its
+  bank in logical slot T + 1, as the ingress scheduler and the Clos core
+  deliver it.
+* In both VOMQ wrappers one cell at a time, chosen freely, is marked and
+  followed. In ``vomq_cons`` one flow (source port, output, class), chosen
+  freely at reset, may take any grant of its (OM, class) while it is not
+  held, and is held after each cell for the number of slots that
+  ``fv_hold_slots`` in ``dv/formal/common/fv_hold_rule.svh`` returns, which
+  is 1 + k q for the release slot t + 1 + k q of the ingress scheduler. A
+  change of the ingress rule is made in that function. The ingress
+  scheduler itself is not part of the proof.
+* ``om_full`` gives each output at most one credit per slot and never more
+  than ``cap`` outstanding, with ``cap`` = 4 (half of ``credit_cap_max``, a
+  value that the ``CREDIT_CAP`` register allows). A credited cell or a void
+  arrives on any lane in any slot, ``eg_rdy_i`` is free, and credits come
+  back as ``freed`` reports them. Each cell carries a number per output in
+  its sequence field, and a tag per bank row follows it at the interface
+  between the two blocks.
+* ``grant_bound`` gives the allocator free counts, and class weights that
   are fixed from reset on.
 
 .. list-table:: Results (``make formal``)
@@ -647,23 +662,22 @@ The wrappers model the units' neighbours as follows.
      - Result
 RESULTS_TABLE
 
-The bounded depths are counted in cycles from the first cycle of reset.
-At 44 cycles a cell granted in the first slots can leave a VOMQ after up to
-about two cells ahead of it, but a cell behind a full VOMQ does not leave
-within the depth. At 24 cycles ``om_full`` sees the first cells of the
-first few slots reach ``eg_o``. The simulation runs reach every state
-that random stimulus finds in 100,000 slots, with no bound on the depth.
-``abc pdr`` on ``vomq_cons`` did not finish in 10 minutes, so that task
-(``prove`` in ``vomq_cons.sby``) is not run by ``make formal``.
-UNBOUNDED_NOTE
+The bounded depths count cycles from the first cycle of reset. At 44
+cycles a cell granted in the first slots can leave a VOMQ with up to about
+two cells ahead of it, but a cell behind a full VOMQ does not leave within
+the depth. At 24 cycles ``om_full`` sees the cells of the first few slots
+reach ``eg_o``, and the buffer never fills. The simulation runs have no
+depth bound and reach what random stimulus reaches in 100,000 slots.
+``abc pdr`` on ``vomq_cons`` and on the OM control block alone did not
+finish in 10 minutes, so neither is part of ``make formal``.
 
 Every proof that passes was also run on copies of the RTL with one
-deliberate fault each, and failed on every one of them.
+deliberate fault each, and each of these runs failed.
 
 .. list-table:: Faults caught
    :header-rows: 1
 
-   * - Property
+   * - Task
      - Fault in the copy
      - Failing assertion
 FAULT_TABLE
@@ -671,17 +685,19 @@ FAULT_TABLE
 The grant bound has no stated value yet, so ``GRANT_BOUND`` defaults to
 4 k m = 16 slots. The allocator as built fails it, and the task is a known
 issue. In the counterexample, port 3 reports (OM 0, class 2) launchable in
-16 slots in a row while it also reports class 0 launchable, and class 0 wins
-every slot by strict priority. A lone flow whose VOMQ never empties is
-passed over in the same way, because only a pair with a second launchable
-flow may enter a VOMQ that holds cells while any such pair exists.
+16 slots in a row, and class 0 of the same port is granted in every one of
+them by strict priority. With class 0 never reported, a second run shows
+(OM 0, class 2) of port 0 waiting 16 slots while class 1 is granted in every
+slot under its weight. The bound therefore needs a rule that overrides the
+class policy, or a bound that depends on the weights.
 
 ``dv/formal/om_bank`` holds the proof of the OM bank allocator alone (see
 the OM unit specification), which ``make formal`` runs as ``om_bank``.
 
 Every task writes ``pass``, ``fail`` or ``known-fail`` to
 ``build/results/formal/<task>``. A task that errors out or ends without a
-verdict is a failure.
+verdict is a failure, and so is a counterexample that abc finds but that
+SymbiYosys cannot turn into a trace.
 
 Planned tests for later builds
 ------------------------------

@@ -13,12 +13,15 @@ FORMAL_PROOFS := \
 # Wrapper simulations as name:top:free input bits:expected result:input hold
 FORMAL_SIMS := \
   clos_perm_sim:fv_clos_perm:36:pass:0 \
+  vomq_bank_sim:fv_vomq_bank:14:pass:0 \
   vomq_cons_sim:fv_vomq_cons:170:pass:0 \
   om_cons_sim:fv_om_cons:14:pass:1 \
   grant_bound_sim:fv_grant_bound:157:known-fail:3
 
 FORMAL_FILES_clos_perm_sim := rtl/common/msf_pkg.sv rtl/central/msf_clos_xbar.sv \
   rtl/central/msf_clos_core.sv dv/formal/clos_perm/fv_clos_perm.sv
+FORMAL_FILES_vomq_bank_sim := -f rtl/common.f rtl/central/msf_vomq_bank.sv \
+  dv/formal/vomq_cons/fv_vomq_bank.sv
 FORMAL_FILES_vomq_cons_sim := -f rtl/common.f rtl/central/msf_alloc_port.sv \
   rtl/central/msf_alloc_slice.sv rtl/central/msf_slot_alloc.sv rtl/central/msf_vomq_bank.sv \
   dv/formal/vomq_cons/fv_vomq_cons.sv

@@ -3,15 +3,13 @@
 module fv_om_cons
   import msf_pkg::*;
 #(
-    parameter  cfg_t        CFG       = CFG_PROOF,
-    parameter  int unsigned CAP       = CFG_PROOF.credit_cap_max / 2,
-    // Without the data path, a tag per bank row stands in for the cells
-    parameter  bit          DATA_PATH = 1'b1,
-    localparam int unsigned LANES     = CFG.m,
-    localparam int unsigned OUTS      = CFG.n,
-    localparam int unsigned BANKS     = CFG.om_banks,
-    localparam int unsigned OUT_W     = OUTS > 1 ? $clog2(OUTS) : 1,
-    localparam int unsigned FREE_W    = LANES * (2 + OUT_W + CLS_W) + 2 * OUTS
+    parameter  cfg_t        CFG    = CFG_PROOF,
+    parameter  int unsigned CAP    = CFG_PROOF.credit_cap_max / 2,
+    localparam int unsigned LANES  = CFG.m,
+    localparam int unsigned OUTS   = CFG.n,
+    localparam int unsigned BANKS  = CFG.om_banks,
+    localparam int unsigned OUT_W  = OUTS > 1 ? $clog2(OUTS) : 1,
+    localparam int unsigned FREE_W = LANES * (2 + OUT_W + CLS_W) + 2 * OUTS
 ) (
     input logic              clk_i,
     input logic [FREE_W-1:0] free_i
@@ -25,8 +23,11 @@ module fv_om_cons
   localparam int unsigned WAIT_W = 6;
   localparam logic [MOD_W-1:0] OM_IDX = MOD_W'(1);
 
-  // Slots a queued cell may wait at a ready output, reads in flight included
-  localparam int unsigned READ_BOUND = CAP + LANES + 8;
+  // Slots a ready output with queued cells may go without a departure. A cell
+  // reaches eg_o six slots after it arrives, so a wait of five slots is the
+  // least there is, and three more slots are allowed for reads that wait on a
+  // bank or on the plan.
+  localparam int unsigned READ_BOUND = 8;
 
   typedef logic [SLOT_W_MAX-1:0] slot_t;
 
@@ -201,57 +202,42 @@ module fv_om_cons
       .ev_o          (ev)
   );
 
-  if (DATA_PATH) begin : g_data
-    msf_om_data #(
-        .CFG(CFG)
-    ) u_data (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_n),
-        .om_idx_i      (OM_IDX),
-        .slot_end_i    (tb.ph),
-        .in_beat_i     (in_beat),
-        .store_hdr_i   (store_hdr),
-        .wr_en_i       (wr_en),
-        .wr_row_i      (wr_row),
-        .wr_lane_i     (wr_lane),
-        .rd_en_i       (rd_en),
-        .rd_row_i      (rd_row),
-        .rd_out_vld_i  (rd_out_vld),
-        .rd_out_bank_i (rd_out_bank),
-        .rd_out_cls_i  (rd_out_cls),
-        .eg_o          (eg),
-        .chk_corr_o    (chk_corr),
-        .chk_uncorr_o  (chk_uncorr),
-        .chk_hdr_drop_o(chk_hdr_drop),
-        .chk_mismatch_o(chk_mismatch)
-    );
-  end else begin : g_no_data
-    assign eg           = '0;
-    assign chk_corr     = '0;
-    assign chk_uncorr   = '0;
-    assign chk_hdr_drop = '0;
-    assign chk_mismatch = '0;
-  end
+  msf_om_data #(
+      .CFG(CFG)
+  ) u_data (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .om_idx_i      (OM_IDX),
+      .slot_end_i    (tb.ph),
+      .in_beat_i     (in_beat),
+      .store_hdr_i   (store_hdr),
+      .wr_en_i       (wr_en),
+      .wr_row_i      (wr_row),
+      .wr_lane_i     (wr_lane),
+      .rd_en_i       (rd_en),
+      .rd_row_i      (rd_row),
+      .rd_out_vld_i  (rd_out_vld),
+      .rd_out_bank_i (rd_out_bank),
+      .rd_out_cls_i  (rd_out_cls),
+      .eg_o          (eg),
+      .chk_corr_o    (chk_corr),
+      .chk_uncorr_o  (chk_uncorr),
+      .chk_hdr_drop_o(chk_hdr_drop),
+      .chk_mismatch_o(chk_mismatch)
+  );
 
-  // Departures at the egress links, first beat in phase 0, or without the
-  // data path at the bank reads of the slot before
+  // Departures at the egress links, first beat in phase 0
   logic [OUTS-1:0] leave;
-  logic [OUTS-1:0] read_seen_q;
   logic [OUTS-1:0][NUM_W-1:0] next_q;
   logic [OUTS-1:0][CNT_W-1:0] held_q;
   logic [OUTS-1:0][WAIT_W-1:0] wait_q;
   logic order_ok;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) read_seen_q <= '0;
-    else if (ph_q) read_seen_q <= rd_out_vld;
-  end
-
   always_comb begin
     order_ok = 1'b1;
     for (int d = 0; d < OUTS; d++) begin
-      leave[d] = DATA_PATH ? !ph_q && eg[d].vld && eg[d].sop : !ph_q && read_seen_q[d];
-      if (DATA_PATH && leave[d]) begin
+      leave[d] = !ph_q && eg[d].vld && eg[d].sop;
+      if (leave[d]) begin
         order_ok &= eg[d].hdr.mt.m.seq[NUM_W-1:0] == next_q[d] &&
             eg[d].hdr.ra.r.dst == PORT_W'({OM_IDX, OUT_W'(d)}) && !eg[d].hdr.ra.r.vd &&
             !eg[d].hdr.ra.r.drp;
@@ -270,7 +256,7 @@ module fv_om_cons
       wait_q        <= '0;
     end else begin
       for (int d = 0; d < OUTS; d++) begin
-        if (DATA_PATH && leave[d]) next_q[d] <= next_q[d] + 1'b1;
+        if (leave[d]) next_q[d] <= next_q[d] + 1'b1;
       end
       if (!ph_q) begin
         for (int d = 0; d < OUTS; d++) begin

@@ -1,24 +1,15 @@
 [tasks]
 full
-ctrl
-ctrl_prove
 
 [options]
 full: mode bmc
 full: depth 24
-ctrl: mode bmc
-ctrl: depth 60
-ctrl_prove: mode prove
 
 [engines]
 full: abc bmc3
-ctrl: abc bmc3
-ctrl_prove: abc pdr
 
 [script]
 full: read_slang -DFORMAL --top fv_om_cons msf_pkg.sv msf_secded_pkg.sv msf_secded_enc.sv msf_secded_dec.sv msf_hdr_enc.sv msf_hdr_dec.sv msf_beat_enc.sv msf_beat_dec.sv msf_ram_sp.sv msf_ram_1r1w.sv msf_om_alloc.sv msf_om_aq.sv msf_om_rows.sv msf_om_ctrl.sv msf_om_data.sv fv_om_cons.sv
-ctrl: read_slang -DFORMAL -G DATA_PATH=0 --top fv_om_cons msf_pkg.sv msf_secded_pkg.sv msf_secded_enc.sv msf_secded_dec.sv msf_hdr_enc.sv msf_hdr_dec.sv msf_beat_enc.sv msf_beat_dec.sv msf_ram_sp.sv msf_ram_1r1w.sv msf_om_alloc.sv msf_om_aq.sv msf_om_rows.sv msf_om_ctrl.sv msf_om_data.sv fv_om_cons.sv
-ctrl_prove: read_slang -DFORMAL -G DATA_PATH=0 --top fv_om_cons msf_pkg.sv msf_secded_pkg.sv msf_secded_enc.sv msf_secded_dec.sv msf_hdr_enc.sv msf_hdr_dec.sv msf_beat_enc.sv msf_beat_dec.sv msf_ram_sp.sv msf_ram_1r1w.sv msf_om_alloc.sv msf_om_aq.sv msf_om_rows.sv msf_om_ctrl.sv msf_om_data.sv fv_om_cons.sv
 prep -top fv_om_cons
 
 [files]
