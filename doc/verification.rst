@@ -660,16 +660,65 @@ The wrappers model the units' neighbours as follows.
      - Depth
      - Time
      - Result
-RESULTS_TABLE
+   * - ``clos_perm``
+     - smtbmc (yices), k-induction
+     - unbounded (induction over 20 cycles)
+     - 6 s
+     - pass
+   * - ``vomq_bank``
+     - abc bmc3
+     - 30 cycles
+     - 94 s
+     - pass
+   * - ``vomq_cons``
+     - abc bmc3
+     - 44 cycles
+     - 334 s
+     - pass
+   * - ``om_full``
+     - abc bmc3
+     - 24 cycles
+     - 213 s
+     - pass
+   * - ``grant_bound``
+     - smtbmc (yices)
+     - 48 cycles
+     - 29 s
+     - counterexample at step 36, a known issue
+   * - ``om_bank``
+     - abc bmc3
+     - 24 and 26 cycles
+     - 6 s and 35 s
+     - both tasks as expected
+   * - simulation of each wrapper
+     - Verilator
+     - 200,000 cycles
+     - 3 s to 65 s to build
+     - pass, except ``grant_bound_sim``, which fails at cycle 196,987, a
+       known issue
 
-The bounded depths count cycles from the first cycle of reset. At 44
-cycles a cell granted in the first slots can leave a VOMQ with up to about
-two cells ahead of it, but a cell behind a full VOMQ does not leave within
-the depth. At 24 cycles ``om_full`` sees the cells of the first few slots
-reach ``eg_o``, and the buffer never fills. The simulation runs have no
-depth bound and reach what random stimulus reaches in 100,000 slots.
-``abc pdr`` on ``vomq_cons`` and on the OM control block alone did not
-finish in 10 minutes, so neither is part of ``make formal``.
+The times come from one run of ``make -j2 formal JOBS=2`` that took 8
+minutes 22 seconds on a host shared with other jobs (load average about
+27 on 8 cores), so they are upper figures.
+
+The bounded depths count cycles from the first cycle of reset, and slot 0
+begins in cycle 3. At 44 cycles ``vomq_cons`` reaches slot 20, while the
+first grants are for logical slot 6, so the marked cell and the flow are
+followed out of VOMQs that hold a few cells, and departures from a VOMQ
+filled to its depth of 4 lie beyond the bound. At 24 cycles ``om_full``
+sees the cells of the first few slots reach ``eg_o``, and the buffer never
+fills. The simulation runs have no such bound and reach what random
+stimulus reaches in 100,000 slots. In them each free input keeps its value
+from the cycle before with odds 1 - 2^-h (h = 1 for ``om_cons_sim``, 3 for
+``grant_bound_sim`` and 0 for the others), so that levels last long enough
+to fill queues and starve pairs.
+
+Unbounded engines did not close on the VOMQ and OM wrappers: ``abc pdr``
+was stopped undecided after 10 minutes on ``vomq_cons`` (task ``prove`` in
+``vomq_cons.sby``), after 15 minutes on ``vomq_bank`` (task
+``bank_prove``), and after 10 minutes on the OM wrapper without its data
+path. k-induction on ``vomq_bank`` did not finish either. These tasks are
+not part of ``make formal``.
 
 Every proof that passes was also run on copies of the RTL with one
 deliberate fault each, and each of these runs failed.
@@ -680,16 +729,80 @@ deliberate fault each, and each of these runs failed.
    * - Task
      - Fault in the copy
      - Failing assertion
-FAULT_TABLE
+   * - ``clos_perm``
+     - CIM select taken from the table of the next slot
+     - ``a_im_cim_route``
+   * - ``clos_perm``
+     - every COM input sent to the OM of input 0
+     - ``a_com_route``
+   * - ``clos_perm``
+     - COM select taken for the current slot, not the service slot
+     - ``a_com_route``
+   * - ``clos_perm``
+     - credit lane selected without the IM inverse
+     - ``a_lane_route``
+   * - ``clos_perm``
+     - IM rotation (s + t) of the reference document, in the package and in
+       the wrapper's own schedule
+     - ``a_visit_all``
+   * - ``vomq_bank``
+     - service slot of a VOMQ computed one slot late
+     - ``a_occ_ref``
+   * - ``vomq_bank``
+     - each dequeue reads the entry behind the head
+     - ``a_mark_slot``, ``a_mark_fields``
+   * - ``vomq_cons``
+     - service slot of a VOMQ computed one slot late
+     - ``a_occ_agree``
+   * - ``vomq_cons``
+     - bank count not decremented when one cell leaves a VOMQ of one cell
+     - ``a_occ_agree``
+   * - ``vomq_cons``
+     - allocator slice never serves a VOMQ of one cell
+     - ``a_occ_agree``
+   * - ``vomq_cons``
+     - bank head pointer never advances
+     - ``a_flow_order``
+   * - ``vomq_cons``
+     - grant occupancy reported one too high
+     - ``a_grant_room``
+   * - ``vomq_cons``
+     - class cleared in the departing header
+     - ``a_mark_fields``
+   * - ``vomq_cons``
+     - hold of k q slots instead of 1 + k q in ``fv_hold_slots``
+     - ``a_flow_order``
+   * - ``om_full``
+     - spare reads of two outputs not arbitrated
+     - ``a_read_clash``
+   * - ``om_full``
+     - lane rank among the writes of one output reversed
+     - ``a_read_once``
+   * - ``om_full``
+     - bank rule asks for four more free rows than needed
+     - ``a_write_once``
+   * - ``om_full``
+     - every output's read data taken from bank 0
+     - ``a_order_once``
+   * - ``om_full``
+     - ``freed`` one too high
+     - ``a_credit_return``
+
+One fault was not caught within the depth: when a planned read does not
+pop its address queue, the output stops for good, which ``a_read_bound``
+would see only after about 30 cycles. The simulation run catches it at
+once through the RTL's own assertion ``a_plan_not_missed``.
 
 The grant bound has no stated value yet, so ``GRANT_BOUND`` defaults to
 4 k m = 16 slots. The allocator as built fails it, and the task is a known
 issue. In the counterexample, port 3 reports (OM 0, class 2) launchable in
-16 slots in a row, and class 0 of the same port is granted in every one of
-them by strict priority. With class 0 never reported, a second run shows
-(OM 0, class 2) of port 0 waiting 16 slots while class 1 is granted in every
-slot under its weight. The bound therefore needs a rule that overrides the
-class policy, or a bound that depends on the weights.
+16 slots in a row. In those slots the port is granted class 0 by strict
+priority, classes 1 and 3 by the weighted round robin, and (OM 1, class 2)
+as the shorter VOMQ of the class, but never (OM 0, class 2). With class 0
+never reported, a second run shows (OM 0, class 2) of port 0 waiting 16
+slots while class 1 is granted in every slot under its weight. The bound
+therefore needs a rule that overrides the class policy, or a bound that
+depends on the weights.
 
 ``dv/formal/om_bank`` holds the proof of the OM bank allocator alone (see
 the OM unit specification), which ``make formal`` runs as ``om_bank``.

@@ -3,11 +3,12 @@
 FORMAL_RUN := bash dv/formal/run.sh
 FORMAL_SIM_CYCLES ?= 200000
 
-# Proof tasks as name:sby file:task:expected result
+# Proof tasks as name:sby file:task:expected result, longest first
 FORMAL_PROOFS := \
-  clos_perm:dv/formal/clos_perm/clos_perm.sby:prove:pass \
   vomq_cons:dv/formal/vomq_cons/vomq_cons.sby:bmc:pass \
   om_full:dv/formal/om_cons/om_cons.sby:full:pass \
+  vomq_bank:dv/formal/vomq_cons/vomq_cons.sby:bank:pass \
+  clos_perm:dv/formal/clos_perm/clos_perm.sby:prove:pass \
   grant_bound:dv/formal/grant_bound/grant_bound.sby:bmc:known-fail
 
 # Wrapper simulations as name:top:free input bits:expected result:input hold

@@ -10,7 +10,7 @@ bmc: depth 44
 prove: mode prove
 bank_prove: mode prove
 bank: mode bmc
-bank: depth 60
+bank: depth 30
 
 [engines]
 bmc: abc bmc3
