@@ -697,9 +697,11 @@ The wrappers model the units' neighbours as follows.
      - pass, except ``grant_bound_sim``, which fails at cycle 196,987, a
        known issue
 
-The times come from one run of ``make -j2 formal JOBS=2`` that took 8
-minutes 22 seconds on a host shared with other jobs (load average about
-27 on 8 cores), so they are upper figures.
+The times come from a run of ``make -j2 formal JOBS=2`` that took 8
+minutes 22 seconds with a cold compiler cache, on a host shared with other
+jobs (load average about 27 on 8 cores), so they are upper figures. A
+second run with a warm cache took 7 minutes 22 seconds, with ``vomq_cons``
+at 366 s.
 
 The bounded depths count cycles from the first cycle of reset, and slot 0
 begins in cycle 3. At 44 cycles ``vomq_cons`` reaches slot 20, while the
@@ -717,8 +719,8 @@ Unbounded engines did not close on the VOMQ and OM wrappers: ``abc pdr``
 was stopped undecided after 10 minutes on ``vomq_cons`` (task ``prove`` in
 ``vomq_cons.sby``), after 15 minutes on ``vomq_bank`` (task
 ``bank_prove``), and after 10 minutes on the OM wrapper without its data
-path. k-induction on ``vomq_bank`` did not finish either. These tasks are
-not part of ``make formal``.
+path. k-induction on ``vomq_bank`` was stopped after 5 minutes without a
+result. These tasks are not part of ``make formal``.
 
 Every proof that passes was also run on copies of the RTL with one
 deliberate fault each, and each of these runs failed.

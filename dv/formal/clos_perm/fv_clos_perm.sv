@@ -351,6 +351,42 @@ module fv_clos_perm
     ));
   end
 
+  for (genvar j = 0; j < K; j++) begin : g_om
+    for (genvar s = 0; s < CFG.n; s++) begin : g_crd
+      c_crd_route :
+      assert property (@(posedge clk_i) disable iff (!rst_n) tb.ph |-> ##4 crd[((j+K-32'($past(
+          tb.slot, 4
+      ))%K)%K)*CFG.n+s] == $past(
+          om_crd[j][s], 4
+      ));
+    end
+  end
+
+  c_slot_count :
+  assert property (@(posedge clk_i) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> tb.ph != $past(
+      tb.ph
+  ) && tb.slot == $past(
+      tb.slot
+  ) + SLOT_W_MAX'($past(
+      tb.ph
+  )));
+
+  c_stage_perm :
+  assert property (@(posedge clk_i) disable iff (!rst_n) cells_ready |-> distinct(
+      cp_in_src
+  ) ##0 (!all_served || distinct(
+      om_in_src
+  )));
+
+  c_lane_perm :
+  assert property (@(posedge clk_i) disable iff (!rst_n) msgs_ready |-> distinct(
+      om_req_src
+  ) && distinct(
+      crd_src
+  ));
+
   // Every input meets every central point in each window of k m slots
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin

@@ -223,6 +223,10 @@ module fv_vomq_bank
   assert property (@(posedge clk_i) disable iff (!rst_n)
       mark_live_q |-> slot_q != mark_dep_q + slot_t'(VOMQ_OUT_OFS + 1));
 
+  c_mark_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      leave_mark |-> bank_out.hdr.ra.r == mark_route_q);
+
   c_occ_ref :
   assert property (@(posedge clk_i) disable iff (!rst_n) !ph_q |-> occ_ok);
 `endif

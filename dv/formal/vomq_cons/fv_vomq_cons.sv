@@ -425,6 +425,15 @@ module fv_vomq_cons
       alloc_occ, 2 * LAG
   ));
 
+  for (genvar x = 0; x < P; x++) begin : g_grant
+    c_grant_room :
+    assert property (@(posedge clk_i) disable iff (!rst_n)
+        grant[x].vld |-> 32'(grant[x].q) < DEPTH);
+  end
+
+  c_mark_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_n) |leave_mark |-> mark_fields_ok);
+
   c_flow_single :
   assert property (@(posedge clk_i) disable iff (!rst_n) $onehot0(leave_flow));
 
