@@ -622,6 +622,12 @@ inputs and a fixed seed. These simulation runs are part of ``make formal``.
      - A (port, OM, class) that the port reports launchable in
        ``GRANT_BOUND`` consecutive slots is granted within them.
 
+Order at the output follows from two of these proofs together. Cells of
+one flow leave the central stage in launch order and in different slots,
+so they reach their OM in that order, and ``om_full`` shows that an OM
+delivers the cells of each output in arrival order. No single proof covers
+the path from the ingress scheduler to ``eg_o``.
+
 The wrappers model the units' neighbours as follows.
 
 * ``clos_perm`` tags every cell and message with its source port and two
