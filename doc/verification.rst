@@ -677,6 +677,267 @@ lists it with its reason.
 ``make mutant-proofs`` runs the eqy proofs outside CI
 (``dv/mutants/equiv/run.sh``, each under a 4 GB and 900 s cap).
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on five wrappers in ``dv/formal`` at the
+proof size (``CFG_PROOF``, n = k = m = 2). Each wrapper instantiates one
+unit or a short chain of units through their ports, drives every input that
+the environment owns from free inputs, and keeps a small reference model of
+its own. The environment rules are built into the wrappers rather than
+assumed, so any value of the free inputs is a legal stimulus and the proofs
+need no ``assume``. The reset is held for the first three cycles.
+
+Every property is written twice. The one-expression form (``a_*``, a
+clocked ``assert property`` of a single expression) is what Yosys proves.
+The concurrent form (``c_*``, with implication and ``$past``) is checked,
+together with the one-expression form, when Verilator runs the same wrapper
+from ``dv/formal/common/fv_sim.sv`` for 200,000 cycles with random free
+inputs and a fixed seed. These simulation runs are part of ``make formal``.
+
+.. list-table:: Proofs
+   :header-rows: 1
+
+   * - Task
+     - Units
+     - Properties
+   * - ``clos_perm``
+     - ``msf_clos_core``
+     - The slot counter advances one slot every two cycles. A cell launched
+       by port (i,s) in slot t reaches central point (im_to_cim(s,t),
+       cim_to_out(i,t)) two cycles later, so the IM and CIM connections are
+       those of the schedule, and together they are a permutation in every
+       cycle. The COM delivers the bank output of central point (r,p) in
+       service slot S to lane r of OM (p - S) mod k, as a permutation.
+       Request and credit messages reach their OM and port two slots after
+       they are sent, and both lanes are permutations. Every input meets
+       every central point within every k m slots.
+   * - ``vomq_bank``
+     - one ``msf_vomq_bank``
+     - Every cell written into a VOMQ leaves exactly once, in slot
+       t + w + k q, where q is the occupancy after the service of slot t,
+       with its routing fields intact. The bank's occupancy equals the
+       reference count of every logical slot.
+   * - ``vomq_cons``
+     - ``msf_slot_alloc`` and four ``msf_vomq_bank``
+     - Every cell written into a VOMQ leaves exactly once, in slot
+       t + w(i,j) + k q computed from its grant, with its routing fields
+       intact. Every bank's occupancy equals the allocator's for the same
+       logical slot, ``ALLOC_AHEAD`` + ``VOMQ_IN_OFS`` slots later. No grant
+       is given into a full VOMQ. Cells of one flow leave the central stage
+       in launch order under the hold-down rule.
+   * - ``om_full``
+     - ``msf_om_ctrl`` and ``msf_om_data``, wired as in ``msf_om``
+     - Every arrival is written exactly once into an empty row, and every
+       bank read takes the oldest cell of its output, so every cell is read
+       exactly once and in arrival order. Cells leave on ``eg_o`` in arrival
+       order with their destination. No write finds no bank (``fatal`` stays
+       low). Reads of one slot never share a bank, and a read bank takes no
+       second write. A ready output with queued cells delivers one within 8
+       slots. ``freed`` never returns more credits than are outstanding.
+   * - ``grant_bound``
+     - ``msf_slot_alloc``
+     - A (port, OM, class) that the port reports launchable in
+       ``GRANT_BOUND`` consecutive slots is granted within them.
+
+Order at the output follows from two of these proofs together. Cells of
+one flow leave the central stage in launch order and in different slots,
+so they reach their OM in that order, and ``om_full`` shows that an OM
+delivers the cells of each output in arrival order. No single proof covers
+the path from the ingress scheduler to ``eg_o``.
+
+The wrappers model the units' neighbours as follows.
+
+* ``clos_perm`` tags every cell and message with its source port and two
+  free data bits, and launches cells, bank outputs and messages freely.
+* ``vomq_bank`` sits at any COM input position, chosen freely at reset.
+  A cell, a void or nothing arrives in every slot, into any VOMQ whose
+  reference count after the slot's service is below the VOMQ depth, as the
+  allocator grants them.
+* ``vomq_cons`` gives the allocator free launchable counts and class
+  weights. Every grant becomes a cell (freely a void or not) that reaches its
+  bank in logical slot T + 1, as the ingress scheduler and the Clos core
+  deliver it.
+* In both VOMQ wrappers one cell at a time, chosen freely, is marked and
+  followed. In ``vomq_cons`` one flow (source port, output, class), chosen
+  freely at reset, may take any grant of its (OM, class) while it is not
+  held, and is held after each cell for the number of slots that
+  ``fv_hold_slots`` in ``dv/formal/common/fv_hold_rule.svh`` returns, which
+  is 1 + k q for the release slot t + 1 + k q of the ingress scheduler. A
+  change of the ingress rule is made in that function. The ingress
+  scheduler itself is not part of the proof.
+* ``om_full`` gives each output at most one credit per slot and never more
+  than ``cap`` outstanding, with ``cap`` = 4 (half of ``credit_cap_max``, a
+  value that the ``CREDIT_CAP`` register allows). A credited cell or a void
+  arrives on any lane in any slot, ``eg_rdy_i`` is free, and credits come
+  back as ``freed`` reports them. Each cell carries a number per output in
+  its sequence field, and a tag per bank row follows it at the interface
+  between the two blocks.
+* ``grant_bound`` gives the allocator free counts, and class weights that
+  are fixed from reset on.
+
+.. list-table:: Results (``make formal``)
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Time
+     - Result
+   * - ``clos_perm``
+     - smtbmc (yices), k-induction
+     - unbounded (induction over 20 cycles)
+     - 6 s
+     - pass
+   * - ``vomq_bank``
+     - abc bmc3
+     - 30 cycles
+     - 94 s
+     - pass
+   * - ``vomq_cons``
+     - abc bmc3
+     - 44 cycles
+     - 334 s
+     - pass
+   * - ``om_full``
+     - abc bmc3
+     - 24 cycles
+     - 213 s
+     - pass
+   * - ``grant_bound``
+     - smtbmc (yices)
+     - 48 cycles
+     - 29 s
+     - counterexample at step 36, a known issue
+   * - ``om_bank``
+     - abc bmc3
+     - 24 and 26 cycles
+     - 6 s and 35 s
+     - both tasks as expected
+   * - simulation of each wrapper
+     - Verilator
+     - 200,000 cycles
+     - 3 s to 65 s to build
+     - pass, except ``grant_bound_sim``, which fails at cycle 196,987, a
+       known issue
+
+The times come from a run of ``make -j2 formal JOBS=2`` that took 8
+minutes 22 seconds with a cold compiler cache, on a host shared with other
+jobs (load average about 27 on 8 cores), so they are upper figures. A
+second run with a warm cache took 7 minutes 22 seconds, with ``vomq_cons``
+at 366 s.
+
+The bounded depths count cycles from the first cycle of reset, and slot 0
+begins in cycle 3. At 44 cycles ``vomq_cons`` reaches slot 20, while the
+first grants are for logical slot 6, so the marked cell and the flow are
+followed out of VOMQs that hold a few cells, and departures from a VOMQ
+filled to its depth of 4 lie beyond the bound. At 24 cycles ``om_full``
+sees the cells of the first few slots reach ``eg_o``, and the buffer never
+fills. The simulation runs have no such bound and reach what random
+stimulus reaches in 100,000 slots. In them each free input keeps its value
+from the cycle before with odds 1 - 2^-h (h = 1 for ``om_cons_sim``, 3 for
+``grant_bound_sim`` and 0 for the others), so that levels last long enough
+to fill queues and starve pairs.
+
+Unbounded engines did not close on the VOMQ and OM wrappers: ``abc pdr``
+was stopped undecided after 10 minutes on ``vomq_cons`` (task ``prove`` in
+``vomq_cons.sby``), after 15 minutes on ``vomq_bank`` (task
+``bank_prove``), and after 10 minutes on the OM wrapper without its data
+path. k-induction on ``vomq_bank`` was stopped after 5 minutes without a
+result. These tasks are not part of ``make formal``.
+
+Every proof that passes was also run on copies of the RTL with one
+deliberate fault each, and each of these runs failed.
+
+.. list-table:: Faults caught
+   :header-rows: 1
+
+   * - Task
+     - Fault in the copy
+     - Failing assertion
+   * - ``clos_perm``
+     - CIM select taken from the table of the next slot
+     - ``a_im_cim_route``
+   * - ``clos_perm``
+     - every COM input sent to the OM of input 0
+     - ``a_com_route``
+   * - ``clos_perm``
+     - COM select taken for the current slot, not the service slot
+     - ``a_com_route``
+   * - ``clos_perm``
+     - credit lane selected without the IM inverse
+     - ``a_lane_route``
+   * - ``clos_perm``
+     - IM rotation (s + t) of the reference document, in the package and in
+       the wrapper's own schedule
+     - ``a_visit_all``
+   * - ``vomq_bank``
+     - service slot of a VOMQ computed one slot late
+     - ``a_occ_ref``
+   * - ``vomq_bank``
+     - each dequeue reads the entry behind the head
+     - ``a_mark_slot``, ``a_mark_fields``
+   * - ``vomq_cons``
+     - service slot of a VOMQ computed one slot late
+     - ``a_occ_agree``
+   * - ``vomq_cons``
+     - bank count not decremented when one cell leaves a VOMQ of one cell
+     - ``a_occ_agree``
+   * - ``vomq_cons``
+     - allocator slice never serves a VOMQ of one cell
+     - ``a_occ_agree``
+   * - ``vomq_cons``
+     - bank head pointer never advances
+     - ``a_flow_order``
+   * - ``vomq_cons``
+     - grant occupancy reported one too high
+     - ``a_grant_room``
+   * - ``vomq_cons``
+     - class cleared in the departing header
+     - ``a_mark_fields``
+   * - ``vomq_cons``
+     - hold of k q slots instead of 1 + k q in ``fv_hold_slots``
+     - ``a_flow_order``
+   * - ``om_full``
+     - spare reads of two outputs not arbitrated
+     - ``a_read_clash``
+   * - ``om_full``
+     - lane rank among the writes of one output reversed
+     - ``a_read_once``
+   * - ``om_full``
+     - bank rule asks for four more free rows than needed
+     - ``a_write_once``
+   * - ``om_full``
+     - every output's read data taken from bank 0
+     - ``a_order_once``
+   * - ``om_full``
+     - ``freed`` one too high
+     - ``a_credit_return``
+
+One fault was not caught within the depth: when a planned read does not
+pop its address queue, the output stops for good, which ``a_read_bound``
+would see only after about 30 cycles. The simulation run catches it at
+once through the RTL's own assertion ``a_plan_not_missed``.
+
+The grant bound has no stated value yet, so ``GRANT_BOUND`` defaults to
+4 k m = 16 slots. The allocator as built fails it, and the task is a known
+issue. In the counterexample, port 3 reports (OM 0, class 2) launchable in
+16 slots in a row. In those slots the port is granted class 0 by strict
+priority, classes 1 and 3 by the weighted round robin, and (OM 1, class 2)
+as the shorter VOMQ of the class, but never (OM 0, class 2). With class 0
+never reported, a second run shows (OM 0, class 2) of port 0 waiting 16
+slots while class 1 is granted in every slot under its weight. The bound
+therefore needs a rule that overrides the class policy, or a bound that
+depends on the weights.
+
+``dv/formal/om_bank`` holds the proof of the OM bank allocator alone (see
+the OM unit specification), which ``make formal`` runs as ``om_bank``.
+
+Every task writes ``pass``, ``fail`` or ``known-fail`` to
+``build/results/formal/<task>``. A task that errors out or ends without a
+verdict is a failure, and so is a counterexample that abc finds but that
+SymbiYosys cannot turn into a trace.
+
 Planned tests for later builds
 ------------------------------
 
