@@ -270,7 +270,26 @@ The last rule keeps a lone flow out of a VOMQ that already holds cells,
 because its hold of 1 + k q slots would cost it more than waiting for an
 empty VOMQ in a later slot. Another flow of the same pair can use the slot
 without that cost. The slot-level model (``make perf``) gives the hot-spot
-pattern 0.56 of offered without the rule and 1.00 with it.
+pattern 0.56 of offered without the rule and 1.00 with it. When no pair of a
+port passes these rules, a lone flow may still enter a VOMQ of at most one
+cell, provided the port reports at least three launchable flows.
+
+Because other ports can keep a VOMQ occupied for as long as they like, these
+rules alone could leave a lone flow waiting without bound. An age override
+prevents that. A pair that stays ready (cells and flows left after the
+grants in flight) without a grant is aged within 48 decisions. Each port
+designates one aged class-0 pair and one aged pair of classes 1 to 3,
+round-robin, and a designated pair whose VOMQ is below the depth is granted
+ahead of the other pairs of its classes, whatever its q. Only the VOMQ limit
+and the in-flight subtraction still apply to it, and class 0 stays strict.
+A ready class-0 pair is therefore granted within 48 + k decisions and a pair
+of classes 1 to 3 within 48 + 3 k decisions, not counting decisions in
+which the port's designated pair meets a full VOMQ, nor, for classes 1 to 3,
+decisions that grant the port class 0. At 64 ports that is 56 and 72
+decisions. A credited, launchable flow is granted within n (48 + k + 2) and
+n (48 + 3 k + 2) such decisions, 464 and 592 at 64 ports, because the port
+picks among the flows of a pair round-robin. The slot allocator chapter
+gives the exact rule and the scenario that exercises it.
 
 Among feasible pairs class 0 goes first. Classes 1 to 3 share the rest by
 weighted round-robin with the programmable weights. Within the chosen class

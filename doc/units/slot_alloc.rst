@@ -83,7 +83,8 @@ pointer is advanced for the decision of T. A weight written in the first
 cycle of that slot therefore already counts for that decision.
 
 The reset is asynchronous and clears every occupancy, the report and
-recent-grant registers, the tie and class pointers and the grant bus. After
+recent-grant registers, the tie and class pointers, the ages, the designated
+pairs with their pointers and the grant bus. After
 reset no grant is valid until the ports report cells.
 
 Decision rule
@@ -138,6 +139,94 @@ A port always receives at most one grant per slot. The allocator does not
 see launches, so a port that reports cells it does not launch (a void) still
 fills its VOMQ entry, exactly as the VOMQ bank counts it.
 
+Age override
+~~~~~~~~~~~~
+
+The second-flow rule, the fallback limits and the shortest-VOMQ ranking can
+each keep a pair waiting while other ports keep its VOMQs occupied. The age
+override bounds that wait. A pair (j, c) of a port is *ready* in a decision
+when it meets the first two rules above, that is when its reported cells and
+flows exceed its grants in flight.
+
+Every pair of every port has a two-bit age. The age of a pair that is not
+ready, or that is granted, returns to 0 at the end of the decision. The age
+of a pair that is ready and not granted grows by one at the end of every
+decision of a logical slot T with T mod 16 = 0 (``AGE_TICK``), and stops at
+3. A pair of age 3 is *aged*. A pair that waits through 48 consecutive
+decisions is therefore always aged, and one that waits through 32 never is.
+
+Each port designates at most one aged class-0 pair and at most one aged pair
+of classes 1 to 3. A designated pair keeps its designation while it stays
+aged. When it is granted or stops being ready, the next aged pair of its
+group is designated at the end of the same decision, round-robin from the
+one after the last designated pair. The class-0 group has k pairs in OM
+order, and the weighted group has 3 k pairs ordered by class, then OM.
+
+When the designated class-0 pair is ready and its VOMQ q(j) is below
+``CFG.vomq_depth``, it replaces every other pair of class 0. When the
+designated weighted pair is ready and its VOMQ is below the depth, it
+replaces every pair of classes 1 to 3. The class pick and the ranking then
+run as above, so class 0 still wins over a designated weighted pair, and a
+designated weighted pair wins whenever no class-0 pair is feasible. An
+override grant updates the class and tie pointers like any other grant.
+Only the VOMQ limit and the in-flight subtraction can hold back a designated
+pair. A lone flow granted this way may enter a VOMQ of up to 31 cells and is
+then held for 1 + k q slots by its port.
+
+Wait bound
+~~~~~~~~~~
+
+Count the decisions in which a pair is ready and not granted, starting
+again from zero whenever it is granted or not ready. A decision is not
+counted for a pair when the designated pair of its group is ready and held
+by a full VOMQ. For classes 1 to 3 a decision in which the port is granted
+class 0 is not counted either, because class 0 is strict. With these
+counts the allocator guarantees the following.
+
+.. list-table:: Wait bound of a ready pair
+   :header-rows: 1
+
+   * - Class
+     - Most counted decisions without a grant
+     - k = 8
+     - k = 4
+   * - 0
+     - 48 + k - 1
+     - 55
+     - 51
+   * - 1 to 3
+     - 48 + 3 k - 1
+     - 71
+     - 59
+
+A pair is aged after at most 48 counted waits. At most k - 1 (or 3 k - 1)
+other pairs are designated before it, and each designation ends in the
+first counted decision, because a designated pair that is ready and has
+room is granted there. The pair is then granted in its own first counted
+decision as the designated pair.
+
+The port picks the VOQ of a granted pair round-robin among its launchable
+VOQs, so a flow that stays credited and launchable is picked within n grants
+of its pair. After each grant the pair may look not ready for up to
+``ALLOC_INFLIGHT`` decisions. A launchable flow is therefore granted within
+n (48 + k + 2) counted decisions in class 0 and n (48 + 3 k + 2) in classes 1
+to 3, that is 464 and 592 at 64 ports and 212 and 244 at 16 ports.
+
+The VOMQ limit is never overridden, so the bound counts only decisions in
+which the designated pair has room. Under the credit invariant at 64 ports
+the VOMQs of one OM hold at most 1,024 cells against 2,048 places, yet a
+port can still meet full VOMQs of an OM for long stretches, as on the
+permutation IP(i,s) to OP((i - s) mod k, s). At 16 ports the 16 VOMQs of an
+OM can all be full.
+
+A scenario that shows the override at the top level is a port whose only
+launchable flow goes to OM j while every other port keeps the VOMQs of OM j
+at two cells or more with three or more flows each. The port then reports one
+flow, so neither the second-flow rule nor the fallback lets it into a VOMQ,
+and without the override it waits for an empty VOMQ that never comes. With
+the override it is granted about once every 50 decisions, and never later
+than the bound above.
+
 Pipeline and critical path
 --------------------------
 
@@ -154,21 +243,25 @@ register-to-register path.
      - Logic
      - Registers written
    * - phase 0
-     - reports, last two grants, column registers, class and tie pointers
-     - feasibility of the 4 k pairs, class pick, pairwise occupancy ranking,
-       one-hot winner
+     - reports, last two grants, column registers, class and tie pointers,
+       designated pairs
+     - feasibility of the 4 k pairs, override of the designated pairs, class
+       pick, pairwise occupancy ranking, one-hot winner
      - winner, class, valid
    * - phase 1
-     - winner, column registers, class and tie pointers, weights
+     - winner, column registers, class and tie pointers, weights, ages,
+       designated pairs
      - q and OM encoding, column plus winners, row rotation, service of the
-       next slot, class pointer arithmetic, ``occ_o`` map
+       next slot, class pointer arithmetic, ``occ_o`` map, age steps,
+       round-robin pick of the next designated pairs
      - grant bus, last two grants, column registers of the next slot, class
-       and tie pointers, ``occ_o``
+       and tie pointers, ``occ_o``, ages, designated pairs
 
 The phase 0 path is the longer one. It starts at a column register and
 runs through the 6-bit comparisons of q(j) against the depth and against
-zero, the AND that forms each feasible bit, the k-input OR per class, the
-priority pick over class 0 and the weighted pointer, a four-way multiplexer
+zero, the AND that forms each feasible bit, the select between the
+second-flow and fallback sets, the select of a designated pair, the k-input
+OR per class, the priority pick over class 0 and the weighted pointer, a four-way multiplexer
 of the chosen class's feasible bits and tie pointer, and the (k - 1)-input
 AND that forms each winner bit, into the winner register. The comparisons
 of the k (k - 1) / 2 OM pairs of a row depend on the column registers only,
@@ -183,8 +276,8 @@ next slot, into the column registers. The ``occ_o`` map hangs off the same
 incremented columns through two rotations (row, then slice) and is
 registered, so it adds area but no loop delay.
 
-The allocator has not been synthesized or timed. The gate-level estimates
-above come from reading the RTL and are not a timing result.
+The gate-level estimates above come from reading the RTL. The block
+synthesis figures are in the timing chapter.
 
 Assertions
 ----------
@@ -192,7 +285,12 @@ Assertions
 The RTL checks that the winner is one-hot or empty and matches its valid
 bit, that a granted VOMQ is below its depth, that no column register exceeds
 the depth, that the class pointer is never class 0, and that the time base
-alternates its phase and advances the slot by one every two cycles.
+alternates its phase and advances the slot by one every two cycles. For the
+override it checks that each designated pair is one-hot or empty, that a
+designated class-0 pair with room wins, and that a designated weighted pair
+with room wins unless class 0 does. Each port also counts the decisions of
+every pair as defined under the wait bound, and an assertion fails when a
+count passes 48 + k - 1 in class 0 or 48 + 3 k - 1 in classes 1 to 3.
 
 Unit test
 ---------
@@ -221,7 +319,9 @@ width of the class and rank logic and the eight-step row rotation.
 
 The model keeps the occupancy of every VOMQ(r, p, j) in a plain array and
 applies the decision rule above slot by slot, using the schedule functions
-of ``msf_pkg`` directly. It does not copy the rotating columns, the tables
+of ``msf_pkg`` directly. It keeps the ages, the designated pairs and the
+counts of the wait bound per pair, and stops the test when a count passes
+the bound. It does not copy the rotating columns, the tables
 or the pairwise ranking of the RTL. Every slot the testbench compares
 every grant (valid, OM, class and q) and all k m k entries of ``occ_o`` with
 ``occ_slot_o`` against the model, and checks that the grant bus and
@@ -297,8 +397,18 @@ before its wrap and wraps several times in a run. The seed is fixed
        and 3
      - a lone flow granted into a VOMQ of one cell, and a lone flow kept out
        of a deeper VOMQ
+   * - hostile
+     - 1,200
+     - feeders (port 0 and every port outside IM 0) report three cells and
+       three flows in class 0 for OMs 1 and 2 while the VOMQ they meet holds
+       fewer than 6 cells. Ports 1 to 3 report lone flows: (OM 1, class 1) at
+       port 1, (OM 1, class 0) and (OM 2, class 3) at port 2, and
+       (OM 2, class 2) at port 3, which also reports three flows of
+       (OM k - 1, class 0) in about half of the slots
+     - each of the four lone flows granted at least 10 times, and an override
+       grant of each group into a VOMQ of two cells or more
 
-In the fixed and random phases the reports are never followed by launches,
+In the fixed, random and hostile phases the reports are never followed by launches,
 as with ports that launch voids. The allocator must count every grant all
 the same. In the random phases the report entries of OMs k to 7 carry
 random values, which the 16-port build must ignore. Each phase ends with a report line of the rule counters, and the

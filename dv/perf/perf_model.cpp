@@ -55,6 +55,8 @@ struct Options {
   int fallback_q = 1;
   bool fallback_single = false;
   int fallback_flows = 3;
+  int age_tick = 0;
+  bool waits = false;
   Sched sched = Sched::FRAME;
   Rank rank = Rank::SHORTEST;
   int warmup = 5000;
@@ -163,6 +165,13 @@ struct Traffic {
       *cls = burst_cls[u];
       if (uni(rng) < p_end_on) on[u] = false;
       return dst;
+    }
+    if (name == "starve") {
+      // A lone flow of port 0 at half rate into output k, every other port
+      // at full load into three outputs of OM 1, all in class 0
+      *cls = 0;
+      if (u == 0) return x < 0.5 ? K : -1;
+      return x < load ? K + (u + pick(3)) % K : -1;
     }
     if (name == "isolation") {
       // Inputs 0 to 15 at full rate into output 0, the rest 0.6 uniform elsewhere
@@ -457,6 +466,7 @@ class Fabric {
       std::vector<std::vector<bool>> feasible(NUM_CLS, std::vector<bool>(K, false));
       std::vector<std::vector<bool>> loose(NUM_CLS, std::vector<bool>(K, false));
       bool any[NUM_CLS] = {false, false, false, false};
+      std::vector<std::vector<bool>> ready(NUM_CLS, std::vector<bool>(K, false));
       bool seen_reported = false;
       bool seen_ready = false;
       bool seen_rule = false;
@@ -471,6 +481,7 @@ class Fabric {
             }
           }
           int o = occ_[oidx(r, p, j)];
+          ready[c][j] = cells > 0 && flows > 0;
           bool ok = cells > 0 && flows > 0 && o < VOMQ_DEPTH;
           if (opt_.rank == Rank::DEPARTURE) {
             ok = o < VOMQ_DEPTH && departure_flow(u, j, c, t + vomq_wait(i, j) + K * o) >= 0;
@@ -500,6 +511,7 @@ class Fabric {
         }
         if (measuring() && (any[0] || any[1] || any[2] || any[3])) diag_.fallback++;
       }
+      if (opt_.age_tick > 0) age_override(u, r, p, ready, &feasible, any);
       Grant g;
       // Class 0 strict, then classes 1 to 3 round-robin at equal weights
       int cls = -1;
@@ -564,6 +576,7 @@ class Fabric {
           d.idle_full++;
         }
       }
+      if (opt_.age_tick > 0 || opt_.waits) age_update(u, t, r, p, ready, g);
       inflight_[u][1] = inflight_[u][0];
       inflight_[u][0] = g;
       grant_bus_[u] = g;
@@ -580,6 +593,99 @@ class Fabric {
     return -1;
   }
 
+  // Age override. A pair that stays ready without a grant ages at every
+  // decision of a slot that is a multiple of age_tick and is aged after
+  // three ticks. One aged class-0 pair and one aged weighted pair per port are
+  // designated round-robin, and a designated pair whose VOMQ has room takes
+  // the grant. A designated weighted pair still yields to class 0.
+  struct AgeState {
+    std::vector<int> age;
+    std::vector<int> wait;
+    int strict = -1;
+    int weighted = -1;
+    int strict_ptr = 0;
+    int weighted_ptr = 0;
+  };
+  static constexpr int AGE_MAX = 3;
+  std::vector<AgeState> age_;
+
+  void age_override(int u, int r, int p, const std::vector<std::vector<bool>>& ready,
+                    std::vector<std::vector<bool>>* feasible, bool* any) {
+    AgeState& a = age_state(u);
+    int pick = -1;
+    if (a.strict >= 0 && ready[0][a.strict] && occ_[oidx(r, p, a.strict)] < VOMQ_DEPTH) {
+      pick = a.strict;
+    } else if (!any[0] && a.weighted >= 0) {
+      int c = 1 + a.weighted / K;
+      int j = a.weighted % K;
+      if (ready[c][j] && occ_[oidx(r, p, j)] < VOMQ_DEPTH) pick = c * K + j;
+    }
+    if (pick < 0) return;
+    for (int c = 0; c < NUM_CLS; c++) {
+      any[c] = c == pick / K;
+      for (int j = 0; j < K; j++) (*feasible)[c][j] = c * K + j == pick;
+    }
+    if (measuring()) age_grants_++;
+  }
+
+  void age_update(int u, int64_t t, int r, int p, const std::vector<std::vector<bool>>& ready,
+                  const Grant& g) {
+    AgeState& a = age_state(u);
+    bool tick = opt_.age_tick > 0 && t % opt_.age_tick == 0;
+    bool strict_stuck = a.strict >= 0 && ready[0][a.strict] &&
+                        occ_[oidx(r, p, a.strict)] >= VOMQ_DEPTH;
+    bool weighted_stuck = false;
+    if (a.weighted >= 0) {
+      int j = a.weighted % K;
+      weighted_stuck = ready[1 + a.weighted / K][j] && occ_[oidx(r, p, j)] >= VOMQ_DEPTH;
+    }
+    for (int c = 0; c < NUM_CLS; c++) {
+      for (int j = 0; j < K; j++) {
+        int x = c * K + j;
+        bool granted = g.vld && g.om == j && g.cls == c;
+        if (!ready[c][j] || granted) {
+          a.age[x] = 0;
+          a.wait[x] = 0;
+          continue;
+        }
+        if (tick && a.age[x] < AGE_MAX) a.age[x]++;
+        bool excluded = c == 0 ? strict_stuck : (weighted_stuck || (g.vld && g.cls == 0));
+        if (!excluded) a.wait[x]++;
+        if (measuring()) max_wait_[c == 0 ? 0 : 1] = std::max(max_wait_[c == 0 ? 0 : 1], a.wait[x]);
+      }
+    }
+    age_designate(a.age, 0, K, &a.strict, &a.strict_ptr);
+    age_designate(a.age, K, NUM_CLS * K, &a.weighted, &a.weighted_ptr);
+  }
+
+  // Keep the designated pair while it is aged, else take the next aged pair
+  static void age_designate(const std::vector<int>& age, int first, int last, int* pick, int* ptr) {
+    if (*pick >= 0 && age[first + *pick] == AGE_MAX) return;
+    *pick = -1;
+    int size = last - first;
+    for (int n = 0; n < size && *pick < 0; n++) {
+      int x = (*ptr + n) % size;
+      if (age[first + x] == AGE_MAX) *pick = x;
+    }
+    if (*pick >= 0) *ptr = (*pick + 1) % size;
+  }
+
+  AgeState& age_state(int u) {
+    if (age_.empty()) {
+      age_.assign(N, AgeState());
+      for (AgeState& a : age_) {
+        a.age.assign(NUM_CLS * K, 0);
+        a.wait.assign(NUM_CLS * K, 0);
+      }
+    }
+    return age_[u];
+  }
+
+ public:
+  int64_t age_grants_ = 0;
+  int max_wait_[2] = {0, 0};
+
+ private:
   // Grants reach the ports, which pick a VOQ and set its hold
   void take_grants(int64_t t) {
     for (int u = 0; u < N; u++) {
@@ -836,6 +942,8 @@ struct Job {
   bool hot;
   Result res;
   int64_t bg_drops = 0;
+  int64_t age_grants = 0;
+  int max_wait[2] = {0, 0};
 };
 
 bool parse_rank(const char* name, Rank* rank) {
@@ -875,7 +983,8 @@ void print_diag(const Result& r) {
 const char* kUsage =
     "usage: perf_model [--all] [--ports=16|64] [--classes=1|4] [--harness] [--sched=NAME]\n"
     "                  [--rank=NAME] [--pattern=NAME] [--no-isolation] [--diag]\n"
-    "                  [--fallback-q=N] [--fallback-flows=N] [--fallback-single]\n";
+    "                  [--fallback-q=N] [--fallback-flows=N] [--fallback-single]\n"
+    "                  [--age-override=TICK] [--waits]\n";
 
 }  // namespace
 
@@ -889,6 +998,8 @@ int main(int argc, char** argv) {
   int fallback_q = 1;
   bool fallback_single = false;
   int fallback_flows = 3;
+  int age_tick = 0;
+  bool waits = false;
   bool diag = false;
   bool isolation = true;
   Sched only_sched = Sched::FRAME;
@@ -923,6 +1034,10 @@ int main(int argc, char** argv) {
       fallback_q = std::atoi(argv[a] + 13);
     } else if (!std::strncmp(argv[a], "--fallback-flows=", 17)) {
       fallback_flows = std::atoi(argv[a] + 17);
+    } else if (!std::strncmp(argv[a], "--age-override=", 15)) {
+      age_tick = std::atoi(argv[a] + 15);
+    } else if (!std::strcmp(argv[a], "--waits")) {
+      waits = true;
     } else if (!std::strcmp(argv[a], "--fallback-single")) {
       fallback_single = true;
     } else if (!std::strcmp(argv[a], "--no-isolation")) {
@@ -961,6 +1076,8 @@ int main(int argc, char** argv) {
     o.fallback_q = fallback_q;
     o.fallback_single = fallback_single;
     o.fallback_flows = fallback_flows;
+    o.age_tick = age_tick;
+    o.waits = waits;
     for (const std::string& p : patterns) jobs.push_back({o, p, true, Result(), 0});
     if (!isolation) continue;
     jobs.push_back({o, "isolation", true, Result(), 0});
@@ -980,6 +1097,9 @@ int main(int argc, char** argv) {
         Fabric f(jobs[n].opt, jobs[n].pattern, jobs[n].hot);
         jobs[n].res = f.run();
         jobs[n].bg_drops = f.bg_drops_;
+        jobs[n].age_grants = f.age_grants_;
+        jobs[n].max_wait[0] = f.max_wait_[0];
+        jobs[n].max_wait[1] = f.max_wait_[1];
       }
     });
   }
@@ -991,6 +1111,11 @@ int main(int argc, char** argv) {
     if (jb.pattern != "isolation") {
       print_row(jb.res, jb.opt);
       if (diag) print_diag(jb.res);
+      if (jb.opt.age_tick > 0 || jb.opt.waits) {
+        std::printf("  %-10s age tick %d: override grants %lld, longest wait class 0 %d, classes 1 to 3 %d\n",
+                    jb.pattern.c_str(), jb.opt.age_tick, static_cast<long long>(jb.age_grants),
+                    jb.max_wait[0], jb.max_wait[1]);
+      }
       continue;
     }
     if (!jb.hot) continue;

@@ -6,6 +6,7 @@ module msf_alloc_port
     parameter  cfg_t        CFG       = CFG_64,
     parameter  type         cnt_rpt_t = msf_pkg::cnt_rpt_t,
     parameter  type         grant_t   = msf_pkg::grant_t,
+    parameter  int unsigned AGE_TICK  = 16,
     localparam int unsigned OCC_W     = $clog2(CFG.vomq_depth + 1)
 ) (
     input  logic                            clk_i,
@@ -14,6 +15,7 @@ module msf_alloc_port
     input  logic                            rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  logic                            ph_i,
+    input  logic                            age_tick_i,
     input  logic     [      2:0][      7:0] weight_i,
     input  cnt_rpt_t                        cnt_i,
     input  logic     [CFG.k-1:0][OCC_W-1:0] occ_i,
@@ -25,6 +27,15 @@ module msf_alloc_port
   localparam int unsigned LONE_Q_MAX = 1;
   localparam int unsigned FALLBACK_FLOWS = 3;
   localparam int unsigned FLOW_SUM_W = $clog2(3 * K * NUM_CLS + 1);
+  localparam int unsigned WEIGHTED = (NUM_CLS - 1) * K;
+
+  // A pair is aged after AGE_STEPS ticks of waiting, so within AGE_SLOTS
+  // decisions, and its grant bounds follow from that
+  localparam int unsigned AGE_W = 2;
+  localparam logic [AGE_W-1:0] AGE_STEPS = '1;
+  localparam int unsigned AGE_SLOTS = AGE_TICK * ((1 << AGE_W) - 1);
+  localparam int unsigned STRICT_BOUND = AGE_SLOTS + K - 1;
+  localparam int unsigned WEIGHTED_BOUND = AGE_SLOTS + WEIGHTED - 1;
 
   typedef logic [CLS_W-1:0] cls_t;
 
@@ -44,9 +55,18 @@ module msf_alloc_port
   logic [K-1:0] win_q;
   cls_t cls_q;
   logic vld_q;
+  logic [NUM_CLS-1:0][K-1:0][AGE_W-1:0] age_q;
+  logic [K-1:0] strict_pick_q;
+  logic [WEIGHTED-1:0] weighted_pick_q;
 
+  logic [NUM_CLS-1:0][K-1:0] ready;
+  logic [K-1:0] room;
   logic [NUM_CLS-1:0][K-1:0] strict;
   logic [NUM_CLS-1:0][K-1:0] fallback;
+  logic [NUM_CLS-1:0][K-1:0] normal;
+  logic strict_hit;
+  logic weighted_hit;
+  logic override;
   logic [NUM_CLS-1:0][K-1:0] feasible;
   logic [NUM_CLS-1:0] any_cls;
   logic [K-1:0][K-1:0] beats;
@@ -63,24 +83,35 @@ module msf_alloc_port
   // LONE_Q_MAX cells, provided the port reports FALLBACK_FLOWS launchable
   // flows in all, so that other flows can use the slots of its short hold.
   always_comb begin
+    for (int j = 0; j < K; j++) room[j] = occ_i[j] < OCC_W'(CFG.vomq_depth);
     for (int c = 0; c < NUM_CLS; c++) begin
       for (int j = 0; j < K; j++) begin
         logic [1:0] cells_used;
         logic [1:0] flows_used;
         logic hit0;
         logic hit1;
-        logic ready;
         hit0 = recent_q[0].vld && recent_q[0].om == MOD_W'(j) && recent_q[0].cls == cls_t'(c);
         hit1 = recent_q[1].vld && recent_q[1].om == MOD_W'(j) && recent_q[1].cls == cls_t'(c);
         cells_used = {1'b0, hit0} + {1'b0, hit1};
         flows_used = {1'b0, hit0 && recent_q[0].held} + {1'b0, hit1 && recent_q[1].held};
-        ready = cnt_q[j][c].cells > cells_used && cnt_q[j][c].flows > flows_used;
-        strict[c][j] = ready && occ_i[j] < OCC_W'(CFG.vomq_depth) &&
+        ready[c][j] = cnt_q[j][c].cells > cells_used && cnt_q[j][c].flows > flows_used;
+        strict[c][j] = ready[c][j] && room[j] &&
                        (occ_i[j] == '0 || cnt_q[j][c].flows > flows_used + 2'd1);
-        fallback[c][j] = ready && many_flows_q && occ_i[j] <= OCC_W'(LONE_Q_MAX);
+        fallback[c][j] = ready[c][j] && many_flows_q && occ_i[j] <= OCC_W'(LONE_Q_MAX);
       end
     end
-    feasible = (|strict) ? strict : fallback;
+    normal = (|strict) ? strict : fallback;
+  end
+
+  // Let a designated pair with room replace the pairs of its group. Only the
+  // VOMQ limit holds it back, and the class pick still puts class 0 ahead of
+  // a designated weighted pair.
+  always_comb begin
+    strict_hit = |(strict_pick_q & ready[0] & room);
+    weighted_hit = |(weighted_pick_q & ready[NUM_CLS-1:1] &{(NUM_CLS - 1) {room}});
+    override = strict_hit || (weighted_hit && !(|normal[0]));
+    feasible[0] = strict_hit ? strict_pick_q : normal[0];
+    feasible[NUM_CLS-1:1] = weighted_hit ? weighted_pick_q : normal[NUM_CLS-1:1];
     for (int c = 0; c < NUM_CLS; c++) any_cls[c] = |feasible[c];
   end
 
@@ -196,6 +227,64 @@ module msf_alloc_port
     end
   end
 
+  // Age the waiting pairs
+  logic [NUM_CLS-1:0][K-1:0] granted;
+  logic [NUM_CLS-1:0][K-1:0][AGE_W-1:0] age_d;
+  logic [NUM_CLS-1:0][K-1:0] aged;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      for (int j = 0; j < K; j++) begin
+        granted[c][j] = vld_q && cls_q == cls_t'(c) && win_q[j];
+        age_d[c][j]   = age_q[c][j];
+        if (!ready[c][j] || granted[c][j]) begin
+          age_d[c][j] = '0;
+        end else if (age_tick_i && age_q[c][j] != AGE_STEPS) begin
+          age_d[c][j] = age_q[c][j] + AGE_W'(1);
+        end
+        aged[c][j] = age_d[c][j] == AGE_STEPS;
+      end
+    end
+  end
+
+  // Keep each designated pair while it stays aged, else take the next aged
+  // pair of its group round-robin
+  logic strict_keep;
+  logic weighted_keep;
+  logic [K-1:0] strict_next;
+  logic [WEIGHTED-1:0] weighted_next;
+  logic [$clog2(K)-1:0] unused_strict_idx;
+  logic [$clog2(WEIGHTED)-1:0] unused_weighted_idx;
+  logic unused_strict_any;
+  logic unused_weighted_any;
+
+  assign strict_keep   = |(strict_pick_q & aged[0]);
+  assign weighted_keep = |(weighted_pick_q & aged[NUM_CLS-1:1]);
+
+  msf_rr_arb #(
+      .N(K)
+  ) u_strict_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (aged[0]),
+      .adv_i (ph_i && !strict_keep),
+      .gnt_o (strict_next),
+      .idx_o (unused_strict_idx),
+      .vld_o (unused_strict_any)
+  );
+
+  msf_rr_arb #(
+      .N(WEIGHTED)
+  ) u_weighted_arb (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (aged[NUM_CLS-1:1]),
+      .adv_i (ph_i && !weighted_keep),
+      .gnt_o (weighted_next),
+      .idx_o (unused_weighted_idx),
+      .vld_o (unused_weighted_any)
+  );
+
   // Update the port state at the end of the slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,6 +296,9 @@ module msf_alloc_port
       wrr_cls_q <= cls_t'(1);
       wrr_used_q <= '0;
       grant_o <= '0;
+      age_q <= '0;
+      strict_pick_q <= '0;
+      weighted_pick_q <= '0;
     end else if (ph_i) begin
       cnt_q <= cnt_i;
       many_flows_q <= flow_sum >= FLOW_SUM_W'(FALLBACK_FLOWS);
@@ -219,6 +311,9 @@ module msf_alloc_port
       grant_o.om  <= om;
       grant_o.cls <= cls_q;
       grant_o.q   <= Q_W'(q_occ);
+      age_q       <= age_d;
+      if (!strict_keep) strict_pick_q <= strict_next;
+      if (!weighted_keep) weighted_pick_q <= weighted_next;
     end
   end
 
@@ -244,7 +339,61 @@ module msf_alloc_port
 
   a_fallback_shallow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ph_i || !vld || (|strict) || (many_flows_q && (|(win & shallow))));
+    ph_i || !vld || override || (|strict) || (many_flows_q && (|(win & shallow))));
+
+  // A designated pair with room wins, a weighted one unless class 0 does
+  a_strict_override :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ph_i || !strict_hit || (vld && cls == '0 && win == strict_pick_q));
+
+  a_weighted_override :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ph_i || !weighted_hit || strict_hit || (vld && cls == '0) ||
+      (vld && win == K'({weighted_pick_q, K'(0)} >> (int'(cls) * K))));
+
+  a_pick_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      strict_pick_q
+  ) && $onehot0(
+      weighted_pick_q
+  ));
+
+  // Count the decisions each ready pair waits. A decision is not counted
+  // while the designated pair of the group is held by a full VOMQ, nor, for
+  // a weighted pair, when the port is granted class 0.
+  logic [NUM_CLS-1:0][K-1:0][7:0] wait_q;
+  logic strict_stuck;
+  logic weighted_stuck;
+
+  assign strict_stuck = |(strict_pick_q & ready[0] & ~room);
+  assign weighted_stuck = |(weighted_pick_q & ready[NUM_CLS-1:1] & ~{(NUM_CLS - 1) {room}}) ||
+                          (vld_q && cls_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (ph_i) begin
+      for (int c = 0; c < NUM_CLS; c++) begin
+        for (int j = 0; j < K; j++) begin
+          if (!ready[c][j] || granted[c][j]) begin
+            wait_q[c][j] <= '0;
+          end else if (!((c == 0) ? strict_stuck : weighted_stuck) && wait_q[c][j] != '1) begin
+            wait_q[c][j] <= wait_q[c][j] + 8'd1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < K; j++) begin : g_bound
+    a_strict_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[0][j] <= 8'(STRICT_BOUND));
+
+    for (genvar c = 1; c < NUM_CLS; c++) begin : g_cls
+      a_weighted_bound :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[c][j] <= 8'(WEIGHTED_BOUND));
+    end
+  end
 
   a_wrr_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wrr_cls_q != '0);

@@ -7,6 +7,7 @@ module msf_alloc_slice
     parameter  type         cnt_rpt_t = msf_pkg::cnt_rpt_t,
     parameter  type         grant_t   = msf_pkg::grant_t,
     parameter  int unsigned SLICE     = 0,
+    parameter  int unsigned AGE_TICK  = 16,
     localparam int unsigned OCC_W     = $clog2(CFG.vomq_depth + 1),
     localparam int unsigned ROW_W     = (CFG.m > 1) ? $clog2(CFG.m) : 1
 ) (
@@ -16,6 +17,7 @@ module msf_alloc_slice
     input  logic                                       rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  logic                                       ph_i,
+    input  logic                                       age_tick_i,
     input  logic     [ROW_W-1:0]                       shift_i,
     input  logic     [      2:0][      7:0]            weight_i,
     input  cnt_rpt_t [CFG.n-1:0]                       cnt_i,
@@ -36,16 +38,18 @@ module msf_alloc_slice
     msf_alloc_port #(
         .CFG      (CFG),
         .cnt_rpt_t(cnt_rpt_t),
-        .grant_t  (grant_t)
+        .grant_t  (grant_t),
+        .AGE_TICK (AGE_TICK)
     ) u_port (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .ph_i    (ph_i),
-        .weight_i(weight_i),
-        .cnt_i   (cnt_i[s]),
-        .occ_i   (occ_q[s]),
-        .win_o   (win[s]),
-        .grant_o (grant_o[s])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .ph_i      (ph_i),
+        .age_tick_i(age_tick_i),
+        .weight_i  (weight_i),
+        .cnt_i     (cnt_i[s]),
+        .occ_i     (occ_q[s]),
+        .win_o     (win[s]),
+        .grant_o   (grant_o[s])
     );
   end
 

@@ -30,6 +30,12 @@ module msf_slot_alloc
   localparam int unsigned ROW_W = (M > 1) ? $clog2(M) : 1;
   localparam int unsigned OCC_W = $clog2(CFG.vomq_depth + 1);
 
+  // Age ticks every 16 decisions, so a waiting pair is aged after at most 48.
+  // That is well above the few slots a lone flow normally waits for an empty
+  // VOMQ, and keeps each age counter at two bits.
+  localparam int unsigned AGE_TICK = 16;
+  localparam int unsigned AGE_TICK_W = $clog2(AGE_TICK);
+
   typedef logic [KM-1:0][K-1:0][ROW_W-1:0] row_tab_t;
   typedef logic [KM-1:0][COL_W-1:0] col_tab_t;
   typedef logic [KM-1:0][ROW_W-1:0] shift_tab_t;
@@ -76,6 +82,7 @@ module msf_slot_alloc
   logic [U_W-1:0] phase_q;
   logic [CFG.slot_w-1:0] slot_q;
   logic [ROW_W-1:0] shift_q;
+  logic age_tick_q;
   column_t column[K];
 
   // Logical slot being decided
@@ -84,13 +91,15 @@ module msf_slot_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q <= '0;
-      slot_q  <= '0;
-      shift_q <= '0;
+      phase_q    <= '0;
+      slot_q     <= '0;
+      shift_q    <= '0;
+      age_tick_q <= 1'b0;
     end else if (!tb_i.ph) begin
-      phase_q <= phase;
-      slot_q  <= slot_t;
-      shift_q <= SHIFT_TAB[phase];
+      phase_q    <= phase;
+      slot_q     <= slot_t;
+      shift_q    <= SHIFT_TAB[phase];
+      age_tick_q <= slot_t[AGE_TICK_W-1:0] == '0;
     end
   end
 
@@ -100,17 +109,19 @@ module msf_slot_alloc
         .CFG      (CFG),
         .cnt_rpt_t(cnt_rpt_t),
         .grant_t  (grant_t),
-        .SLICE    (i)
+        .SLICE    (i),
+        .AGE_TICK (AGE_TICK)
     ) u_slice (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .ph_i    (tb_i.ph),
-        .shift_i (shift_q),
-        .weight_i(weight_i),
-        .cnt_i   (cnt_i[i*N+:N]),
-        .col_i   (column[(i+1)%K]),
-        .col_o   (column[i]),
-        .grant_o (grant_o[i*N+:N])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .ph_i      (tb_i.ph),
+        .age_tick_i(age_tick_q),
+        .shift_i   (shift_q),
+        .weight_i  (weight_i),
+        .cnt_i     (cnt_i[i*N+:N]),
+        .col_i     (column[(i+1)%K]),
+        .col_o     (column[i]),
+        .grant_o   (grant_o[i*N+:N])
     );
   end
 

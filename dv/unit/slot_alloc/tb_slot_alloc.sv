@@ -17,12 +17,18 @@ module tb_slot_alloc
   localparam int MAX_ERRORS = 20;
   localparam int LONE_Q_MAX = 1;  // deepest VOMQ a lone flow falls back to
   localparam int FALLBACK_FLOWS = 3;  // reported flows a port needs for a fallback
+  localparam int AGE_TICK = 16;  // decisions between age steps
+  localparam int AGE_STEPS = 3;  // steps until a waiting pair is aged
+  localparam int STRICT_BOUND = AGE_TICK * AGE_STEPS + K - 1;
+  localparam int WEIGHTED_BOUND = AGE_TICK * AGE_STEPS + 3 * K - 1;
+  localparam int HOSTILE_DEPTH = 6;  // VOMQ depth the feeders keep up
   localparam int unsigned SEED = 32'h5107_A110;
 
   typedef enum int {
     MODE_FIXED,
     MODE_RANDOM,
-    MODE_PORTS
+    MODE_PORTS,
+    MODE_HOSTILE
   } mode_e;
 
   typedef struct {
@@ -91,6 +97,12 @@ module tb_slot_alloc
   int wrr_cls[P];
   int wrr_used[P];
   mgrant_t expect_grant[P];
+  int age[P][NUM_CLS][K];
+  int wait_m[P][NUM_CLS][K];
+  int strict_pick[P];
+  int weighted_pick[P];
+  int strict_ptr[P];
+  int weighted_ptr[P];
   int snap[M][K][K];
   int snap_slot;
   bit checking;
@@ -127,6 +139,10 @@ module tb_slot_alloc
   int slot_wraps;
   int max_occ;
   int class_grants[NUM_CLS];
+  int override_grants[2];
+  int deep_override_grants[2];
+  int max_wait[2];
+  int victim_grants[4];
 
   function automatic int wmod(int a, int b);
     return ((a % b) + b) % b;
@@ -158,12 +174,18 @@ module tb_slot_alloc
       wrr_used[u] = 0;
       for (int h = 0; h < ALLOC_INFLIGHT; h++) recent[u][h] = '{vld: 1'b0, om: 0, cls: 0, q: 0};
       expect_grant[u] = '{vld: 1'b0, om: 0, cls: 0, q: 0};
+      strict_pick[u] = -1;
+      weighted_pick[u] = -1;
+      strict_ptr[u] = 0;
+      weighted_ptr[u] = 0;
       for (int c = 0; c < NUM_CLS; c++) tie_ptr[u][c] = 0;
       for (int j = 0; j < K; j++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
           rpt_cells[u][j][c] = 0;
           rpt_flows[u][j][c] = 0;
-          pick_ptr[u][j][c]  = 0;
+          pick_ptr[u][j][c] = 0;
+          age[u][c][j] = 0;
+          wait_m[u][c][j] = 0;
           for (int d = 0; d < FLOWS; d++) begin
             voq_cells[u][j][c][d] = 0;
             hold_vld[u][j][c][d] = 1'b0;
@@ -207,6 +229,12 @@ module tb_slot_alloc
       int cls;
       int best;
       int ties;
+      int sp;
+      int wp;
+      bit override_hit;
+      bit normal_strict;
+      bit strict_stuck;
+      bit weighted_stuck;
       mgrant_t g;
       i = u / N;
       s = u % N;
@@ -264,6 +292,29 @@ module tb_slot_alloc
           end
         end
       end
+      // Let a designated pair with room take the slot, a weighted one only
+      // when class 0 has no feasible pair
+      sp = strict_pick[u];
+      wp = weighted_pick[u];
+      strict_stuck = sp >= 0 && ready[0][sp] && occ_m[r][p][sp] >= DEPTH;
+      weighted_stuck = wp >= 0 && ready[1+wp/K][wp%K] && occ_m[r][p][wp%K] >= DEPTH;
+      normal_strict = 1'b0;
+      for (int j = 0; j < K; j++) normal_strict |= feasible[0][j];
+      override_hit = 1'b0;
+      if (sp >= 0 && ready[0][sp] && occ_m[r][p][sp] < DEPTH) begin
+        override_hit = 1'b1;
+        for (int c = 0; c < NUM_CLS; c++) begin
+          for (int j = 0; j < K; j++) feasible[c][j] = c == 0 && j == sp;
+        end
+      end else if (wp >= 0 && !normal_strict && ready[1+wp/K][wp%K] &&
+                   occ_m[r][p][wp%K] < DEPTH) begin
+        override_hit = 1'b1;
+        for (int c = 0; c < NUM_CLS; c++) begin
+          for (int j = 0; j < K; j++) feasible[c][j] = c == 1 + wp / K && j == wp % K;
+        end
+      end
+      if (override_hit) fell_back = 1'b0;
+
       for (int c = 0; c < NUM_CLS; c++) begin
         for (int j = 0; j < K; j++) any[c] |= feasible[c][j];
       end
@@ -320,7 +371,13 @@ module tb_slot_alloc
         if (fell_back) fallback_grants++;
         class_grants[cls]++;
         if (g.q > 0) held_grants++;
+        if (override_hit) begin
+          override_grants[cls==0?0 : 1]++;
+          if (g.q >= 2) deep_override_grants[cls==0?0 : 1]++;
+        end
+        if (victim_of(u, best, cls) >= 0) victim_grants[victim_of(u, best, cls)]++;
       end
+      age_pairs(u, t, ready, g, strict_stuck, weighted_stuck);
       for (int h = ALLOC_INFLIGHT - 1; h > 0; h--) recent[u][h] = recent[u][h-1];
       recent[u][0] = g;
       expect_grant[u] = g;
@@ -328,6 +385,86 @@ module tb_slot_alloc
 
     snap = occ_m;
     snap_slot = t;
+  endfunction
+
+  // Lone flows of the hostile phase, all at ports of IM 0
+  function automatic int victim_of(int u, int j, int c);
+    if (u == 1 && j == 1 && c == 1) return 0;
+    if (u == 2 && j == 1 && c == 0) return 1;
+    if (u == 2 && j == 2 && c == 3) return 2;
+    if (u == 3 && j == 2 && c == 2) return 3;
+    return -1;
+  endfunction
+
+  // Hostile reports for logical slot t. Feeders with three flows in class 0
+  // keep the VOMQs of OMs 1 and 2 about HOSTILE_DEPTH deep, so the lone
+  // flows never find one with fewer than two cells. Port 3 also has a
+  // class 0 pair for OM k - 1 in about half of the slots.
+  function automatic void hostile_report(int t);
+    for (int u = 0; u < P; u++) begin
+      int r;
+      int p;
+      r = im_to_cim(u % N, t, K, M);
+      p = cim_to_out(u / N, t, K);
+      for (int j = 0; j < K; j++) begin
+        for (int c = 0; c < NUM_CLS; c++) begin
+          bit victim;
+          bit feed;
+          victim = victim_of(u, j, c) >= 0;
+          feed = (u == 0 || u >= N) && c == 0 && (j == 1 || j == 2) &&
+                 occ_m[r][p][j] < HOSTILE_DEPTH;
+          if (u == 3 && j == K - 1 && c == 0) feed = $urandom_range(1) == 1;
+          rpt_cells[u][j][c] = (victim || feed) ? 3 : 0;
+          rpt_flows[u][j][c] = victim ? 1 : feed ? 3 : 0;
+        end
+      end
+    end
+  endfunction
+
+  // Age the waiting pairs, check the bound and designate the aged pairs
+  function automatic void age_pairs(int u, int t, bit ready[NUM_CLS][K], mgrant_t g,
+                                    bit strict_stuck, bit weighted_stuck);
+    bit tick;
+    tick = t % AGE_TICK == 0;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      for (int j = 0; j < K; j++) begin
+        bit excluded;
+        if (!ready[c][j] || (g.vld && g.om == j && g.cls == c)) begin
+          age[u][c][j] = 0;
+          wait_m[u][c][j] = 0;
+          continue;
+        end
+        if (tick && age[u][c][j] < AGE_STEPS) age[u][c][j]++;
+        excluded = (c == 0) ? strict_stuck : (weighted_stuck || (g.vld && g.cls == 0));
+        if (!excluded) wait_m[u][c][j]++;
+        if (wait_m[u][c][j] > max_wait[c==0?0 : 1]) max_wait[c==0?0 : 1] = wait_m[u][c][j];
+        if (wait_m[u][c][j] > ((c == 0) ? STRICT_BOUND : WEIGHTED_BOUND)) begin
+          error($sformatf(
+                "slot %0d port %0d pair (%0d,%0d) waited %0d decisions", t, u, j, c, wait_m[u][c][j]
+                ));
+        end
+      end
+    end
+
+    // Keep a designated pair while it is aged, else take the next aged pair
+    if (strict_pick[u] < 0 || age[u][0][strict_pick[u]] != AGE_STEPS) begin
+      strict_pick[u] = -1;
+      for (int n = 0; n < K; n++) begin
+        int x;
+        x = (strict_ptr[u] + n) % K;
+        if (strict_pick[u] < 0 && age[u][0][x] == AGE_STEPS) strict_pick[u] = x;
+      end
+      if (strict_pick[u] >= 0) strict_ptr[u] = (strict_pick[u] + 1) % K;
+    end
+    if (weighted_pick[u] < 0 || age[u][1+weighted_pick[u]/K][weighted_pick[u]%K] != AGE_STEPS) begin
+      weighted_pick[u] = -1;
+      for (int n = 0; n < 3 * K; n++) begin
+        int x;
+        x = (weighted_ptr[u] + n) % (3 * K);
+        if (weighted_pick[u] < 0 && age[u][1+x/K][x%K] == AGE_STEPS) weighted_pick[u] = x;
+      end
+      if (weighted_pick[u] >= 0) weighted_ptr[u] = (weighted_pick[u] + 1) % (3 * K);
+    end
   endfunction
 
   function automatic void error(string msg);
@@ -551,8 +688,9 @@ module tb_slot_alloc
       om_mask = int'($urandom_range(1, 255));
     end
     case (ph.mode)
-      MODE_FIXED:  fixed_report(ph.cells, ph.flows, ph.cls, om_mask);
-      MODE_RANDOM: random_report(percent, class_mask, om_mask);
+      MODE_FIXED:   fixed_report(ph.cells, ph.flows, ph.cls, om_mask);
+      MODE_RANDOM:  random_report(percent, class_mask, om_mask);
+      MODE_HOSTILE: hostile_report((y + RPT_AHEAD) % SLOTS);
       default: begin
         port_report((y + RPT_AHEAD) % SLOTS);
         port_take_grants((y + GRANT_LEAD) % SLOTS);
@@ -614,11 +752,12 @@ module tb_slot_alloc
       17: return phase("weights 128/1/255", MODE_RANDOM, 600, 40, 'he, 'hff, 0, 0, 0, 'hff0180, -1);
       18: return phase("drain", MODE_FIXED, 300, 0, 0, 'h00, 0, 0, 0, 'h010101, -1);
       19: return phase("lone flows", MODE_FIXED, 120, 0, 0, 'h0b, 3, 1, 2, 'h010101, -1);
+      20: return phase("hostile", MODE_HOSTILE, 1200, 0, 0, 0, 0, 0, 0, 'h010203, -1);
       default: return phase("", MODE_FIXED, 0, 0, 0, 0, 0, 0, 0, -1, -1);
     endcase
   endfunction
 
-  localparam int NUM_PHASES = 20;
+  localparam int NUM_PHASES = 21;
 
   // Rules that a phase must have reached by its end
   function automatic void require_after(int index);
@@ -657,6 +796,15 @@ module tb_slot_alloc
         if (fallback_grants == 0) missing = "no lone flow fell back to a shallow VOMQ";
         if (deep_lone_blocks == 0) missing = "no lone flow was kept out of a deeper VOMQ";
       end
+      20: begin
+        for (int v = 0; v < 4; v++) begin
+          if (victim_grants[v] < 10)
+            missing = $sformatf("lone flow %0d granted %0d times", v, victim_grants[v]);
+        end
+        if (deep_override_grants[0] == 0 || deep_override_grants[1] == 0) begin
+          missing = "no override grant of each group into a VOMQ of two cells or more";
+        end
+      end
       default: ;
     endcase
     if (missing != "") $fatal(1, "FAIL tb_slot_alloc: %s", missing);
@@ -670,6 +818,11 @@ module tb_slot_alloc
         cell_inflight_blocks, flow_inflight_blocks, second_flow_blocks, fallback_grants,
         few_flow_blocks, deep_lone_blocks, served_arrivals, strict_wins, voids, wrap_holds,
         max_occ, class_grants[0], class_grants[1], class_grants[2], class_grants[3]);
+    $display(
+        "tb_slot_alloc:   override grants %0d/%0d (%0d/%0d into two cells or more), longest wait %0d/%0d of %0d/%0d, lone flows granted %0d/%0d/%0d/%0d",
+        override_grants[0], override_grants[1], deep_override_grants[0], deep_override_grants[1],
+        max_wait[0], max_wait[1], STRICT_BOUND, WEIGHTED_BOUND, victim_grants[0], victim_grants[1],
+        victim_grants[2], victim_grants[3]);
     if (errors != 0) $fatal(1, "FAIL tb_slot_alloc: %0d mismatches in %s", errors, name);
   endfunction
 
@@ -699,6 +852,10 @@ module tb_slot_alloc
     slot_wraps = 0;
     max_occ = 0;
     class_grants = '{default: 0};
+    override_grants = '{default: 0};
+    deep_override_grants = '{default: 0};
+    max_wait = '{default: 0};
+    victim_grants = '{default: 0};
     $display("tb_slot_alloc: seed 0x%08h, %0d ports, k = %0d, slot counter starts at %0d", SEED, P,
              K, START_SLOT);
     repeat (5) @(negedge clk);
@@ -712,6 +869,7 @@ module tb_slot_alloc
         ph.weights = int'({8'($urandom_range(7)), 8'($urandom_range(7)), 8'($urandom_range(7))});
       end
       fallback_at_start = fallback_grants;
+      if (ph.mode == MODE_HOSTILE) victim_grants = '{default: 0};
       for (int n = 0; n < ph.slots; n++) run_slot(ph);
       report_phase(ph.name, ph.slots);
       require_after(index);
