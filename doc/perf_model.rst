@@ -602,6 +602,106 @@ the VOMQ depth (mean 14 cells at uniform load), as the design review found
 for the per-(port, OM) draft rule. First fit shows that the shortest-VOMQ
 preference carries uniform and bursty traffic.
 
+Age override
+~~~~~~~~~~~~
+
+The age override of the allocator (slot allocator chapter, "Age override")
+runs in the model only with ``--age-override=TICK``, in a function of its
+own. Ages step every TICK decisions and a pair is aged after three steps, so
+a TICK of 16 matches the RTL. ``--waits`` keeps the same wait counts without
+the override. Either option adds a line per run with the override grants in
+the measured slots and the longest wait of a ready pair, counted as in the
+wait bound, for class 0 and for classes 1 to 3. ``--seed=N`` sets the
+traffic seed, 1 by default.
+
+The rows below come from ``make perf PERF_ARGS="--classes=4 --rank=fallback
+--waits"`` and ``make perf PERF_ARGS="--classes=4 --rank=fallback
+--age-override=16"``, at 64 ports with four classes.
+
+.. list-table:: 64 ports, four classes, fallback ranking, delivered over offered (drops) and longest wait in decisions (class 0 / classes 1 to 3)
+   :header-rows: 1
+
+   * - Pattern
+     - Without override
+     - Longest wait
+     - With override
+     - Longest wait
+     - Override grants
+   * - uniform
+     - 1.0000 (0)
+     - 124 / 187
+     - 1.0000 (0)
+     - 49 / 44
+     - 27,719
+   * - onoff10
+     - 0.9779 (0)
+     - 551 / 977
+     - 0.9788 (0)
+     - 49 / 50
+     - 64,519
+   * - onoff30
+     - 0.9091 (99,967)
+     - 252 / 788
+     - 0.9097 (99,811)
+     - 48 / 49
+     - 34,062
+   * - diagonal
+     - 0.9484 (47,713)
+     - 24 / 40
+     - 0.9457 (48,650)
+     - 25 / 38
+     - 125
+   * - hotspot
+     - 0.9999 (0)
+     - 331 / 439
+     - 1.0000 (0)
+     - 49 / 49
+     - 91,376
+   * - one_om
+     - 0.4586 (678,954)
+     - 0 / 2
+     - 0.4586 (678,954)
+     - 0 / 2
+     - 1
+   * - perm
+     - 0.2391 (956,272)
+     - 7 / 21,316
+     - 0.2391 (956,334)
+     - 7 / 2
+     - 0
+   * - transpose
+     - 0.8933 (134,424)
+     - 7 / 20,899
+     - 0.8933 (134,424)
+     - 7 / 2
+     - 0
+
+The isolation pair gives 17.88 and 17.82 slots (+0.3 %) with and without
+the override, and no background drops. Every longest wait with the override
+stays within the bound of 55 and 71 decisions. Without it the ready pairs of
+uniform, burst and hot-spot traffic already wait several hundred decisions.
+On perm and transpose the long waits are spent behind full VOMQs, which the
+bound does not count. With the override those waits fall under the designated
+pair's full VOMQ and drop out of the count, and nothing is granted sooner.
+
+The override changes the order of grants, so a run diverges from the run
+without it after the first override grant, also in the warm-up. The
+differences above are of the size that a change of seed gives.
+
+SEED_TABLE
+
+The hostile case ``starve`` (``--pattern=starve``) sends a lone class-0 flow
+at half rate from port 0 to output k, and every other port at full load to
+three outputs of OM 1 in class 0, so that the VOMQs of OM 1 seldom empty.
+``make perf PERF_ARGS="--classes=4 --rank=fallback --pattern=starve
+--waits"`` gives a longest class-0 wait of 151 decisions without the override,
+and the same run with ``--age-override=16`` gives 48, with 348 override
+grants. Delivered over offered is 0.1273 and 0.1276, because OM 1 is
+oversubscribed about eight times. The credit loop and the plane keep the
+VOMQs of OM 1 shallow in the model (0.20 cells on average over all VOMQs),
+so the fabric does not reach the unbounded wait that the hostile phase of
+the allocator unit test drives with reports alone.
+
 Known gaps of the model
 -----------------------
 

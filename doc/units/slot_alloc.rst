@@ -210,7 +210,7 @@ VOQs, so a flow that stays credited and launchable is picked within n grants
 of its pair. After each grant the pair may look not ready for up to
 ``ALLOC_INFLIGHT`` decisions. A launchable flow is therefore granted within
 n (48 + k + 2) counted decisions in class 0 and n (48 + 3 k + 2) in classes 1
-to 3, that is 464 and 592 at 64 ports and 212 and 244 at 16 ports.
+to 3, that is 464 and 592 at 64 ports and 216 and 248 at 16 ports.
 
 The VOMQ limit is never overridden, so the bound counts only decisions in
 which the designated pair has room. Under the credit invariant at 64 ports
@@ -224,8 +224,9 @@ launchable flow goes to OM j while every other port keeps the VOMQs of OM j
 at two cells or more with three or more flows each. The port then reports one
 flow, so neither the second-flow rule nor the fallback lets it into a VOMQ,
 and without the override it waits for an empty VOMQ that never comes. With
-the override it is granted about once every 50 decisions, and never later
-than the bound above.
+the override it is granted within the bound above each time its hold has
+ended. The hostile phase of the unit test below drives this case with
+reports alone and grants each lone flow about once every 48 decisions.
 
 Pipeline and critical path
 --------------------------

@@ -984,7 +984,7 @@ const char* kUsage =
     "usage: perf_model [--all] [--ports=16|64] [--classes=1|4] [--harness] [--sched=NAME]\n"
     "                  [--rank=NAME] [--pattern=NAME] [--no-isolation] [--diag]\n"
     "                  [--fallback-q=N] [--fallback-flows=N] [--fallback-single]\n"
-    "                  [--age-override=TICK] [--waits]\n";
+    "                  [--age-override=TICK] [--waits] [--seed=N]\n";
 
 }  // namespace
 
@@ -1000,6 +1000,7 @@ int main(int argc, char** argv) {
   int fallback_flows = 3;
   int age_tick = 0;
   bool waits = false;
+  uint32_t seed = 1;
   bool diag = false;
   bool isolation = true;
   Sched only_sched = Sched::FRAME;
@@ -1038,6 +1039,8 @@ int main(int argc, char** argv) {
       age_tick = std::atoi(argv[a] + 15);
     } else if (!std::strcmp(argv[a], "--waits")) {
       waits = true;
+    } else if (!std::strncmp(argv[a], "--seed=", 7)) {
+      seed = static_cast<uint32_t>(std::strtoul(argv[a] + 7, nullptr, 10));
     } else if (!std::strcmp(argv[a], "--fallback-single")) {
       fallback_single = true;
     } else if (!std::strcmp(argv[a], "--no-isolation")) {
@@ -1078,6 +1081,7 @@ int main(int argc, char** argv) {
     o.fallback_flows = fallback_flows;
     o.age_tick = age_tick;
     o.waits = waits;
+    o.seed = seed;
     for (const std::string& p : patterns) jobs.push_back({o, p, true, Result(), 0});
     if (!isolation) continue;
     jobs.push_back({o, "isolation", true, Result(), 0});

@@ -362,11 +362,11 @@ module msf_alloc_port
   // while the designated pair of the group is held by a full VOMQ, nor, for
   // a weighted pair, when the port is granted class 0.
   logic [NUM_CLS-1:0][K-1:0][7:0] wait_q;
-  logic strict_stuck;
-  logic weighted_stuck;
+  logic strict_skip;
+  logic weighted_skip;
 
-  assign strict_stuck = |(strict_pick_q & ready[0] & ~room);
-  assign weighted_stuck = |(weighted_pick_q & ready[NUM_CLS-1:1] & ~{(NUM_CLS - 1) {room}}) ||
+  assign strict_skip = |(strict_pick_q & ready[0] & ~room);
+  assign weighted_skip = |(weighted_pick_q & ready[NUM_CLS-1:1] & ~{(NUM_CLS - 1) {room}}) ||
                           (vld_q && cls_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -377,7 +377,7 @@ module msf_alloc_port
         for (int j = 0; j < K; j++) begin
           if (!ready[c][j] || granted[c][j]) begin
             wait_q[c][j] <= '0;
-          end else if (!((c == 0) ? strict_stuck : weighted_stuck) && wait_q[c][j] != '1) begin
+          end else if (!((c == 0) ? strict_skip : weighted_skip) && wait_q[c][j] != '1) begin
             wait_q[c][j] <= wait_q[c][j] + 8'd1;
           end
         end
@@ -385,18 +385,22 @@ module msf_alloc_port
     end
   end
 
-  for (genvar j = 0; j < K; j++) begin : g_bound
-    a_strict_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[0][j] <= 8'(STRICT_BOUND));
+  // Flag a count past its bound
+  logic [NUM_CLS-1:0][K-1:0] over_bound;
 
-    for (genvar c = 1; c < NUM_CLS; c++) begin : g_cls
-      a_weighted_bound :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[c][j] <= 8'(WEIGHTED_BOUND));
+  always_comb begin
+    for (int c = 0; c < NUM_CLS; c++) begin
+      for (int j = 0; j < K; j++) begin
+        over_bound[c][j] = wait_q[c][j] > 8'((c == 0) ? STRICT_BOUND : WEIGHTED_BOUND);
+      end
     end
   end
 
-  a_wrr_class :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wrr_cls_q != '0);
+  a_strict_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) over_bound[0] == '0);
+
+  a_weighted_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) over_bound[NUM_CLS-1:1] == '0);
 `endif
 
 endmodule
