@@ -680,15 +680,55 @@ The isolation pair gives 17.88 and 17.82 slots (+0.3 %) with and without
 the override, and no background drops. Every longest wait with the override
 stays within the bound of 55 and 71 decisions. Without it the ready pairs of
 uniform, burst and hot-spot traffic already wait several hundred decisions.
-On perm and transpose the long waits are spent behind full VOMQs, which the
-bound does not count. With the override those waits fall under the designated
-pair's full VOMQ and drop out of the count, and nothing is granted sooner.
+On perm and transpose a weighted pair of some port waits through the whole
+measured window without the override, kept out by the second-flow rule. With
+the override such pairs are granted in the warm-up, no override grant falls in
+the measured window, and the throughput does not change.
 
 The override changes the order of grants, so a run diverges from the run
-without it after the first override grant, also in the warm-up. The
-differences above are of the size that a change of seed gives.
+without it after the first override grant, also in the warm-up. The table
+repeats the runs with ``--seed=2`` and ``--seed=3`` added to ``PERF_ARGS``
+(with ``--no-isolation``).
 
-SEED_TABLE
+.. list-table:: Delivered over offered without and with the override, seeds 1, 2 and 3
+   :header-rows: 1
+
+   * - Pattern
+     - Seed 1
+     - Seed 2
+     - Seed 3
+   * - uniform
+     - 1.0000, 1.0000
+     - 1.0000, 1.0000
+     - 1.0000, 1.0000
+   * - onoff10
+     - 0.9779, 0.9788
+     - 0.9790, 0.9805
+     - 0.9801, 0.9806
+   * - onoff30
+     - 0.9091, 0.9097
+     - 0.9061, 0.9086
+     - 0.9086, 0.9093
+   * - diagonal
+     - 0.9484, 0.9457
+     - 0.9498, 0.9501
+     - 0.9480, 0.9479
+   * - hotspot
+     - 0.9999, 1.0000
+     - 0.9997, 0.9997
+     - 1.0000, 1.0001
+   * - one_om
+     - 0.4586, 0.4586
+     - 0.4599, 0.4599
+     - 0.4569, 0.4569
+
+Bursts gain 0.0005 to 0.0025 with the override on every seed, and uniform,
+hot spot and flows into one OM do not change. Diagonal loses 0.0027 on seed
+1 and moves by 0.0003 or less on seeds 2 and 3, against a spread of 0.0018
+between seeds without the override. Diagonal sees only 98 to 125 override
+grants in 1.28 million port-slots, so its change on seed 1 comes from the
+divergence of the run rather than from the slots the override takes. The
+longest waits with the override are at most 51 decisions on every seed.
 
 The hostile case ``starve`` (``--pattern=starve``) sends a lone class-0 flow
 at half rate from port 0 to output k, and every other port at full load to

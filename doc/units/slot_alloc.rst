@@ -213,11 +213,12 @@ n (48 + k + 2) counted decisions in class 0 and n (48 + 3 k + 2) in classes 1
 to 3, that is 464 and 592 at 64 ports and 216 and 248 at 16 ports.
 
 The VOMQ limit is never overridden, so the bound counts only decisions in
-which the designated pair has room. Under the credit invariant at 64 ports
-the VOMQs of one OM hold at most 1,024 cells against 2,048 places, yet a
-port can still meet full VOMQs of an OM for long stretches, as on the
-permutation IP(i,s) to OP((i - s) mod k, s). At 16 ports the 16 VOMQs of an
-OM can all be full.
+which the designated pair has room. At 64 ports the credit cap keeps at most
+1,024 cells bound for one OM in its 64 VOMQs of 32 places. A port meets each
+of them once in 64 slots, and a VOMQ loses at most one cell in 8 slots, so
+full VOMQs of that OM in 35 consecutive meetings would hold at least 1,030
+cells and voids. At 16 ports the 16 VOMQs of an OM can all be full, and how
+long a port then waits for room depends on the credit schedulers.
 
 A scenario that shows the override at the top level is a port whose only
 launchable flow goes to OM j while every other port keeps the VOMQs of OM j
@@ -426,5 +427,8 @@ The model also
 clears its arrays with loops rather than aggregate assignments, and every
 phase runs through a single slot task, because Verilator expands an
 aggregate assignment element by element and inlines a task at every call.
-With these measures ``make unit-slot_alloc`` builds in about half a minute
-and ``make unit-slot_alloc64`` in under a minute with ``JOBS=2``.
+With these measures ``make unit-slot_alloc`` built in 102 s and ``make
+unit-slot_alloc64`` in 412 to 463 s with ``JOBS=2``, on a shared machine
+with a load average of about 20. The age counters, the designated pairs and
+the wait counts of 64 port deciders make the 64-port C++ larger than it was
+without the override, but the build was not timed on an idle machine.
