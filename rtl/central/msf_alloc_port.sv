@@ -66,7 +66,6 @@ module msf_alloc_port
   logic [NUM_CLS-1:0][K-1:0] normal;
   logic strict_hit;
   logic weighted_hit;
-  logic override;
   logic [NUM_CLS-1:0][K-1:0] feasible;
   logic [NUM_CLS-1:0] any_cls;
   logic [K-1:0][K-1:0] beats;
@@ -109,7 +108,6 @@ module msf_alloc_port
   always_comb begin
     strict_hit = |(strict_pick_q & ready[0] & room);
     weighted_hit = |(weighted_pick_q & ready[NUM_CLS-1:1] &{(NUM_CLS - 1) {room}});
-    override = strict_hit || (weighted_hit && !(|normal[0]));
     feasible[0] = strict_hit ? strict_pick_q : normal[0];
     feasible[NUM_CLS-1:1] = weighted_hit ? weighted_pick_q : normal[NUM_CLS-1:1];
     for (int c = 0; c < NUM_CLS; c++) any_cls[c] = |feasible[c];
@@ -336,6 +334,10 @@ module msf_alloc_port
   always_comb begin
     for (int j = 0; j < K; j++) shallow[j] = occ_i[j] <= OCC_W'(LONE_Q_MAX);
   end
+
+  logic override;
+
+  assign override = strict_hit || (weighted_hit && !(|normal[0]));
 
   a_fallback_shallow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
