@@ -738,8 +738,8 @@ three outputs of OM 1 in class 0, so that the VOMQs of OM 1 seldom empty.
 and the same run with ``--age-override=16`` gives 48, with 348 override
 grants. Delivered over offered is 0.1273 and 0.1276, because OM 1 is
 oversubscribed about eight times. The credit loop and the plane keep the
-VOMQs of OM 1 shallow in the model (0.20 cells on average over all VOMQs),
-so the fabric does not reach the unbounded wait that the hostile phase of
+VOMQs of OM 1 shallow in the model (0.20 cells on average over all 512
+VOMQs, so at most 1.6 over the 64 VOMQs of OM 1), and the fabric does not reach the unbounded wait that the hostile phase of
 the allocator unit test drives with reports alone.
 
 Known gaps of the model
