@@ -730,6 +730,40 @@ grants in 1.28 million port-slots, so its change on seed 1 comes from the
 divergence of the run rather than from the slots the override takes. The
 longest waits with the override are at most 51 decisions on every seed.
 
+.. list-table:: 16-port RTL, ``make throughput MEASURE_PORTS=16``, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Pattern
+     - Without override (fallback column above)
+     - With override
+   * - uniform
+     - 1.0000 (0)
+     - 1.0001 (0)
+   * - burst10
+     - 0.9844 (0)
+     - 0.9837 (0)
+   * - burst30
+     - 0.9529 (5,779)
+     - 0.9529 (5,764)
+   * - unbalanced
+     - 1.0001 (0)
+     - 1.0001 (0)
+   * - hotspot
+     - 0.9971 (0)
+     - 0.9967 (0)
+   * - om_flows
+     - 1.0000 (0)
+     - 1.0000 (0)
+   * - permutation
+     - 0.6917 (93,823)
+     - 0.6917 (93,823)
+
+On the RTL with the override, ``make latency MEASURE_PORTS=16`` measured
+47 to 54 cycles and ``make isolation MEASURE_PORTS=16`` a ratio of 1.003
+(70.85 to 71.07 cycles), as before. Burst10 and hot spot move by 0.0007 and
+0.0004, in the other direction from the model, which is within the
+divergence that the seed table shows. The 64-port RTL was not run.
+
 The hostile case ``starve`` (``--pattern=starve``) sends a lone class-0 flow
 at half rate from port 0 to output k, and every other port at full load to
 three outputs of OM 1 in class 0, so that the VOMQs of OM 1 seldom empty.
