@@ -760,9 +760,10 @@ longest waits with the override are at most 51 decisions on every seed.
 
 On the RTL with the override, ``make latency MEASURE_PORTS=16`` measured
 47 to 54 cycles and ``make isolation MEASURE_PORTS=16`` a ratio of 1.003
-(70.85 to 71.07 cycles), as before. Burst10 and hot spot move by 0.0007 and
-0.0004, in the other direction from the model, which is within the
-divergence that the seed table shows. The 64-port RTL was not run.
+(70.85 to 71.07 cycles), as before. Burst10 and hot spot lose 0.0007 and
+0.0004 where the model gains, differences of the size that the seed table
+shows between runs of the model. The harness ran on seed 1 only, and the
+64-port RTL was not run.
 
 The hostile case ``starve`` (``--pattern=starve``) sends a lone class-0 flow
 at half rate from port 0 to output k, and every other port at full load to
