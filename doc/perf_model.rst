@@ -602,6 +602,181 @@ the VOMQ depth (mean 14 cells at uniform load), as the design review found
 for the per-(port, OM) draft rule. First fit shows that the shortest-VOMQ
 preference carries uniform and bursty traffic.
 
+Age override
+~~~~~~~~~~~~
+
+The age override of the allocator (slot allocator chapter, "Age override")
+runs in the model only with ``--age-override=TICK``, in a function of its
+own. Ages step every TICK decisions and a pair is aged after three steps, so
+a TICK of 16 matches the RTL. ``--waits`` keeps the same wait counts without
+the override. Either option adds a line per run with the override grants in
+the measured slots and the longest wait of a ready pair, counted as in the
+wait bound, for class 0 and for classes 1 to 3. ``--seed=N`` sets the
+traffic seed, 1 by default.
+
+The rows below come from ``make perf PERF_ARGS="--classes=4 --rank=fallback
+--waits"`` and ``make perf PERF_ARGS="--classes=4 --rank=fallback
+--age-override=16"``, at 64 ports with four classes.
+
+.. list-table:: 64 ports, four classes, fallback ranking, delivered over offered (drops) and longest wait in decisions (class 0 / classes 1 to 3)
+   :header-rows: 1
+
+   * - Pattern
+     - Without override
+     - Longest wait
+     - With override
+     - Longest wait
+     - Override grants
+   * - uniform
+     - 1.0000 (0)
+     - 124 / 187
+     - 1.0000 (0)
+     - 49 / 44
+     - 27,719
+   * - onoff10
+     - 0.9779 (0)
+     - 551 / 977
+     - 0.9788 (0)
+     - 49 / 50
+     - 64,519
+   * - onoff30
+     - 0.9091 (99,967)
+     - 252 / 788
+     - 0.9097 (99,811)
+     - 48 / 49
+     - 34,062
+   * - diagonal
+     - 0.9484 (47,713)
+     - 24 / 40
+     - 0.9457 (48,650)
+     - 25 / 38
+     - 125
+   * - hotspot
+     - 0.9999 (0)
+     - 331 / 439
+     - 1.0000 (0)
+     - 49 / 49
+     - 91,376
+   * - one_om
+     - 0.4586 (678,954)
+     - 0 / 2
+     - 0.4586 (678,954)
+     - 0 / 2
+     - 1
+   * - perm
+     - 0.2391 (956,272)
+     - 7 / 21,316
+     - 0.2391 (956,334)
+     - 7 / 2
+     - 0
+   * - transpose
+     - 0.8933 (134,424)
+     - 7 / 20,899
+     - 0.8933 (134,424)
+     - 7 / 2
+     - 0
+
+The isolation pair gives 17.88 and 17.82 slots (+0.3 %) with and without
+the override, and no background drops. Every longest wait with the override
+stays within the bound of 55 and 71 decisions. Without it the ready pairs of
+uniform, burst and hot-spot traffic already wait several hundred decisions.
+On perm and transpose a weighted pair of some port waits through the whole
+measured window without the override, kept out by the second-flow rule. With
+the override such pairs are granted in the warm-up, no override grant falls in
+the measured window, and the throughput does not change.
+
+The override changes the order of grants, so a run diverges from the run
+without it after the first override grant, also in the warm-up. The table
+repeats the runs with ``--seed=2`` and ``--seed=3`` added to ``PERF_ARGS``
+(with ``--no-isolation``).
+
+.. list-table:: Delivered over offered without and with the override, seeds 1, 2 and 3
+   :header-rows: 1
+
+   * - Pattern
+     - Seed 1
+     - Seed 2
+     - Seed 3
+   * - uniform
+     - 1.0000, 1.0000
+     - 1.0000, 1.0000
+     - 1.0000, 1.0000
+   * - onoff10
+     - 0.9779, 0.9788
+     - 0.9790, 0.9805
+     - 0.9801, 0.9806
+   * - onoff30
+     - 0.9091, 0.9097
+     - 0.9061, 0.9086
+     - 0.9086, 0.9093
+   * - diagonal
+     - 0.9484, 0.9457
+     - 0.9498, 0.9501
+     - 0.9480, 0.9479
+   * - hotspot
+     - 0.9999, 1.0000
+     - 0.9997, 0.9997
+     - 1.0000, 1.0001
+   * - one_om
+     - 0.4586, 0.4586
+     - 0.4599, 0.4599
+     - 0.4569, 0.4569
+
+Bursts gain 0.0005 to 0.0025 with the override on every seed, and uniform,
+hot spot and flows into one OM do not change. Diagonal loses 0.0027 on seed
+1 and moves by 0.0003 or less on seeds 2 and 3, against a spread of 0.0018
+between seeds without the override. Diagonal sees only 98 to 125 override
+grants in 1.28 million port-slots, so its change on seed 1 comes from the
+divergence of the run rather than from the slots the override takes. The
+longest waits with the override are at most 51 decisions on every seed.
+
+.. list-table:: 16-port RTL, ``make throughput MEASURE_PORTS=16``, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Pattern
+     - Without override (fallback column above)
+     - With override
+   * - uniform
+     - 1.0000 (0)
+     - 1.0001 (0)
+   * - burst10
+     - 0.9844 (0)
+     - 0.9837 (0)
+   * - burst30
+     - 0.9529 (5,779)
+     - 0.9529 (5,764)
+   * - unbalanced
+     - 1.0001 (0)
+     - 1.0001 (0)
+   * - hotspot
+     - 0.9971 (0)
+     - 0.9967 (0)
+   * - om_flows
+     - 1.0000 (0)
+     - 1.0000 (0)
+   * - permutation
+     - 0.6917 (93,823)
+     - 0.6917 (93,823)
+
+On the RTL with the override, ``make latency MEASURE_PORTS=16`` measured
+47 to 54 cycles and ``make isolation MEASURE_PORTS=16`` a ratio of 1.003
+(70.85 to 71.07 cycles), as before. Burst10 and hot spot lose 0.0007 and
+0.0004 where the model gains, differences of the size that the seed table
+shows between runs of the model. The harness ran on seed 1 only, and the
+64-port RTL was not run.
+
+The hostile case ``starve`` (``--pattern=starve``) sends a lone class-0 flow
+at half rate from port 0 to output k, and every other port at full load to
+three outputs of OM 1 in class 0, so that the VOMQs of OM 1 seldom empty.
+``make perf PERF_ARGS="--classes=4 --rank=fallback --pattern=starve
+--waits"`` gives a longest class-0 wait of 151 decisions without the override,
+and the same run with ``--age-override=16`` gives 48, with 348 override
+grants. Delivered over offered is 0.1273 and 0.1276, because OM 1 is
+oversubscribed about eight times. The credit loop and the plane keep the
+VOMQs of OM 1 shallow in the model (0.20 cells on average over all 512
+VOMQs, so at most 1.6 over the 64 VOMQs of OM 1), and the fabric does not reach the unbounded wait that the hostile phase of
+the allocator unit test drives with reports alone.
+
 Known gaps of the model
 -----------------------
 
