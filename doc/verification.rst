@@ -316,11 +316,54 @@ does not fail the target. Remove it from the list once it passes.
      - random cells at 0.7 with 3% receiver errors, egress ready 0.9,
        ingress gaps 0.02
      - as the scoreboard
+   * - ``harness-lone-flow``
+     - yes
+     - every port but 0 at 0.5 to the outputs of OM 1 in classes 1 and 3;
+       port 0 keeps six cells of one flow to output 4 waiting, first in
+       class 0, then in class 2
+     - no delivery gap of the lone flow longer than the wait bound in
+       cycles, OM 1 delivering at least 0.95 of its rate, every lone cell
+       delivered once and in order
    * - ``harness-long``
      - no
      - ``harness-random`` on three more seeds, long backpressure, random and
        reset runs
      - as the tests it runs
+
+Lone flow test
+~~~~~~~~~~~~~~
+
+``harness-lone-flow`` builds the scenario of the slot allocator chapter
+(section "Wait bound") at the top level. Port 0 has one launchable flow, to
+output 4 of OM 1, while the other ports load every output of OM 1 with
+eight flows each (four outputs in classes 1 and 3). OM 1 can only deliver
+its n cells per slot if all of its VOMQs are served with a cell, so the
+background has to keep them occupied, and the test requires OM 1 to deliver
+at least 0.95 n cells per slot in the measured window. It also prints a
+lower bound on the share of OM 1's VOMQ services that carried a cell, which
+is the OM's deliveries less n times ``CREDIT_CAP`` (the most it can hold at
+the start of the window), divided by n per slot. Background cells to output
+4 are in classes 1 and 3, so the lone flow in class 0 or class 2 is given
+credits ahead of them or by the weighted round-robin, and stays credited.
+
+The gap check converts the wait bound into cycles. After a grant with
+occupancy q the flow is released k q + 1 slots later, is ready within
+``ALLOC_INFLIGHT`` (2) decisions and is granted after at most 48 + k - 1
+counted decisions in class 0 or 48 + 3 k - 1 in class 2. The next cell then
+leaves the COM k q' slots after its grant, with q' at most 31, and can wait
+behind at most ``CREDIT_CAP`` - 1 cells of its output at the OM. At 16 ports
+this gives 2 (1 + 2 + 51 + 124 + 127) = 610 cycles in class 0 and 626 cycles
+in class 2, and the test adds 4 cycles for the egress output stage. The
+bound also holds for the open gap from the last lone delivery to the end of
+the window. The conversion assumes, as the chapter does, that the lone flow
+does not meet a full VOMQ and that it holds a credit.
+
+Without the age override the lone flow would only be granted when it meets
+an empty VOMQ of OM 1, because the port reports one flow, so neither the
+second-flow rule nor the fallback admits it. Every other output keeps
+delivering, so the watchdog of the testbench would not fire. The gap check
+would, 614 or 630 cycles after the last lone delivery. The test was not run
+against an allocator without the override.
 
 Cover points
 ~~~~~~~~~~~~

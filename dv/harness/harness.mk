@@ -25,7 +25,8 @@ HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-after-reset harness-rx-errors \
                  harness-backpressure harness-reset harness-credit-cap32 harness-cap-change \
-                 harness-idle-class harness-egress-stall harness-starvation harness-random
+                 harness-idle-class harness-egress-stall harness-starvation harness-random \
+                 harness-lone-flow
 
 # Tests that fail on known RTL issues; they run, and their failure is reported
 # but does not fail the target

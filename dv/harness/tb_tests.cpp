@@ -655,6 +655,160 @@ bool test_isolation(Env& env, const Args& args) {
   return true;
 }
 
+// Lone flow against a loaded OM (age override of the slot allocator)
+bool test_lone_flow(Env& env, const Args& args) {
+  const int64_t warm = args.num("warm", 2000);
+  const int64_t slots = args.num("slots", 8000);
+  const double load = args.real("load", 0.5);
+  const int outstanding = static_cast<int>(args.num("outstanding", 6));
+  constexpr int kLone = 0;
+  constexpr int kOm = 1;
+  constexpr int kOut = kOm * kModule;
+
+  // Wait bound of the slot allocator in decisions, converted to cycles. A
+  // grant in logical slot T with occupancy q releases the flow at T + 1 + k q.
+  // The pair is then ready within ALLOC_INFLIGHT decisions and granted after
+  // at most the bound's counted decisions. The next cell leaves the COM k q'
+  // slots after its grant (q' at most depth - 1), and waits behind at most
+  // cap - 1 cells of its output at the OM, so the gap grows by both terms.
+  constexpr int kDepth = 32;
+  constexpr int kCap = 128;
+  constexpr int kInflight = 2;
+  constexpr int kEgressSlack = 4;
+  auto bound_cycles = [](int cls) {
+    const int decisions = cls == 0 ? 48 + kModule - 1 : 48 + 3 * kModule - 1;
+    return 2 * (1 + kInflight + decisions + kModule * (kDepth - 1) + (kCap - 1)) + kEgressSlack;
+  };
+
+  start(env);
+
+  // Load every output of OM kOm from every other port in classes 1 and 3
+  Rng background_rng(env.options.seed * 13 + 5);
+  int lone_class = 0;
+  bool lone_on = false;
+  std::vector<uint32_t> lone_ids;
+  auto lone_waiting = [&env, &lone_ids]() {
+    int waiting = 0;
+    for (auto id = lone_ids.rbegin(); id != lone_ids.rend(); ++id) {
+      if (env.cells[*id].state == State::Delivered) break;
+      waiting++;
+    }
+    return waiting;
+  };
+  env.set_generator([&](int64_t) {
+    for (int src = 0; src < kPorts; ++src) {
+      if (src == kLone || !background_rng.chance(load)) continue;
+      const int cls = background_rng.chance(0.5) ? 1 : 3;
+      env.send(src, tuser_of(kOut + background_rng.below(kModule), cls), Kind::Good, 1);
+    }
+    if (lone_on && lone_waiting() < outstanding)
+      lone_ids.push_back(env.send(kLone, tuser_of(kOut, lone_class), Kind::Good, 2));
+  });
+  env.note("background: every port but %d at %.2f to outputs %d to %d, classes 1 and 3", kLone, load, kOut,
+           kOut + kModule - 1);
+  env.run_slots(warm);
+
+  // Run the lone flow in class 0, then in weighted class 2
+  bool passed = true;
+  for (int cls : {0, 2}) {
+    lone_class = cls;
+    lone_ids.clear();
+    lone_on = true;
+    const int64_t bound = bound_cycles(cls);
+    env.note("lone flow %d -> %d class %d, %d cells kept waiting, gap bound %lld cycles", kLone, kOut, cls,
+             outstanding, static_cast<long long>(bound));
+    env.run_slots(warm / 4);
+    const int64_t begin = env.cycle();
+    for (int64_t done = 0; done < slots; done += 2000) {
+      env.run_slots(std::min<int64_t>(2000, slots - done));
+      env.note("  %lld slots", static_cast<long long>(done + std::min<int64_t>(2000, slots - done)));
+    }
+    const Window window{begin, env.cycle()};
+
+    // Collect the lone deliveries of the window
+    std::vector<int64_t> outs;
+    for (uint32_t id : lone_ids) {
+      const CellRec& cell = env.cells[id];
+      if (cell.state == State::Delivered && window.holds(cell.out_cycle)) outs.push_back(cell.out_cycle);
+    }
+    std::sort(outs.begin(), outs.end());
+    int64_t worst = 0;
+    int64_t least = INT64_MAX;
+    int64_t previous = window.first_cycle;
+    for (int64_t out : outs) {
+      worst = std::max(worst, out - previous);
+      if (previous != window.first_cycle) least = std::min(least, out - previous);
+      previous = out;
+    }
+    worst = std::max(worst, window.end_cycle - previous);
+    const double mean = outs.size() > 1 ? static_cast<double>(outs.back() - outs.front()) / (outs.size() - 1) : 0.0;
+
+    // Measure how busy OM kOm was
+    int64_t om_cells = 0;
+    for (const auto& cell : env.cells)
+      if (cell.state == State::Delivered && cell.dst() / kModule == kOm && window.holds(cell.out_cycle)) om_cells++;
+    const double window_slots = static_cast<double>(window.end_cycle - window.first_cycle) / 2;
+    const double om_rate = om_cells / window_slots;
+    const double served = (om_cells - kModule * kCap) / (kModule * window_slots);
+
+    env.note("class %d: %zu lone cells delivered, gap min %lld mean %.1f max %lld cycles (bound %lld)", cls,
+             outs.size(), static_cast<long long>(outs.size() > 1 ? least : 0), mean, static_cast<long long>(worst),
+             static_cast<long long>(bound));
+    env.note("class %d: OM %d delivered %.3f cells per slot of %d; VOMQ services with a cell at least %.3f", cls, kOm,
+             om_rate, kModule, served);
+    std::printf("RESULT lone-flow class %d cells %zu gap max %lld cycles bound %lld | OM %d rate %.3f of %d | %s\n", cls,
+                outs.size(), static_cast<long long>(worst), static_cast<long long>(bound), kOm, om_rate, kModule,
+                worst <= bound && om_rate >= 0.95 * kModule ? "met" : "MISS");
+    if (worst > bound) {
+      env.error("lone flow class " + std::to_string(cls) + " went " + std::to_string(worst) +
+                " cycles without a delivery, bound " + std::to_string(bound));
+      passed = false;
+    }
+    if (om_rate < 0.95 * kModule) {
+      env.error("background kept OM " + std::to_string(kOm) + " below 0.95 of its rate, so the scenario is not hostile");
+      passed = false;
+    }
+
+    // Let the lone flow empty before its class changes
+    lone_on = false;
+    const int64_t stop = env.cycle();
+    while (lone_waiting() > 0) {
+      if (env.cycle() - stop > 4 * bound) {
+        env.error("lone flow class " + std::to_string(cls) + " did not empty after its stimulus stopped");
+        return false;
+      }
+      env.tick();
+    }
+  }
+
+  finish(env, true, 6000);
+
+  // Check every lone cell: delivered once, in flow order
+  for (int cls : {0, 2}) {
+    int64_t count = 0;
+    int64_t delivered = 0;
+    int64_t last_out = -1;
+    uint32_t expect = 0;
+    for (const auto& cell : env.cells) {
+      if (cell.tag != 2 || cell.cls() != cls) continue;
+      count++;
+      if (cell.state != State::Delivered) {
+        env.error("lone cell of class " + std::to_string(cls) + " not delivered");
+        continue;
+      }
+      delivered++;
+      if (cell.flow_seq != expect || cell.out_cycle <= last_out)
+        env.error("lone cell of class " + std::to_string(cls) + " delivered out of flow order");
+      last_out = cell.out_cycle;
+      expect = cell.flow_seq + 1;
+    }
+    env.note("class %d: %lld lone cells sent, %lld delivered", cls, static_cast<long long>(count),
+             static_cast<long long>(delivered));
+    if (count == 0) env.error("no lone cell of class " + std::to_string(cls) + " was sent");
+  }
+  return passed;
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& test_list() {
@@ -664,6 +818,7 @@ const std::vector<TestEntry>& test_list() {
       {"cap_change", test_cap_change},     {"idle_class", test_idle_class},   {"egress_stall", test_egress_stall},
       {"starvation", test_starvation},     {"regs", test_regs},               {"throughput", test_throughput},
       {"latency", test_latency},           {"isolation", test_isolation},
+      {"lone_flow", test_lone_flow},
   };
   return tests;
 }
