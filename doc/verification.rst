@@ -337,9 +337,9 @@ Lone flow test
 (section "Wait bound") at the top level. Port 0 has one launchable flow, to
 output 4 of OM 1, while the other ports load every output of OM 1 with
 eight flows each (four outputs in classes 1 and 3). OM 1 can only deliver
-its n cells per slot if all of its VOMQs are served with a cell, so the
-background has to keep them occupied, and the test requires OM 1 to deliver
-at least 0.95 n cells per slot in the measured window. It also prints a
+its n cells per slot if its VOMQs hold a cell at nearly every service slot,
+and the test requires OM 1 to deliver at least 0.95 n cells per slot in the
+measured window. It also prints a
 lower bound on the share of OM 1's VOMQ services that carried a cell, which
 is the OM's deliveries less n times ``CREDIT_CAP`` (the most it can hold at
 the start of the window), divided by n per slot. Background cells to output
@@ -361,9 +361,81 @@ does not meet a full VOMQ and that it holds a credit.
 Without the age override the lone flow would only be granted when it meets
 an empty VOMQ of OM 1, because the port reports one flow, so neither the
 second-flow rule nor the fallback admits it. Every other output keeps
-delivering, so the watchdog of the testbench would not fire. The gap check
-would, 614 or 630 cycles after the last lone delivery. The test was not run
-against an allocator without the override.
+delivering, so the watchdog of the testbench would not fire, and the gap
+check is the one that must. It fires only if the background keeps the VOMQs
+occupied at the lone port's decisions, and the test does not reach that.
+The credit scheduler of each output issues one credit per slot, so the
+background can put cells into the VOMQs of OM 1 no faster than they are
+served and cannot build a standing queue in them. The ports do not show
+VOMQ depths, but on seeds 1 to 3 the lone flow delivered a
+cell every 12 to 16 slots on average (mean gaps of 24 to 32 cycles), far more often than an override grant
+can come (one per 33 or more waiting decisions), and only 6 to 15 percent of
+the gaps were long enough for an override grant. The test therefore checks
+the bound under load but is not shown to hang without the override, and it
+was not run against an allocator without the override.
+
+.. list-table:: ``make harness-lone-flow`` on the 16-port fabric, 8,000 measured slots per class
+   :header-rows: 1
+
+   * - Seed
+     - Class
+     - Lone cells
+     - Gap mean
+     - Gap max
+     - Bound
+     - Gaps of 66 cycles or more
+     - OM 1 cells per slot
+   * - 1
+     - 0
+     - 648
+     - 24.6
+     - 122
+     - 614
+     - 45
+     - 3.987
+   * - 1
+     - 2
+     - 514
+     - 31.1
+     - 160
+     - 630
+     - 65
+     - 3.994
+   * - 2
+     - 0
+     - 660
+     - 24.2
+     - 118
+     - 614
+     - 48
+     - 3.987
+   * - 2
+     - 2
+     - 508
+     - 31.5
+     - 142
+     - 630
+     - 78
+     - 3.994
+   * - 3
+     - 0
+     - 650
+     - 24.6
+     - 162
+     - 614
+     - 39
+     - 3.991
+   * - 3
+     - 2
+     - 522
+     - 30.6
+     - 148
+     - 630
+     - 65
+     - 3.992
+
+Gaps are in cycles. Every lone cell was delivered once and in order on all
+three seeds.
 
 Cover points
 ~~~~~~~~~~~~

@@ -754,6 +754,15 @@ bool test_lone_flow(Env& env, const Args& args) {
     env.note("class %d: %zu lone cells delivered, gap min %lld mean %.1f max %lld cycles (bound %lld)", cls,
              outs.size(), static_cast<long long>(outs.size() > 1 ? least : 0), mean, static_cast<long long>(worst),
              static_cast<long long>(bound));
+
+    // Count gaps long enough for an override grant, which needs 33 or more
+    // waiting decisions; shorter gaps point to grants from an empty VOMQ
+    const int64_t aged_cycles = 2 * 33;
+    int64_t long_gaps = 0;
+    for (size_t n = 1; n < outs.size(); ++n)
+      if (outs[n] - outs[n - 1] >= aged_cycles) long_gaps++;
+    env.note("class %d: %lld of %zu gaps at %lld cycles or more", cls, static_cast<long long>(long_gaps),
+             outs.size() > 1 ? outs.size() - 1 : 0, static_cast<long long>(aged_cycles));
     env.note("class %d: OM %d delivered %.3f cells per slot of %d; VOMQ services with a cell at least %.3f", cls, kOm,
              om_rate, kModule, served);
     std::printf("RESULT lone-flow class %d cells %zu gap max %lld cycles bound %lld | OM %d rate %.3f of %d | %s\n", cls,
