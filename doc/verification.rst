@@ -356,6 +356,14 @@ does not fail the target. Remove it from the list once it passes.
      - every cell of output 9 accepted before the write delivered, none of
        those sent while it is disabled delivered (counted as bad
        destination), every one sent after it is enabled again delivered
+   * - ``harness-lone-flow``
+     - yes
+     - every port but 0 at 0.5 to the outputs of OM 1 in classes 1 and 3;
+       port 0 keeps six cells of one flow to output 4 waiting, first in
+       class 0, then in class 2
+     - no delivery gap of the lone flow longer than the wait bound in
+       cycles, OM 1 delivering at least 0.95 of its rate, every lone cell
+       delivered once and in order
    * - ``harness-long``
      - no
      - ``harness-random`` on three more seeds, long backpressure, random and
@@ -439,6 +447,113 @@ wrapped bound is counted as an OM plane error, which the reconciliation
 reports. The cap-1 probe of ``harness-resync-race`` then shows whether the
 discarded credit stays outstanding. You can set the four counts with
 ``+count0`` to ``+count3``.
+
+Lone flow test
+~~~~~~~~~~~~~~
+
+``harness-lone-flow`` builds the scenario of the slot allocator chapter
+(section "Wait bound") at the top level. Port 0 has one launchable flow, to
+output 4 of OM 1, while the other ports load every output of OM 1 with
+eight flows each (four outputs in classes 1 and 3). OM 1 can only deliver
+its n cells per slot if its VOMQs hold a cell at nearly every service slot,
+and the test requires OM 1 to deliver at least 0.95 n cells per slot in the
+measured window. It also prints a
+lower bound on the share of OM 1's VOMQ services that carried a cell, which
+is the OM's deliveries less n times ``CREDIT_CAP`` (the most it can hold at
+the start of the window), divided by n per slot. Background cells to output
+4 are in classes 1 and 3, so the lone flow in class 0 or class 2 is given
+credits ahead of them or by the weighted round-robin, and stays credited.
+
+The gap check converts the wait bound into cycles. After a grant with
+occupancy q the flow is released k q + 1 slots later, is ready within
+``ALLOC_INFLIGHT`` (2) decisions and is granted after at most 48 + k - 1
+counted decisions in class 0 or 48 + 3 k - 1 in class 2. The next cell then
+leaves the COM k q' slots after its grant, with q' at most 31, and can wait
+behind at most ``CREDIT_CAP`` - 1 cells of its output at the OM. At 16 ports
+this gives 2 (1 + 2 + 51 + 124 + 127) = 610 cycles in class 0 and 626 cycles
+in class 2, and the test adds 4 cycles for the egress output stage. The
+bound also holds for the open gap from the last lone delivery to the end of
+the window. The conversion assumes, as the chapter does, that the lone flow
+does not meet a full VOMQ and that it holds a credit.
+
+Without the age override the lone flow would only be granted when it meets
+an empty VOMQ of OM 1, because the port reports one flow, so neither the
+second-flow rule nor the fallback admits it. Every other output keeps
+delivering, so the watchdog of the testbench would not fire, and the gap
+check is the one that must. It fires only if the background keeps the VOMQs
+occupied at the lone port's decisions, and the test does not reach that.
+The credit scheduler of each output issues one credit per slot, so the
+background can put cells into the VOMQs of OM 1 no faster than they are
+served and cannot build a standing queue in them. The ports do not show
+VOMQ depths, but on seeds 1 to 3 the lone flow delivered a
+cell every 12 to 16 slots on average (mean gaps of 24 to 32 cycles), far more often than an override grant
+can come (one per 33 or more waiting decisions), and only 6 to 15 percent of
+the gaps were long enough for an override grant. The test therefore checks
+the bound under load but is not shown to hang without the override, and it
+was not run against an allocator without the override.
+
+.. list-table:: ``make harness-lone-flow`` on the 16-port fabric, 8,000 measured slots per class
+   :header-rows: 1
+
+   * - Seed
+     - Class
+     - Lone cells
+     - Gap mean
+     - Gap max
+     - Bound
+     - Gaps of 66 cycles or more
+     - OM 1 cells per slot
+   * - 1
+     - 0
+     - 648
+     - 24.6
+     - 122
+     - 614
+     - 45
+     - 3.987
+   * - 1
+     - 2
+     - 514
+     - 31.1
+     - 160
+     - 630
+     - 65
+     - 3.994
+   * - 2
+     - 0
+     - 660
+     - 24.2
+     - 118
+     - 614
+     - 48
+     - 3.987
+   * - 2
+     - 2
+     - 508
+     - 31.5
+     - 142
+     - 630
+     - 78
+     - 3.994
+   * - 3
+     - 0
+     - 650
+     - 24.6
+     - 162
+     - 614
+     - 39
+     - 3.991
+   * - 3
+     - 2
+     - 522
+     - 30.6
+     - 148
+     - 630
+     - 65
+     - 3.992
+
+Gaps are in cycles. Every lone cell was delivered once and in order on all
+three seeds.
 
 Cover points
 ~~~~~~~~~~~~

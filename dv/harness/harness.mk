@@ -27,7 +27,7 @@ HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-aft
                  harness-backpressure harness-reset harness-credit-cap32 harness-cap-change \
                  harness-idle-class harness-egress-stall harness-starvation harness-random \
                  harness-vomq-race harness-slot-wrap harness-resync-race harness-return-wrap \
-                 harness-output-disable
+                 harness-output-disable harness-lone-flow
 
 # Tests that fail on known RTL issues; they run, and their failure is reported
 # but does not fail the target
