@@ -3,6 +3,9 @@ rtl/ingress/msf_ingress_rx.sv
 rtl/ingress/msf_voq_table.sv
 rtl/ingress/msf_voq_mgr.sv
 rtl/ingress/msf_isched_table.sv
+rtl/ingress/msf_isched_ecc_table.sv
+rtl/ingress/msf_isched_cred.sv
+rtl/ingress/msf_isched_cal.sv
 rtl/ingress/msf_isched_elig.sv
 rtl/ingress/msf_isched_ctr.sv
 rtl/ingress/msf_isched_req.sv

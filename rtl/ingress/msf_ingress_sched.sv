@@ -132,6 +132,8 @@ module msf_ingress_sched
   logic     [  OI_W-1:0] chg_iret_out;
   logic                  plane_err;
   logic                  void_sent;
+  logic                  ecc_corr;
+  logic                  ecc_uncorr;
 
   msf_isched_elig #(
       .CFG      (CFG),
@@ -142,6 +144,7 @@ module msf_ingress_sched
       .rst_ni      (rst_ni),
       .tb_i        (tb_i),
       .init_i      (init_q),
+      .init_idx_i  (init_idx_q[VI_W-1:0]),
       .grant_i     (grant_i),
       .pick_vld_o  (pick_vld),
       .pick_found_o(pick_found),
@@ -161,7 +164,9 @@ module msf_ingress_sched
       .rd_cred_o   (rd_cred),
       .stale_o     (stale),
       .visit_i     (visit),
-      .cnt_o       (cnt_o)
+      .cnt_o       (cnt_o),
+      .ecc_corr_o  (ecc_corr),
+      .ecc_uncorr_o(ecc_uncorr)
   );
 
   msf_isched_ctr #(
@@ -259,21 +264,35 @@ module msf_ingress_sched
       .void_o      (void_sent)
   );
 
-  // Count events
+  // Count events. The first uncorrectable state error is fatal for the port.
   logic plane_err_q;
+  logic ecc_corr_q;
+  logic ecc_uncorr_q;
+  logic fatal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      plane_err_q <= 1'b0;
+      plane_err_q  <= 1'b0;
+      ecc_corr_q   <= 1'b0;
+      ecc_uncorr_q <= 1'b0;
+      fatal_q      <= 1'b0;
     end else begin
-      plane_err_q <= plane_err;
+      plane_err_q  <= plane_err;
+      ecc_corr_q   <= ecc_corr;
+      ecc_uncorr_q <= ecc_uncorr;
+      if (ecc_uncorr_q) begin
+        fatal_q <= 1'b1;
+      end
     end
   end
 
   always_comb begin
-    ev_o           = '0;
-    ev_o.void_sent = void_sent;
-    ev_o.plane_err = plane_err_q;
+    ev_o            = '0;
+    ev_o.void_sent  = void_sent;
+    ev_o.plane_err  = plane_err_q;
+    ev_o.ecc_corr   = ecc_corr_q;
+    ev_o.ecc_uncorr = ecc_uncorr_q;
+    ev_o.fatal      = ecc_uncorr_q && !fatal_q;
   end
 
 `ifndef SYNTHESIS

@@ -17,6 +17,7 @@ module msf_isched_elig
     input  logic                  rst_ni,
     input  tb_t                   tb_i,
     input  logic                  init_i,
+    input  logic     [  VI_W-1:0] init_idx_i,
     input  grant_t                grant_i,
     // Pick of the slot, valid in phase 1
     output logic                  pick_vld_o,
@@ -39,30 +40,57 @@ module msf_isched_elig
     output logic     [CRED_W-1:0] rd_cred_o,
     output logic                  stale_o,
     input  logic                  visit_i,
-    output cnt_rpt_t              cnt_o
+    output cnt_rpt_t              cnt_o,
+    // State memory code errors
+    output logic                  ecc_corr_o,
+    output logic                  ecc_uncorr_o
 );
 
   localparam int unsigned SW = CFG.slot_w;
   localparam int unsigned NG = CFG.k * NUM_CLS;
-  localparam logic [SW-1:0] PickOfs = SW'(GRANT_LEAD + 1);
-  localparam logic [SW-1:0] RptOfs = SW'(RPT_AHEAD + 1);
+  localparam int unsigned ROWS = 1 << $clog2(CFG.k * (CFG.vomq_depth - 1) + 1);
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned K_SH = $clog2(CFG.k);
+  localparam logic [ROW_W-1:0] PickOfs = ROW_W'(GRANT_LEAD + 1);
 
-  logic     [       NV-1:0][CRED_W-1:0] cred_q;
-  logic     [       NV-1:0][    SW-1:0] rel_q;
-  logic     [       NV-1:0]             held_pick_q;
-  logic     [       NV-1:0]             held_rpt_q;
-  logic     [       NV-1:0]             fresh_q;
+  // Credited levels kept in flops: at least 1, 2, 3 and 4 cells
+  localparam int unsigned SAT = 4;
 
-  logic     [       NV-1:0]             cred_nz;
-  logic     [       NV-1:0]             pickable;
-  logic     [       NV-1:0][       1:0] min3;
-  logic     [       NV-1:0][       1:0] min3_inc;
-  logic     [       NV-1:0][       1:0] min3_dec;
-  logic     [       NV-1:0][       1:0] min3_next;
-  logic     [       NV-1:0]             voq_pick;
-  logic     [       NV-1:0]             voq_inc;
-  logic     [       NV-1:0]             held_pick_next;
-  logic     [       NV-1:0]             held_rpt_next;
+  // Hold states: free, held for the pick only (one or two more slots), held
+  // for the pick and the report until the calendar row comes up
+  typedef enum logic [1:0] {
+    HOLD_FREE = 2'd0,
+    HOLD_LAST = 2'd1,
+    HOLD_NEXT = 2'd2,
+    HOLD_CAL  = 2'd3
+  } hold_e;
+
+  typedef logic [NV-1:0] voq_vec_t;
+
+  voq_vec_t [      SAT-1:0]             level_q;
+  voq_vec_t [      SAT-1:0]             level_add;
+  voq_vec_t [      SAT-1:0]             level_eff;
+  voq_vec_t [      SAT-1:0]             level_next;
+  voq_vec_t [      SAT-1:0]             base;
+  voq_vec_t                             hold_hi_q;
+  voq_vec_t                             hold_lo_q;
+  voq_vec_t                             hold_hi_next;
+  voq_vec_t                             hold_lo_next;
+  voq_vec_t                             held_rpt_next;
+  voq_vec_t                             fresh_q;
+
+  voq_vec_t                             add_mask;
+  voq_vec_t                             clr_mask;
+  voq_vec_t                             block_mask;
+  voq_vec_t                             inc_mask;
+  voq_vec_t                             pick_mask;
+  voq_vec_t                             visit_mask;
+  voq_vec_t                             ref_mask;
+  voq_vec_t                             up;
+  voq_vec_t                             down;
+  voq_vec_t                             pickable;
+  voq_vec_t                             stale_vec;
+  voq_vec_t                             rel_row;
 
   logic     [       NG-1:0][ CFG.n-1:0] grp_req;
   logic     [       NG-1:0][   D_W-1:0] grp_idx;
@@ -73,30 +101,26 @@ module msf_isched_elig
   logic     [K_W+CLS_W-1:0]             sel;
   logic                                 grant_ok;
   logic                                 found;
+  logic     [       SW-1:0]             hold;
+  hold_e                                hold_state;
 
   logic                                 pick_vld_q;
   logic                                 pick_found_q;
   logic     [      K_W-1:0]             pick_om_q;
   logic     [    CLS_W-1:0]             pick_cls_q;
   logic     [      D_W-1:0]             pick_d_q;
-  logic     [       SW-1:0]             pick_rel_q;
-  logic                                 pick_hold_pick_q;
-  logic                                 pick_hold_rpt_q;
+  logic     [    ROW_W-1:0]             pick_row_q;
+  hold_e                                pick_hold_q;
   logic     [     VI_W-1:0]             pick_voq;
 
-  logic                                 port_ph_q;
-  logic     [     VI_W-1:0]             port_a_voq;
-  logic     [   CRED_W-1:0]             cred_a;
-  logic     [   CRED_W-1:0]             cred_b;
-  logic                                 rd_hit_inc;
-  logic                                 rd_hit_pick;
-  logic     [   CRED_W-1:0]             rd_cred_q;
-  logic     [   CRED_W-1:0]             add_base;
-  logic                                 pick_dec;
-  logic     [       SW-1:0]             slot;
-  logic     [       SW-1:0]             hold;
-  logic     [       SW-1:0]             pick_end_q;
-  logic     [       SW-1:0]             rpt_end_q;
+  logic                                 ref_vld;
+  logic     [     VI_W-1:0]             ref_voq;
+  logic                                 ref_sat;
+  logic                                 rel_vld;
+  logic                                 cred_corr;
+  logic                                 cred_uncorr;
+  logic                                 cal_corr;
+  logic                                 cal_uncorr;
 
   cnt_rpt_t                             cnt_d;
   cnt_rpt_t                             cnt_q;
@@ -107,20 +131,64 @@ module msf_isched_elig
     return sum[2] ? 2'd3 : sum[1:0];
   endfunction
 
-  assign slot = tb_i.slot[SW-1:0];
+  // Keep the full counts in tables
+  msf_isched_cred #(
+      .CFG(CFG),
+      .SAT(SAT)
+  ) u_cred (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ph_i      (tb_i.ph),
+      .init_i    (init_i),
+      .init_idx_i(init_idx_i),
+      .add_i     (add_i),
+      .add_voq_i (add_voq_i),
+      .add_val_i (add_val_i),
+      .clr_i     (clr_i),
+      .clr_voq_i (clr_voq_i),
+      .inc_i     (inc_i),
+      .inc_voq_i (inc_voq_i),
+      .dec_i     (tb_i.ph && pick_found_q),
+      .dec_voq_i (pick_voq),
+      .rd_voq_i  (rd_voq_i),
+      .rd_cred_o (rd_cred_o),
+      .ref_vld_o (ref_vld),
+      .ref_voq_o (ref_voq),
+      .ref_sat_o (ref_sat),
+      .corr_o    (cred_corr),
+      .uncorr_o  (cred_uncorr)
+  );
 
-  // Derive the per-VOQ eligibility bits
-  for (genvar v = 0; v < NV; v++) begin : g_voq
-    logic wide;
-    assign wide        = |cred_q[v][CRED_W-1:2];
-    assign cred_nz[v]  = wide || |cred_q[v][1:0];
-    assign min3[v]     = wide ? 2'd3 : cred_q[v][1:0];
-    assign min3_inc[v] = (wide || &cred_q[v][1:0]) ? 2'd3 : cred_q[v][1:0] + 2'd1;
-    assign min3_dec[v] = wide ? 2'd3 : cred_q[v][1:0] - 2'd1;
-    assign pickable[v] = cred_nz[v] && !held_pick_q[v] && !(block_i && block_voq_i == VI_W'(v));
-  end
+  // Keep the long holds in a calendar of release slots
+  msf_isched_cal #(
+      .CFG(CFG)
+  ) u_cal (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .tb_i      (tb_i),
+      .init_i    (init_i),
+      .init_idx_i(init_idx_i),
+      .ins_i     (tb_i.ph && pick_found_q && pick_hold_q == HOLD_CAL),
+      .ins_row_i (pick_row_q),
+      .ins_voq_i (pick_voq),
+      .rel_vld_o (rel_vld),
+      .rel_o     (rel_row),
+      .corr_o    (cal_corr),
+      .uncorr_o  (cal_uncorr)
+  );
+
+  // Decode the VOQs named by the events
+  assign add_mask   = add_i ? voq_vec_t'(1) << add_voq_i : '0;
+  assign clr_mask   = clr_i ? voq_vec_t'(1) << clr_voq_i : '0;
+  assign block_mask = block_i ? voq_vec_t'(1) << block_voq_i : '0;
+  assign inc_mask   = inc_i ? voq_vec_t'(1) << inc_voq_i : '0;
+  assign pick_mask  = pick_found_q ? voq_vec_t'(1) << pick_voq : '0;
+  assign visit_mask = visit_i ? voq_vec_t'(1) << rd_voq_i : '0;
+  assign ref_mask   = ref_vld ? voq_vec_t'(1) << ref_voq : '0;
 
   // Arbitrate within every (OM, class) group
+  assign pickable = level_q[0] & ~(hold_hi_q | hold_lo_q) & ~block_mask;
+
   for (genvar g = 0; g < NG; g++) begin : g_grp
     localparam int unsigned Om = g / NUM_CLS;
     localparam int unsigned Cls = g % NUM_CLS;
@@ -148,33 +216,37 @@ module msf_isched_elig
   assign sel      = {grant_i.om[K_W-1:0], grant_i.cls};
   assign grant_ok = !tb_i.ph && !init_i && grant_i.vld;
   assign found    = grant_ok && grp_vld[sel];
-  assign hold     = SW'(32'(grant_i.q) * CFG.k);
+  assign hold     = SW'(grant_i.q) << K_SH;
 
-  // Register the hold of the pick and the slots whose holds end. The slot
-  // number is the same in both phases, so phase 1 works from flops only.
+  always_comb begin
+    if (hold == '0) begin
+      hold_state = HOLD_FREE;
+    end else if (hold == SW'(1)) begin
+      hold_state = HOLD_LAST;
+    end else if (hold == SW'(2)) begin
+      hold_state = HOLD_NEXT;
+    end else begin
+      hold_state = HOLD_CAL;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_vld_q       <= 1'b0;
-      pick_found_q     <= 1'b0;
-      pick_om_q        <= '0;
-      pick_cls_q       <= '0;
-      pick_d_q         <= '0;
-      pick_rel_q       <= '0;
-      pick_hold_pick_q <= 1'b0;
-      pick_hold_rpt_q  <= 1'b0;
-      pick_end_q       <= '0;
-      rpt_end_q        <= '0;
+      pick_vld_q   <= 1'b0;
+      pick_found_q <= 1'b0;
+      pick_om_q    <= '0;
+      pick_cls_q   <= '0;
+      pick_d_q     <= '0;
+      pick_row_q   <= '0;
+      pick_hold_q  <= HOLD_FREE;
     end else if (!tb_i.ph) begin
-      pick_vld_q       <= grant_ok;
-      pick_found_q     <= found;
-      pick_om_q        <= grant_i.om[K_W-1:0];
-      pick_cls_q       <= grant_i.cls;
-      pick_d_q         <= grp_idx[sel];
-      pick_rel_q       <= slot + PickOfs + hold;
-      pick_hold_pick_q <= (32'(grant_i.q) * CFG.k) > 0;
-      pick_hold_rpt_q  <= (32'(grant_i.q) * CFG.k) > (RPT_AHEAD - GRANT_LEAD);
-      pick_end_q       <= slot + PickOfs;
-      rpt_end_q        <= slot + RptOfs;
+      pick_vld_q   <= grant_ok;
+      pick_found_q <= found;
+      pick_om_q    <= grant_i.om[K_W-1:0];
+      pick_cls_q   <= grant_i.cls;
+      pick_d_q     <= grp_idx[sel];
+      pick_row_q   <= tb_i.slot[ROW_W-1:0] + PickOfs + hold[ROW_W-1:0];
+      pick_hold_q  <= hold_state;
     end
   end
 
@@ -185,64 +257,57 @@ module msf_isched_elig
   assign pick_cls_o = pick_cls_q;
   assign pick_voq_o = pick_voq;
 
-  // Select the read port from a local copy of the phase, so the 256-way read
-  // does not wait for the buffered phase net. The copy can be wrong only in
-  // the first cycle after reset, when every count is still zero.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_ph_q <= 1'b0;
-    end else begin
-      port_ph_q <= !tb_i.ph;
+  // Serve the hold sweep from flops
+  assign stale_vec = level_q[0] & ~fresh_q & ~pick_mask;
+  assign stale_o = stale_vec[rd_voq_i];
+
+  // Apply a hold return and a credit message in phase 0. A return and a
+  // credit on one VOQ leave exactly the credit.
+  always_comb begin
+    for (int unsigned i = 0; i < SAT; i++) begin
+      base[i] = level_q[i] & ~clr_mask;
+    end
+    for (int unsigned i = 0; i < SAT; i++) begin
+      voq_vec_t lift;
+      if (32'(add_val_i) > i) begin
+        lift = '1;
+      end else begin
+        lift = base[i-32'(add_val_i)];
+      end
+      level_add[i] = base[i] | (add_mask & lift);
     end
   end
 
-  // Read the added VOQ in phase 0, the swept VOQ in phase 1 and the picked
-  // VOQ in both
-  assign port_a_voq = port_ph_q ? rd_voq_i : add_voq_i;
-  assign cred_a = cred_q[port_a_voq];
-  assign cred_b = cred_q[pick_voq];
-  assign pick_dec = pick_found_q && !(inc_i && inc_voq_i == pick_voq);
-  assign add_base = (clr_i && add_voq_i == clr_voq_i) ? '0 : cred_a;
-  assign stale_o    = cred_nz[rd_voq_i] && !fresh_q[rd_voq_i]
-                      && !(pick_found_q && pick_voq == rd_voq_i);
+  // Step the levels for the increment and the pick of phase 1. The top level
+  // of a picked VOQ is unknown until its count comes back from the tables in
+  // the next slot, and the refreshed value replaces it there.
+  assign up   = inc_mask & ~pick_mask;
+  assign down = pick_mask & ~inc_mask;
 
-  // Capture the swept count as it will be in phase 0, when the sweep uses it
-  // with the same address. Registering it keeps the 256-way read off the
-  // path into the counter tables.
-  assign rd_hit_inc = inc_i && (inc_voq_i == rd_voq_i);
-  assign rd_hit_pick = pick_found_q && (pick_voq == rd_voq_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_cred_q <= '0;
-    end else if (tb_i.ph) begin
-      unique case ({
-        rd_hit_inc, rd_hit_pick
-      })
-        2'b10:   rd_cred_q <= cred_a + 1'b1;
-        2'b01:   rd_cred_q <= cred_a - 1'b1;
-        default: rd_cred_q <= cred_a;
-      endcase
+  always_comb begin
+    level_eff = level_q;
+    level_eff[SAT-1] = (level_q[SAT-1] & ~ref_mask) | (ref_sat ? ref_mask : '0);
+    for (int unsigned i = 0; i < SAT; i++) begin
+      voq_vec_t above;
+      voq_vec_t below;
+      above = (i == SAT - 1) ? level_eff[i] : level_eff[(i+1)%SAT];
+      below = (i == 0) ? '1 : level_eff[(i+SAT-1)%SAT];
+      level_next[i] = (level_eff[i] & ~(up | down)) | (up & below) | (down & above);
     end
   end
 
-  assign rd_cred_o = rd_cred_q;
-
-  // Evaluate holds and counts for the next slot. Each VOQ steps its own
-  // count, which keeps the shared read ports out of the report path. A pick
-  // and an increment of one VOQ in the same slot cancel.
-  for (genvar v = 0; v < NV; v++) begin : g_next
-    logic is_pick;
-    logic is_inc;
-    assign is_pick = pick_found_q && (pick_voq == VI_W'(v));
-    assign is_inc = inc_i && (inc_voq_i == VI_W'(v));
-    assign voq_pick[v] = is_pick && !is_inc;
-    assign voq_inc[v] = is_inc && !is_pick;
-    assign min3_next[v] = voq_pick[v] ? min3_dec[v] : (voq_inc[v] ? min3_inc[v] : min3[v]);
-    assign held_pick_next[v] = is_pick ? pick_hold_pick_q
-                               : held_pick_q[v] && (rel_q[v] != pick_end_q);
-    assign held_rpt_next[v] = is_pick ? pick_hold_rpt_q : held_rpt_q[v] && (rel_q[v] != rpt_end_q);
+  // Step the hold states. The calendar row ends the report hold, and the
+  // pick hold follows two slots later.
+  always_comb begin
+    voq_vec_t cal_wait;
+    cal_wait     = hold_hi_q & hold_lo_q;
+    hold_hi_next = cal_wait;
+    hold_lo_next = (cal_wait & ~rel_row) | (hold_hi_q & ~hold_lo_q);
+    hold_hi_next = (hold_hi_next & ~pick_mask) | (pick_hold_q[1] ? pick_mask : '0);
+    hold_lo_next = (hold_lo_next & ~pick_mask) | (pick_hold_q[0] ? pick_mask : '0);
   end
+
+  assign held_rpt_next = hold_hi_next & hold_lo_next;
 
   // Sum each group in a tree of saturating adds, which gives the same result
   // as a full sum saturated at the end
@@ -252,10 +317,12 @@ module msf_isched_elig
       logic [CFG.n-1:0][1:0] cells;
       logic [CFG.n-1:0][1:0] flows;
       for (int unsigned d = 0; d < CFG.n; d++) begin
-        int unsigned v;
-        v = (((g / NUM_CLS) * CFG.n) + d) * NUM_CLS + (g % NUM_CLS);
-        cells[d] = held_rpt_next[v] ? 2'd0 : min3_next[v];
-        flows[d] = {1'b0, !held_rpt_next[v] && min3_next[v] != 2'd0};
+        logic [VI_W-1:0] v;
+        logic [     1:0] level;
+        v = VI_W'((((g / NUM_CLS) * CFG.n) + d) * NUM_CLS + (g % NUM_CLS));
+        level = {level_next[1][v], (level_next[0][v] & ~level_next[1][v]) | level_next[2][v]};
+        cells[d] = held_rpt_next[v] ? 2'd0 : level;
+        flows[d] = {1'b0, !held_rpt_next[v] && level_next[0][v]};
       end
       for (int unsigned width = CFG.n >> 1; width >= 1; width = width >> 1) begin
         for (int unsigned d = 0; d < width; d++) begin
@@ -268,60 +335,39 @@ module msf_isched_elig
     end
   end
 
-  // Update credits, holds and the report
+  // Update levels, holds, fresh marks and the report
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cred_q      <= '0;
-      rel_q       <= '0;
-      held_pick_q <= '0;
-      held_rpt_q  <= '0;
-      fresh_q     <= '0;
-      cnt_q       <= '0;
+      level_q   <= '0;
+      hold_hi_q <= '0;
+      hold_lo_q <= '0;
+      fresh_q   <= '0;
+      cnt_q     <= '0;
     end else if (!tb_i.ph) begin
-      if (clr_i && !(add_i && add_voq_i == clr_voq_i)) begin
-        cred_q[clr_voq_i] <= '0;
-      end
-      if (add_i) begin
-        cred_q[add_voq_i] <= add_base + add_val_i;
-      end
+      level_q <= level_add;
 
       // Restart the hold age of a VOQ whose first credit arrives, so the
       // sweep never counts time spent without a credit
-      if (add_i && add_base == '0) begin
-        fresh_q[add_voq_i] <= 1'b1;
-      end
+      fresh_q <= fresh_q | (add_mask & (~level_q[0] | clr_mask));
     end else begin
-      for (int unsigned v = 0; v < NV; v++) begin
-        if (voq_inc[v]) begin
-          cred_q[v] <= cred_q[v] + 1'b1;
-        end
-      end
-      if (pick_dec) begin
-        cred_q[pick_voq] <= cred_b - 1'b1;
-      end
-      if (pick_found_q) begin
-        rel_q[pick_voq] <= pick_rel_q;
-      end
-      held_pick_q <= held_pick_next;
-      held_rpt_q  <= held_rpt_next;
-      if (visit_i) begin
-        fresh_q[rd_voq_i] <= 1'b0;
-      end
-      if (pick_found_q) begin
-        fresh_q[pick_voq] <= 1'b1;
-      end
-      for (int unsigned v = 0; v < NV; v++) begin
-        if (voq_inc[v] && !cred_nz[v]) begin
-          fresh_q[v] <= 1'b1;
-        end
-      end
-      cnt_q <= init_i ? '0 : cnt_d;
+      level_q   <= level_next;
+      hold_hi_q <= hold_hi_next;
+      hold_lo_q <= hold_lo_next;
+      fresh_q   <= (fresh_q & ~visit_mask) | pick_mask | (up & ~level_eff[0]);
+      cnt_q     <= init_i ? '0 : cnt_d;
     end
   end
 
   assign cnt_o = cnt_q;
+  assign ecc_corr_o = cred_corr || cal_corr;
+  assign ecc_uncorr_o = cred_uncorr || cal_uncorr;
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (CFG.k > 1 && (1 << K_SH) == CFG.k)
+    else $fatal(1, "msf_isched_elig: k must be a power of two above one");
+  end
+
   a_add_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (add_i || clr_i || block_i) |-> !tb_i.ph)
   else $error("msf_isched_elig: credit add or clear outside phase 0");
@@ -330,26 +376,12 @@ module msf_isched_elig
   assert property (@(posedge clk_i) disable iff (!rst_ni) inc_i |-> tb_i.ph)
   else $error("msf_isched_elig: credit increment outside phase 1");
 
-  a_add_no_wrap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   add_i |-> 32'(cred_a) + 32'(add_val_i) <= CFG.ibuf_cells)
-  else $error("msf_isched_elig: credited count beyond the buffer");
-
-  a_inc_no_wrap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   inc_i |-> 32'(cred_q[inc_voq_i]) < CFG.ibuf_cells)
-  else $error("msf_isched_elig: credited count beyond the buffer");
-
   a_sweep_address :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tb_i.ph |=> rd_voq_i == $past(rd_voq_i))
   else $error("msf_isched_elig: sweep address changed between phase 1 and phase 0");
 
-  a_port_phase :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> port_ph_q == tb_i.ph)
-  else $error("msf_isched_elig: phase did not alternate");
-
   a_pick_credited :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tb_i.ph && pick_found_q |-> cred_b != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tb_i.ph && pick_found_q |-> level_q[0][pick_voq])
   else $error("msf_isched_elig: picked VOQ holds no credited cell");
 
   a_clear_not_picked :
@@ -357,6 +389,33 @@ module msf_isched_elig
                    clr_i |-> !(found && grp_idx[sel] == clr_voq_i[D_W+CLS_W-1:CLS_W]
                                && sel == {clr_voq_i[VI_W-1:D_W+CLS_W], clr_voq_i[CLS_W-1:0]}))
   else $error("msf_isched_elig: credit hold return on the VOQ being picked");
+
+  a_grant_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_ok |-> 32'(grant_i.q) < CFG.vomq_depth)
+  else $error("msf_isched_elig: grant with occupancy %0d beyond the VOMQ", grant_i.q);
+
+  // The lower levels must match the count in the tables whenever the sweep
+  // returns it, and the top level too unless it waits for its refresh
+  a_levels_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !tb_i.ph && $past(tb_i.ph) && $past(!init_i, 1) |->
+                   level_q[0][$past(rd_voq_i)] == (rd_cred_o >= 1)
+                   && level_q[1][$past(rd_voq_i)] == (rd_cred_o >= 2)
+                   && level_q[2][$past(rd_voq_i)] == (rd_cred_o >= 3)
+                   && (level_q[3][$past(rd_voq_i)] == (rd_cred_o >= 4)
+                       || ($past(pick_found_q) && $past(pick_voq) == $past(rd_voq_i))))
+  else $error("msf_isched_elig: credited levels of VOQ %0d disagree with count %0d",
+              $past(rd_voq_i), rd_cred_o);
+
+  a_levels_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (level_q[1] & ~level_q[0]) == '0 && (level_q[2] & ~level_q[1]) == '0)
+  else $error("msf_isched_elig: credited levels out of order");
+
+  a_cal_release_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rel_vld |-> (rel_row & ~(hold_hi_q & hold_lo_q)) == '0)
+  else $error("msf_isched_elig: calendar releases a VOQ that waits for no row");
 `endif
 
 endmodule
