@@ -284,9 +284,10 @@ not held at T. It records the flow's release slot T + 1 + k q and counts the
 flow as launchable again only from that slot. The next cell of the flow then
 leaves the central stage in slot T + 1 + k q + w or later, after its
 predecessor's departure T + w + k q, so order holds per (source, output,
-class). Release slots are compared modulo the slot counter with a valid
-bit. The longest hold, 1 + 31 k = 249 slots, is well inside the 1,024-slot
-wrap.
+class). Long holds wait in a release calendar with one row per release
+slot, kept modulo a power of two that divides the slot counter's range, so
+a hold that spans the wrap is harmless. The longest hold, 1 + 31 k = 249
+slots, is well inside the 1,024-slot wrap.
 
 If no VOQ qualifies, or the cell comes back with a bad status, the port
 launches a void for (j, c) in slot T. The void occupies its VOMQ entry and

@@ -159,13 +159,29 @@ register-to-register paths alone.
      - address-queue RAM of lane 7 to ``ev_o[21]_reg``, 34 cells
      - ``make synth-block BLOCK=msf_om_ctrl``
    * - ``msf_isched_elig``
-     - 82,341
-     - 6,418
-     - 9,662
-     - 41 (in2out)
-     - 573
-     - ``rd_voq_i[2]`` to ``stale_o``, 19 cells
+     - 37,529
+     - 2,447
+     - 4,244
+     - 88 (reg2out)
+     - 169
+     - credits-out RAM (copy B) to ``rd_cred_o[10]``, 23 cells
      - ``make synth-block BLOCK=msf_isched_elig``
+   * - ``msf_isched_cred``
+     - 1,790
+     - 102
+     - 206
+     - 75 (in2out)
+     - 615
+     - ``ph_i`` to ``uncorr_o``, 16 cells
+     - ``make synth-block BLOCK=msf_isched_cred``
+   * - ``msf_isched_cal``
+     - 7,043
+     - 316
+     - 826
+     - 115 (reg2out)
+     - 468
+     - ``u_tbl.fwd_q_reg`` to ``uncorr_o``, 26 cells
+     - ``make synth-block BLOCK=msf_isched_cal``
    * - ``msf_isched_req``
      - 11,372
      - 905
@@ -243,9 +259,18 @@ the cost of moving their ``ecc_corr`` count by one slot.
 The changes that closed the earlier misses were a registered free-row count
 in ``msf_om_rows``, population counts and pairwise lane ranks in
 ``msf_om_ctrl`` in place of lane-by-lane chains, a find-first tree in
-``msf_rr_arb`` in place of a priority scan, a per-VOQ count step in
-``msf_isched_elig`` in place of a 256-way read, and the egress cell store in
+``msf_rr_arb`` in place of a priority scan, and the egress cell store in
 ``msf_ram_1r1w`` in place of a 4,176-bit flop array.
+
+``msf_isched_elig`` contains ``msf_isched_cred`` and ``msf_isched_cal``, so
+its row includes theirs. It keeps the credited counts in two SECDED tables
+and the long holds in a release calendar, with only the credited levels,
+hold states and fresh marks of the 256 VOQs in flops. With the counts and
+release slots in flops it was 82,341 cells. Its RAMs are four 256 x 16
+tables and one 256 x 288 calendar. Its tightest paths both start at copy B
+of the credits-out table: the swept count to ``rd_cred_o``, which
+``msf_isched_ctr`` adds into its counter tables in the same cycle, and the
+refreshed fourth credited level through the count report to ``cnt_q``.
 
 Notes on the results
 --------------------

@@ -8,7 +8,7 @@ reports the launchable cells to the allocator, picks a VOQ when a grant
 arrives, launches the cell or a void, and exchanges plane messages with the
 output modules.
 
-The unit is built from five blocks.
+The unit is built from the blocks below.
 
 .. list-table::
    :header-rows: 1
@@ -16,8 +16,17 @@ The unit is built from five blocks.
    * - Module
      - Contents
    * - ``msf_isched_elig``
-     - per-VOQ credited counts and holds in flops, the pick arbiters and the
-       count report
+     - the per-VOQ bit vectors that the pick and the report read (credited
+       levels, hold states, fresh marks), the pick arbiters and the count
+       report
+   * - ``msf_isched_cred``
+     - the full credited count of every VOQ, kept as credits in and credits
+       out in two tables with their read-modify-write pipelines
+   * - ``msf_isched_cal``
+     - the release calendar, one row of VOQs per release slot
+   * - ``msf_isched_ecc_table``
+     - one SECDED table for the three blocks above: a ``msf_ram_1r1w`` per
+       read port with write forwarding, coded in segments of at most 64 bits
    * - ``msf_isched_ctr``
      - plane counter tables, enqueue and credit-message handling, the
        credit-hold and idle-credit sweeps
@@ -83,14 +92,16 @@ Ports
      - sampled in phase 0
    * - ``ev_o``
      - out
-     - ``void_sent`` and ``plane_err``, one cycle per event; other bits zero
+     - ``void_sent``, ``plane_err``, ``ecc_corr`` and ``fatal``, one cycle
+       per event; other bits zero
 
 Reset and table initialization
 ------------------------------
 
 Every flop is cleared by ``rst_ni``. The tables are RAMs and are cleared by
 the unit itself: for 2 NV cycles after reset (512 cycles in ``CFG_64``) it
-writes zero to every entry. During that time ``cnt_o`` reports zero, no
+writes zero to every entry, and the calendar, which has at most 2 NV rows,
+is cleared in the same cycles. During that time ``cnt_o`` reports zero, no
 request message is sent, credit messages are ignored, and ``enq_i`` and
 ``grant_i`` must stay low. An assertion checks this. The first enqueue may
 come in the first cycle after those 2 NV cycles.
@@ -98,9 +109,13 @@ come in the first cycle after those 2 NV cycles.
 State
 -----
 
-Per-VOQ state that the pick and the report read in every slot is kept in
-flops. Everything else is in per-field tables (``msf_isched_table``), each
-of which allows one read and one write per cycle.
+Only the per-VOQ bits that the pick arbiters, the count report and the hold
+sweep read in every slot are kept in flops, as vectors of NV bits. Every
+event of a slot names its VOQ, so each vector is updated through a decoded
+mask and no logic searches a table. Everything else is in per-field tables,
+each of which allows one read and one write per cycle: ``msf_isched_table``
+for the plane counters and ``msf_isched_ecc_table``, with SECDED, for the
+eligibility state.
 
 .. list-table:: Flops
    :header-rows: 1
@@ -109,22 +124,15 @@ of which allows one read and one write per cycle.
      - Per
      - Bits
      - Meaning
-   * - credited
+   * - credited levels
      - VOQ
-     - 11
-     - credited cells at the head of the VOQ
-   * - release
+     - 4
+     - credited count at least 1, 2, 3 and 4 (a thermometer code)
+   * - hold state
      - VOQ
-     - ``slot_w``
-     - release slot T + 1 + k q of the last pick
-   * - held at pick
-     - VOQ
-     - 1
-     - flow held at logical slot X + ``GRANT_LEAD``
-   * - held at report
-     - VOQ
-     - 1
-     - flow held at logical slot X + ``RPT_AHEAD``
+     - 2
+     - free, held for the pick only for one or two more slots, or waiting
+       in the calendar (held for the pick and the report)
    * - fresh
      - VOQ
      - 1
@@ -155,6 +163,22 @@ of which allows one read and one write per cycle.
      - Bits
      - Read ports
      - Contents
+   * - credits in
+     - NV
+     - 11 + 5
+     - 2
+     - credits received: credit-message changes and enqueues on the idle
+       credit, modulo 2,048
+   * - credits out
+     - NV
+     - 11 + 5
+     - 2
+     - credits used: picks and credit-hold returns, modulo 2,048
+   * - calendar
+     - R
+     - NV + SECDED per 64 bits
+     - 1
+     - one bit per VOQ whose report hold ends at the row's release slot
    * - requested
      - NV
      - 12
@@ -213,7 +237,7 @@ uncredited cells is therefore refused as a plane error, and nothing needs to
 be returned for it.
 
 A table read in cycle c returns its data in cycle c + 1 and includes a write
-of the same cycle c (``msf_isched_table`` forwards it, because the RAM returns
+of the same cycle c (both table modules forward it, because the RAM returns
 the old data). Each operation below reads in one cycle and writes in the
 next, so an operation sees the writes of every operation that read before
 it, and two operations on one entry in consecutive cycles need no further
@@ -262,15 +286,57 @@ in phase 1 reads in phase 1 and writes in phase 0 of the next slot.
    * - sent tables
      - request message (read, write)
      -
+   * - credits in, copy A
+     - credit message (read, + change)
+     - enqueue on the idle credit (read, +1)
+   * - credits in, copy B
+     - refresh of the last pick (read)
+     - hold sweep (read)
+   * - credits out, copy A
+     - hold return (read, + n)
+     - pick (read, +1)
+   * - credits out, copy B
+     - refresh of the last pick (read)
+     - hold sweep (read)
+   * - calendar
+     - release row (read, cleared in phase 1)
+     - hold of the pick (read, row written back with the VOQ set)
 
 Both copies of a replicated table take the same writes. A bad-status return
 and a hold return cannot share the returned table in one slot, so the hold
 sweep waits a slot when a bad status comes in.
 
-The credited counts in flops take their changes at fixed phases: a credit
-message adds at the end of phase 0 and a hold return clears at the end of
-phase 0; an enqueue on the idle credit adds one and the pick takes one at
-the end of phase 1. Changes that meet on one VOQ in one cycle are merged.
+Credited counts
+---------------
+
+The credited count of a VOQ is credits in less credits out, modulo 2,048.
+Split this way, each table takes at most two read-modify-writes per slot: a
+credit message adds its change to credits in during phase 0 and an enqueue
+on the idle credit adds one during phase 1, while a hold return adds the
+returned count n to credits out during phase 0 and a pick adds one during
+phase 1. A hold return and a credit message on one VOQ in one slot leave
+exactly the message's credits.
+
+The flops keep four levels of each count, set when it is at least 1, 2, 3
+and 4. The arbiters read the first level and the report the first three.
+Every change is stepped on the levels from the event alone (a credit of a
+cells lifts each level by a), except the fourth level after a pick, which
+cannot tell a count of 4 from a larger one. The tables therefore return the
+count of the VOQ picked in slot X in phase 1 of slot X + 1: copy B of both
+tables is read in phase 0 of X + 1, after the pick's own write, and a credit
+message of that phase 0 on the same VOQ is added on the way. The returned
+value replaces the fourth level before the step of phase 1, so a VOQ picked
+in two consecutive slots steps correctly. The hold sweep cannot return
+credits of that VOQ in X + 1, because the sweep does not treat a VOQ picked
+in its visit cycle as stale.
+
+The credited levels take their changes at fixed phases: a credit message and
+a hold return at the end of phase 0, an enqueue on the idle credit and the
+pick at the end of phase 1. An increment and a pick that meet on one VOQ
+cancel. The hold sweep reads copy B of both tables in phase 1 and returns
+the count (``rd_cred``) in the next phase 0 with the increment and the pick
+of the visit cycle added, because their writes land after the read. An
+assertion compares the levels with every count that the sweep returns.
 
 Event timing
 ------------
@@ -320,9 +386,13 @@ Pick pipeline
      - the 4 k arbiters (one per OM and class, ``msf_rr_arb`` of n) run
        from flops; ``grant_i`` selects one and the result is registered
    * - X, 1
-     - the picked VOQ loses one credited cell, its release slot is set to
-       X + ``GRANT_LEAD`` + 1 + k q, both held bits are updated, and the
-       count report for slot X + 1 is built from the updated bits
+     - the picked VOQ loses one credited cell, its hold state is set from
+       k q, a long hold reads the calendar row of its release slot
+       X + ``GRANT_LEAD`` + 1 + k q, and the count report for slot X + 1 is
+       built from the updated bits
+   * - X + 1, 0
+     - a long hold is written into its calendar row; the count of the
+       picked VOQ is read back for its fourth level
    * - X + 1
      - ``deq_o`` is driven
    * - X + 4, 0
@@ -331,25 +401,95 @@ Pick pipeline
    * - X + 5
      - ``launch_o`` carries the cell or void of logical slot T = X + 5
 
-A VOQ is pickable when it holds a credited cell, its flow is not held at T,
-and the hold sweep is not returning its credits in the same cycle. The held
-bits are updated every slot by comparing the release slot for equality with
-X + ``GRANT_LEAD`` + 1 and X + ``RPT_AHEAD`` + 1, so a hold survives the
-slot-counter wrap. The longest hold (1 + 31 k slots) must be shorter than
-the slot counter, which an elaboration check enforces.
+A VOQ is pickable when it holds a credited cell, its hold state is free,
+and the hold sweep is not returning its credits in the same cycle.
 
 The count report of slot Y sums, per OM and class, the saturated credited
 count (0 to 3) of every VOQ not held at Y + ``RPT_AHEAD``, and counts those
 VOQs, each saturating at 3.
 
-The report path is kept short for the clock. Each VOQ steps its own
-saturated count for the pick and the increment of phase 1, so the report
-never waits for a read of the NV credited counts, and the per-group sums
-are trees of saturating adds. The compare values X + ``GRANT_LEAD`` + 1 and
-X + ``RPT_AHEAD`` + 1 and the release slot of the pick are registered in
-phase 0, which is why the slot number must not change within a slot. The
-read ports of the credited counts are switched between the phases by a
-local flop that follows ``tb_i.ph``.
+The report path is kept short for the clock. The next levels and hold states
+are computed as vectors from the flops, the masks of the slot's events, the
+calendar row and the returned fourth level, and the per-group sums are trees
+of saturating adds. The calendar row and the returned count come from RAMs
+read in phase 0, so they are ready at the start of phase 1. The calendar
+row of the pick is registered in phase 0, which is why the slot number must
+not change within a slot.
+
+Holds
+-----
+
+A pick in slot X sets the release slot R = X + ``GRANT_LEAD`` + 1 + k q of
+its flow. The flow is counted again in the report of slot R - ``RPT_AHEAD``
+and is pickable again in slot R - ``GRANT_LEAD``, so its report hold ends two
+slots before its pick hold. Each VOQ has a two-bit hold state, set by its
+pick and stepped in every phase 1.
+
+.. list-table:: Hold state after a pick in slot X
+   :header-rows: 1
+
+   * - k q
+     - State
+     - Report hold
+     - Pick hold ends in phase 1 of
+   * - 0
+     - free
+     - none
+     - none
+   * - 1
+     - held one more slot
+     - none
+     - X + 1
+   * - 2
+     - held two more slots
+     - none
+     - X + 2
+   * - above 2
+     - waiting in the calendar
+     - until the calendar row of R
+     - two slots after that row
+
+Long holds, which are all holds with q of 1 or more when k is 4 or more, go
+into the release calendar. It has R_rows rows, the power of two at or above
+k (``vomq_depth`` - 1) + 1 (256 in ``CFG_64``, 128 in ``CFG_16`` and 8 in
+``CFG_PROOF``), and one bit per VOQ in each row. The pick reads the row of
+R modulo R_rows in phase 1 and writes it back with its VOQ set in phase 0 of
+the next slot. In phase 0 of every slot Y the calendar reads the row of
+Y + ``RPT_AHEAD`` + 1 and clears it in phase 1. The VOQs of that row leave
+the report hold in phase 1 of Y, step through the two pick-only states and
+become pickable in slot Y + 3, whose logical slot is R. Releases are
+therefore exact, as they were with a compare per VOQ, and nothing at the
+ports changes.
+
+The rows in use in slot Y belong to release slots Y + ``RPT_AHEAD`` + 1 to
+Y + ``GRANT_LEAD`` + 1 + k (``vomq_depth`` - 1), fewer than R_rows, so a
+row is empty before it is reused, and the wrap of the slot counter (a
+multiple of R_rows) is harmless. A VOQ waits in at most one row, because it
+cannot be picked while it waits. The row of a new hold is at least two
+slots beyond the row being read, which an assertion checks, and the table
+forwards a write of the read cycle in any case. The longest hold
+(1 + 31 k slots) must be shorter than the slot counter, which an
+elaboration check enforces.
+
+To keep the departure base t + k q of a flow instead of its release slot,
+for a rule that admits the next cell into a VOMQ of occupancy q' in slot t'
+when t' + k q' > t + k q, the pick would write its flow into one calendar
+per depth step d, at the row of t + k q + 1 - k d, and each VOQ would keep
+a report bit per step. The count tables and the pick are unaffected.
+
+Code errors
+-----------
+
+Every word of the credit tables and the calendar carries SECDED, the
+calendar in 64-bit segments. A read whose data is used corrects a
+single-bit error and reports ``ecc_corr``. The read-modify-writes and the
+row clear write corrected words back. Copy B of each count table is only
+written together with copy A, so an error there is corrected at every use
+until the entry next changes. An uncorrectable error is reported as
+``fatal`` and the data is used as read. The reports are registered and
+counted once per cycle. The credits-in read of phase 0 is made for every
+slot at the credit-message VOQ, before the unit knows whether a change is
+applied, and its errors are counted only when the change is.
 
 A void carries route {vd 1, drp 0, dst j n, src ``port_idx_i``, class c},
 metadata zero and an all-zero data beat, which is a valid SECDED codeword.
@@ -434,7 +574,8 @@ messages and over-grants. It checks:
 * ``cnt_o`` in every slot against the model,
 * every request message, whose far-end value must equal the port's counter
   at the read time, and that all counters settle at the end,
-* the ``void_sent`` and ``plane_err`` counts,
+* the ``void_sent`` and ``plane_err`` counts, and that ``ecc_corr`` and
+  ``fatal`` stay low unless a case injects a code error,
 * the time from a credit or a park to its return, where a case measures it.
 
 The cases run in one simulation. Each case, and each trial of the two
@@ -480,6 +621,22 @@ took about four minutes instead of about one.
        return must come at least ``credit_hold_time`` - 2 slots (the model
        applies a grant two slots after the port) and at most the limit
        rounded up to NV, plus NV and 64 slots, after the first credit
+   * - hold meet
+     - 8,000 slots on two VOQs of different OMs, q of 0 or 1 (every hold
+       of q = 1 goes through the calendar), a grant in every feasible slot,
+       idle credits parked; it must see picks in the first slot after a
+       calendar hold, such a pick with an enqueue and a credit message on
+       its VOQ in the same slot, and a long hold started in the slot in
+       which a calendar row is read
+   * - ecc
+     - 3,000 slots on the same VOQs with q up to 7, a single-bit error
+       every 80 slots in the calendar bit of a waiting VOQ (which would
+       otherwise never be released) and every 20 slots in a random copy
+       of a credit table word of a VOQ with queued cells (each word once),
+       then a double-bit error in the check bits of a calendar row just
+       before it is read; it must count at least one correction per
+       calendar error, no fatal error for the single-bit ones and exactly
+       one for the double-bit one
 
 The figures below were measured by ``make unit-ingress_sched`` (seed 1).
 
@@ -560,3 +717,11 @@ Known limits
   void.
 * The testbench runs ``CFG_64`` only. ``CFG_16`` and ``CFG_PROOF`` are
   linted but not simulated.
+* A fatal code error in a scheduler table is counted, but the port keeps
+  admitting and scheduling cells on the data as read, because the flush that
+  would take the port out of service is not built.
+* Code errors are counted once per cycle, so errors in several tables in one
+  cycle count once. The ingress merges the events of its three units by OR,
+  so a scheduler event and a VOQ manager event of the same kind in one cycle
+  also count once.
+* The plane counter tables of ``msf_isched_table`` have no SECDED.

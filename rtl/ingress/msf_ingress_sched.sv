@@ -264,35 +264,24 @@ module msf_ingress_sched
       .void_o      (void_sent)
   );
 
-  // Count events. The first uncorrectable state error is fatal for the port.
+  // Count events. An uncorrectable error in a state table is fatal for the
+  // port, and the statistics count it as such, not as a data error.
   logic plane_err_q;
-  logic ecc_corr_q;
-  logic ecc_uncorr_q;
-  logic fatal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      plane_err_q  <= 1'b0;
-      ecc_corr_q   <= 1'b0;
-      ecc_uncorr_q <= 1'b0;
-      fatal_q      <= 1'b0;
+      plane_err_q <= 1'b0;
     end else begin
-      plane_err_q  <= plane_err;
-      ecc_corr_q   <= ecc_corr;
-      ecc_uncorr_q <= ecc_uncorr;
-      if (ecc_uncorr_q) begin
-        fatal_q <= 1'b1;
-      end
+      plane_err_q <= plane_err;
     end
   end
 
   always_comb begin
-    ev_o            = '0;
-    ev_o.void_sent  = void_sent;
-    ev_o.plane_err  = plane_err_q;
-    ev_o.ecc_corr   = ecc_corr_q;
-    ev_o.ecc_uncorr = ecc_uncorr_q;
-    ev_o.fatal      = ecc_uncorr_q && !fatal_q;
+    ev_o           = '0;
+    ev_o.void_sent = void_sent;
+    ev_o.plane_err = plane_err_q;
+    ev_o.ecc_corr  = ecc_corr;
+    ev_o.fatal     = ecc_uncorr;
   end
 
 `ifndef SYNTHESIS

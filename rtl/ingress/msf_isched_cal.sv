@@ -28,22 +28,22 @@ module msf_isched_cal
 
   localparam logic [ROW_W-1:0] RelOfs = ROW_W'(RPT_AHEAD + 1);
 
-  logic                      re;
-  logic [ROW_W-1:0]          raddr;
-  logic [   NV-1:0]          rdata;
-  logic                      rcorr;
-  logic                      runcorr;
-  logic                      we;
-  logic [ROW_W-1:0]          waddr;
-  logic [   NV-1:0]          wdata;
+  logic             re;
+  logic [ROW_W-1:0] raddr;
+  logic [   NV-1:0] rdata;
+  logic             rcorr;
+  logic             runcorr;
+  logic             we;
+  logic [ROW_W-1:0] waddr;
+  logic [   NV-1:0] wdata;
 
-  logic                      rel_q;
-  logic [ROW_W-1:0]          rel_row_q;
-  logic                      ins_q;
-  logic [ROW_W-1:0]          ins_row_q;
-  logic [ VI_W-1:0]          ins_voq_q;
+  logic             rel_q;
+  logic [ROW_W-1:0] rel_row_q;
+  logic             ins_q;
+  logic [ROW_W-1:0] ins_row_q;
+  logic [ VI_W-1:0] ins_voq_q;
 
-  // One row of VOQs per release slot
+  // Keep one row of VOQs per release slot
   msf_isched_ecc_table #(
       .WIDTH(NV),
       .DEPTH(ROWS),
@@ -124,15 +124,14 @@ module msf_isched_cal
     else $fatal(1, "msf_isched_cal: the hold states assume a report two slots ahead of the pick");
   end
 
-  // A new hold must land beyond the rows being read and cleared
+  // Check that a new hold lands beyond the rows being read and cleared
   a_ins_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ins_i |-> ins_row_i - (tb_i.slot[ROW_W-1:0] + RelOfs) > ROW_W'(1))
   else $error("msf_isched_cal: hold row %0d too close to the release row", ins_row_i);
 
   a_ins_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !tb_i.ph && ins_q |-> !rdata[ins_voq_q])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tb_i.ph && ins_q |-> !rdata[ins_voq_q])
   else $error("msf_isched_cal: VOQ %0d already waits in row %0d", ins_voq_q, ins_row_q);
 `endif
 

@@ -37,51 +37,51 @@ module msf_isched_cred
     output logic              uncorr_o
 );
 
-  // Read ports: A for the read-modify-writes, B for the sweep and the refresh
+  // Serve the read-modify-writes from port A, the sweep and the refresh from B
   localparam int unsigned PORT_A = 0;
   localparam int unsigned PORT_B = 1;
 
   typedef logic [CRED_W-1:0] cred_t;
 
-  logic  [       1:0]           in_re;
-  logic  [       1:0][VI_W-1:0] in_raddr;
-  cred_t [       1:0]           in_rdata;
-  logic  [       1:0]           in_corr;
-  logic  [       1:0]           in_uncorr;
-  logic                         in_we;
-  logic  [  VI_W-1:0]           in_waddr;
-  cred_t                        in_wdata;
+  logic  [     1:0]           in_re;
+  logic  [     1:0][VI_W-1:0] in_raddr;
+  cred_t [     1:0]           in_rdata;
+  logic  [     1:0]           in_corr;
+  logic  [     1:0]           in_uncorr;
+  logic                       in_we;
+  logic  [VI_W-1:0]           in_waddr;
+  cred_t                      in_wdata;
 
-  logic  [       1:0]           out_re;
-  logic  [       1:0][VI_W-1:0] out_raddr;
-  cred_t [       1:0]           out_rdata;
-  logic  [       1:0]           out_corr;
-  logic  [       1:0]           out_uncorr;
-  logic                         out_we;
-  logic  [  VI_W-1:0]           out_waddr;
-  cred_t                        out_wdata;
+  logic  [     1:0]           out_re;
+  logic  [     1:0][VI_W-1:0] out_raddr;
+  cred_t [     1:0]           out_rdata;
+  logic  [     1:0]           out_corr;
+  logic  [     1:0]           out_uncorr;
+  logic                       out_we;
+  logic  [VI_W-1:0]           out_waddr;
+  cred_t                      out_wdata;
 
-  logic                         add_q;
-  logic  [  VI_W-1:0]           add_voq_q;
-  cred_t                        add_val_q;
-  logic                         clr_q;
-  logic  [  VI_W-1:0]           clr_voq_q;
-  cred_t                        clr_val_q;
-  logic                         inc_q;
-  logic  [  VI_W-1:0]           inc_voq_q;
-  logic                         dec_q;
-  logic  [  VI_W-1:0]           dec_voq_q;
-  logic                         rd_inc_q;
-  logic                         rd_dec_q;
-  logic  [  VI_W-1:0]           rd_voq_q;
-  logic                         ref_q;
-  logic                         ref_add_q;
-  cred_t                        ref_cred;
-  cred_t                        sweep_cred;
-  logic  [       1:0]           used_in;
-  logic  [       1:0]           used_out;
+  logic                       add_q;
+  logic  [VI_W-1:0]           add_voq_q;
+  cred_t                      add_val_q;
+  logic                       clr_q;
+  logic  [VI_W-1:0]           clr_voq_q;
+  cred_t                      clr_val_q;
+  logic                       inc_q;
+  logic  [VI_W-1:0]           inc_voq_q;
+  logic                       dec_q;
+  logic  [VI_W-1:0]           dec_voq_q;
+  logic                       rd_inc_q;
+  logic                       rd_dec_q;
+  logic  [VI_W-1:0]           rd_voq_q;
+  logic                       ref_q;
+  logic                       ref_add_q;
+  cred_t                      ref_cred;
+  cred_t                      sweep_cred;
+  logic  [     1:0]           used_in;
+  logic  [     1:0]           used_out;
 
-  // Credits in: credit messages and idle-credit enqueues
+  // Count credits in from credit messages and idle-credit enqueues
   msf_isched_ecc_table #(
       .WIDTH(CRED_W),
       .DEPTH(NV),
@@ -99,7 +99,7 @@ module msf_isched_cred
       .wdata_i (in_wdata)
   );
 
-  // Credits out: picks and hold returns
+  // Count credits out for picks and hold returns
   msf_isched_ecc_table #(
       .WIDTH(CRED_W),
       .DEPTH(NV),
@@ -223,10 +223,10 @@ module msf_isched_cred
   assign rd_cred_o  = sweep_cred + cred_t'(rd_inc_q) - cred_t'(rd_dec_q);
 
   // Return the count of the last picked VOQ, with this slot's credit message
-  assign ref_cred = in_rdata[PORT_B] - out_rdata[PORT_B] + (ref_add_q ? add_val_q : '0);
-  assign ref_vld_o = ph_i && ref_q;
-  assign ref_voq_o = dec_voq_q;
-  assign ref_sat_o = ref_cred >= cred_t'(SAT);
+  assign ref_cred   = in_rdata[PORT_B] - out_rdata[PORT_B] + (ref_add_q ? add_val_q : '0);
+  assign ref_vld_o  = ph_i && ref_q;
+  assign ref_voq_o  = dec_voq_q;
+  assign ref_sat_o  = ref_cred >= cred_t'(SAT);
 
   // Count code errors only in reads whose data is used
   always_comb begin
@@ -260,8 +260,11 @@ module msf_isched_cred
   else $error("msf_isched_cred: hold return of the VOQ picked in the previous slot");
 
   a_count_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !ph_i && $past(ph_i) && $past(!init_i) |-> 32'(rd_cred_o) <= CFG.ibuf_cells)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ph_i && $past(
+      ph_i
+  ) && $past(
+      !init_i
+  ) |-> 32'(rd_cred_o) <= CFG.ibuf_cells)
   else $error("msf_isched_cred: credited count %0d beyond the buffer", rd_cred_o);
 
   a_refresh_in_range :

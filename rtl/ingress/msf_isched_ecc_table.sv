@@ -23,20 +23,20 @@ module msf_isched_ecc_table
     input  logic [ WIDTH-1:0]             wdata_i
 );
 
-  // Wide rows are coded in 64-bit segments
+  // Code wide rows in 64-bit segments
   localparam int unsigned SEG_W = WIDTH > WORD_W ? WORD_W : WIDTH;
   localparam int unsigned SEGS = WIDTH / SEG_W;
   localparam int unsigned SEG_CW_W = SEG_W + secded_chk_w(SEG_W);
   localparam int unsigned CW_W = SEGS * SEG_CW_W;
 
-  logic [     CW_W-1:0]             wcw;
-  logic [     CW_W-1:0]             fwd_cw_q;
-  logic [    READS-1:0]             fwd_q;
-  logic [    READS-1:0]             rd_vld_q;
-  logic [    READS-1:0][CW_W-1:0]   ram_cw;
-  logic [    READS-1:0][CW_W-1:0]   rd_cw;
-  logic [    READS-1:0][SEGS-1:0]   seg_corr;
-  logic [    READS-1:0][SEGS-1:0]   seg_uncorr;
+  logic [ CW_W-1:0]           wcw;
+  logic [ CW_W-1:0]           fwd_cw_q;
+  logic [READS-1:0]           fwd_q;
+  logic [READS-1:0]           rd_vld_q;
+  logic [READS-1:0][CW_W-1:0] ram_cw;
+  logic [READS-1:0][CW_W-1:0] rd_cw;
+  logic [READS-1:0][SEGS-1:0] seg_corr;
+  logic [READS-1:0][SEGS-1:0] seg_uncorr;
 
   // Encode every segment of the write
   for (genvar s = 0; s < SEGS; s++) begin : g_enc

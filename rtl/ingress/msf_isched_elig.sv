@@ -53,11 +53,12 @@ module msf_isched_elig
   localparam int unsigned K_SH = $clog2(CFG.k);
   localparam logic [ROW_W-1:0] PickOfs = ROW_W'(GRANT_LEAD + 1);
 
-  // Credited levels kept in flops: at least 1, 2, 3 and 4 cells
+  // Keep four credited levels in flops: at least 1, 2, 3 and 4 cells
   localparam int unsigned SAT = 4;
 
-  // Hold states: free, held for the pick only (one or two more slots), held
-  // for the pick and the report until the calendar row comes up
+  // Name the hold states: free, held for the pick only (one or two more
+  // slots), and held for the pick and the report until the calendar row
+  // comes up
   typedef enum logic [1:0] {
     HOLD_FREE = 2'd0,
     HOLD_LAST = 2'd1,
@@ -67,63 +68,65 @@ module msf_isched_elig
 
   typedef logic [NV-1:0] voq_vec_t;
 
-  voq_vec_t [      SAT-1:0]             level_q;
-  voq_vec_t [      SAT-1:0]             level_add;
-  voq_vec_t [      SAT-1:0]             level_eff;
-  voq_vec_t [      SAT-1:0]             level_next;
-  voq_vec_t [      SAT-1:0]             base;
-  voq_vec_t                             hold_hi_q;
-  voq_vec_t                             hold_lo_q;
-  voq_vec_t                             hold_hi_next;
-  voq_vec_t                             hold_lo_next;
-  voq_vec_t                             held_rpt_next;
-  voq_vec_t                             fresh_q;
+  voq_vec_t [      SAT-1:0]            level_q;
+  voq_vec_t [      SAT-1:0]            level_add;
+  voq_vec_t [      SAT-1:0]            level_eff;
+  voq_vec_t [      SAT-1:0]            level_next;
+  voq_vec_t [      SAT-1:0]            base;
+  voq_vec_t                            hold_hi_q;
+  voq_vec_t                            hold_lo_q;
+  voq_vec_t                            hold_hi_next;
+  voq_vec_t                            hold_lo_next;
+  voq_vec_t                            held_rpt_next;
+  voq_vec_t                            fresh_q;
 
-  voq_vec_t                             add_mask;
-  voq_vec_t                             clr_mask;
-  voq_vec_t                             block_mask;
-  voq_vec_t                             inc_mask;
-  voq_vec_t                             pick_mask;
-  voq_vec_t                             visit_mask;
-  voq_vec_t                             ref_mask;
-  voq_vec_t                             up;
-  voq_vec_t                             down;
-  voq_vec_t                             pickable;
-  voq_vec_t                             stale_vec;
-  voq_vec_t                             rel_row;
+  voq_vec_t                            add_mask;
+  voq_vec_t                            clr_mask;
+  voq_vec_t                            block_mask;
+  voq_vec_t                            inc_mask;
+  voq_vec_t                            pick_mask;
+  voq_vec_t                            visit_mask;
+  voq_vec_t                            ref_mask;
+  voq_vec_t                            up;
+  voq_vec_t                            down;
+  voq_vec_t                            pickable;
+  voq_vec_t                            stale_vec;
+  voq_vec_t                            rel_row;
 
-  logic     [       NG-1:0][ CFG.n-1:0] grp_req;
-  logic     [       NG-1:0][   D_W-1:0] grp_idx;
-  logic     [       NG-1:0]             grp_vld;
-  logic     [       NG-1:0]             grp_adv;
-  logic     [       NG-1:0][ CFG.n-1:0] unused_gnt;
+  logic     [       NG-1:0][CFG.n-1:0] grp_req;
+  logic     [       NG-1:0][  D_W-1:0] grp_idx;
+  logic     [       NG-1:0]            grp_vld;
+  logic     [       NG-1:0]            grp_adv;
+  logic     [       NG-1:0][CFG.n-1:0] unused_gnt;
 
-  logic     [K_W+CLS_W-1:0]             sel;
-  logic                                 grant_ok;
-  logic                                 found;
-  logic     [       SW-1:0]             hold;
-  hold_e                                hold_state;
+  logic     [K_W+CLS_W-1:0]            sel;
+  logic                                grant_ok;
+  logic                                found;
+  logic     [       SW-1:0]            hold;
+  hold_e                               hold_state;
 
-  logic                                 pick_vld_q;
-  logic                                 pick_found_q;
-  logic     [      K_W-1:0]             pick_om_q;
-  logic     [    CLS_W-1:0]             pick_cls_q;
-  logic     [      D_W-1:0]             pick_d_q;
-  logic     [    ROW_W-1:0]             pick_row_q;
-  hold_e                                pick_hold_q;
-  logic     [     VI_W-1:0]             pick_voq;
+  logic                                pick_vld_q;
+  logic                                pick_found_q;
+  logic     [      K_W-1:0]            pick_om_q;
+  logic     [    CLS_W-1:0]            pick_cls_q;
+  logic     [      D_W-1:0]            pick_d_q;
+  logic     [    ROW_W-1:0]            pick_row_q;
+  hold_e                               pick_hold_q;
+  logic     [     VI_W-1:0]            pick_voq;
 
-  logic                                 ref_vld;
-  logic     [     VI_W-1:0]             ref_voq;
-  logic                                 ref_sat;
-  logic                                 rel_vld;
-  logic                                 cred_corr;
-  logic                                 cred_uncorr;
-  logic                                 cal_corr;
-  logic                                 cal_uncorr;
+  logic                                ref_vld;
+  logic     [     VI_W-1:0]            ref_voq;
+  logic                                ref_sat;
+  logic                                rel_vld;
+  logic                                cred_corr;
+  logic                                cred_uncorr;
+  logic                                cal_corr;
+  logic                                cal_uncorr;
+  logic                                ecc_corr_q;
+  logic                                ecc_uncorr_q;
 
-  cnt_rpt_t                             cnt_d;
-  cnt_rpt_t                             cnt_q;
+  cnt_rpt_t                            cnt_d;
+  cnt_rpt_t                            cnt_q;
 
   function automatic logic [1:0] sat_add(logic [1:0] a, logic [1:0] b);
     logic [2:0] sum;
@@ -187,7 +190,7 @@ module msf_isched_elig
   assign ref_mask   = ref_vld ? voq_vec_t'(1) << ref_voq : '0;
 
   // Arbitrate within every (OM, class) group
-  assign pickable = level_q[0] & ~(hold_hi_q | hold_lo_q) & ~block_mask;
+  assign pickable   = level_q[0] & ~(hold_hi_q | hold_lo_q) & ~block_mask;
 
   for (genvar g = 0; g < NG; g++) begin : g_grp
     localparam int unsigned Om = g / NUM_CLS;
@@ -359,8 +362,19 @@ module msf_isched_elig
   end
 
   assign cnt_o = cnt_q;
-  assign ecc_corr_o = cred_corr || cal_corr;
-  assign ecc_uncorr_o = cred_uncorr || cal_uncorr;
+  // Register the code errors, which come late from the decoders
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_corr_q   <= 1'b0;
+      ecc_uncorr_q <= 1'b0;
+    end else begin
+      ecc_corr_q   <= cred_corr || cal_corr;
+      ecc_uncorr_q <= cred_uncorr || cal_uncorr;
+    end
+  end
+
+  assign ecc_corr_o   = ecc_corr_q;
+  assign ecc_uncorr_o = ecc_uncorr_q;
 
 `ifndef SYNTHESIS
   initial begin
@@ -394,18 +408,36 @@ module msf_isched_elig
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant_ok |-> 32'(grant_i.q) < CFG.vomq_depth)
   else $error("msf_isched_elig: grant with occupancy %0d beyond the VOMQ", grant_i.q);
 
-  // The lower levels must match the count in the tables whenever the sweep
-  // returns it, and the top level too unless it waits for its refresh
+  // Check the levels against every count that the sweep returns, the top
+  // level only when it does not wait for its refresh
   a_levels_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !tb_i.ph && $past(tb_i.ph) && $past(!init_i, 1) |->
-                   level_q[0][$past(rd_voq_i)] == (rd_cred_o >= 1)
-                   && level_q[1][$past(rd_voq_i)] == (rd_cred_o >= 2)
-                   && level_q[2][$past(rd_voq_i)] == (rd_cred_o >= 3)
-                   && (level_q[3][$past(rd_voq_i)] == (rd_cred_o >= 4)
-                       || ($past(pick_found_q) && $past(pick_voq) == $past(rd_voq_i))))
-  else $error("msf_isched_elig: credited levels of VOQ %0d disagree with count %0d",
-              $past(rd_voq_i), rd_cred_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tb_i.ph && $past(
+      tb_i.ph
+  ) && $past(
+      !init_i, 1
+  ) |-> level_q[0][$past(
+      rd_voq_i
+  )] == (rd_cred_o >= 1) && level_q[1][$past(
+      rd_voq_i
+  )] == (rd_cred_o >= 2) && level_q[2][$past(
+      rd_voq_i
+  )] == (rd_cred_o >= 3) && (level_q[3][$past(
+      rd_voq_i
+  )] == (rd_cred_o >= 4) || ($past(
+      pick_found_q
+  ) && $past(
+      pick_voq
+  ) == $past(
+      rd_voq_i
+  ))))
+  else
+    $error(
+        "msf_isched_elig: credited levels of VOQ %0d disagree with count %0d",
+        $past(
+            rd_voq_i
+        ),
+        rd_cred_o
+    );
 
   a_levels_ordered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

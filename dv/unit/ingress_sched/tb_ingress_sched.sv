@@ -350,6 +350,7 @@ module tb_ingress_sched;
              "VOQ %0d picked for slot %0d: credited %0d, release %0d", v, t, cred[v], rel[v]));
         return;
       end
+      count_release_meets(v, t, int'(g.q));
       cred[v]--;
       rel[v] = t + 1 + K * g.q;
       if ((SLOT0 + t) / SLOT_MOD != (SLOT0 + rel[v]) / SLOT_MOD) straddles++;
@@ -791,6 +792,113 @@ module tb_ingress_sched;
     end
   endtask
 
+  // Hold release meetings and state memory code errors
+  localparam int CAL_ROWS = 1 << $clog2(K * (CFG.vomq_depth - 1) + 1);
+  localparam int CAL_SEG_W = 64;
+  localparam int CAL_SEG_CW_W = CAL_SEG_W + secded_chk_w(CAL_SEG_W);
+  localparam int CAL_CHK_W = secded_chk_w(CAL_SEG_W);
+  localparam int CRED_W = $clog2(CFG.ibuf_cells + 1);
+  localparam int CRED_CHK_W = secded_chk_w(CRED_W);
+
+  int          last_hold            [NV];
+  int          release_picks;
+  int          cal_release_picks;
+  int          four_way_hits;
+  int          insert_meets_release;
+  bit          ecc_expected;
+  int          ecc_corr_seen;
+  int          ecc_uncorr_seen;
+  int          fatal_seen;
+  int          cal_flips;
+  int          cred_flips;
+  bit [NV-1:0] cred_flipped         [ 4];
+
+  // Count picks that come exactly at the end of a hold, and the slots in
+  // which such a pick meets an enqueue and a credit message on its VOQ
+  task automatic count_release_meets(int v, longint t, int q);
+    bit enq_same;
+    bit crd_same;
+    longint s;
+    s = slot_idx - 1;
+    if (K * q > int'(RPT_AHEAD - GRANT_LEAD)) begin
+      for (int w = 0; w < NV; w++) begin
+        if (rel[w] == s + longint'(RPT_AHEAD) + 1 && last_hold[w] > int'(RPT_AHEAD - GRANT_LEAD)) begin
+          insert_meets_release++;
+          break;
+        end
+      end
+    end
+    if (rel[v] == t && last_hold[v] > 0) begin
+      release_picks++;
+      if (last_hold[v] > int'(RPT_AHEAD - GRANT_LEAD)) cal_release_picks++;
+      enq_same = enq_sent.exists(s) && enq_sent[s] == v;
+      crd_same = crd_sent.exists(s) && crd_sent[s].good && crd_sent[s].msg.b.vld &&
+          crd_sent[s].msg.b.ctr == CCTR_GRANT &&
+          voq_of(int'(crd_sent[s].msg.b.out), int'(crd_sent[s].msg.b.cls)) == v;
+      if (enq_same && crd_same) four_way_hits++;
+    end
+    last_hold[v] = K * q;
+  endtask
+
+  task automatic count_ecc_events();
+    if (ev.ecc_corr) ecc_corr_seen++;
+    if (ev.ecc_uncorr) ecc_uncorr_seen++;
+    if (ev.fatal) fatal_seen++;
+    if (!ecc_expected && (ev.ecc_corr || ev.ecc_uncorr || ev.fatal)) begin
+      fail("state memory code error reported without an injected error");
+    end
+  endtask
+
+  // Flip one data bit of a VOQ's word in a credit table copy. Each word is
+  // hit once, so no word collects a second error before it is rewritten.
+  task automatic flip_cred_bit(int v);
+    int table_sel;
+    int pos;
+    table_sel = $urandom_range(3);
+    if (cred_flipped[table_sel][v] || voq_cells[v].size() == 0) return;
+    cred_flipped[table_sel][v] = 1;
+    pos = CRED_CHK_W + $urandom_range(CRED_W - 1);
+    case (table_sel)
+      0: u_dut.u_elig.u_cred.u_in_tbl.g_copy[0].u_ram.mem[v][pos] ^= 1'b1;
+      1: u_dut.u_elig.u_cred.u_in_tbl.g_copy[1].u_ram.mem[v][pos] ^= 1'b1;
+      2: u_dut.u_elig.u_cred.u_out_tbl.g_copy[0].u_ram.mem[v][pos] ^= 1'b1;
+      default: u_dut.u_elig.u_cred.u_out_tbl.g_copy[1].u_ram.mem[v][pos] ^= 1'b1;
+    endcase
+    cred_flips++;
+  endtask
+
+  // Drop a waiting VOQ from its calendar row with a single-bit error. The
+  // row must not be read before the next slot starts.
+  task automatic flip_cal_bit();
+    foreach (voq_set[n]) begin
+      int v;
+      int row;
+      v = voq_set[n];
+      if (last_hold[v] > int'(RPT_AHEAD - GRANT_LEAD) && rel[v] > slot_idx + longint'(RPT_AHEAD) + 3)
+      begin
+        row = int'((SLOT0 + rel[v]) % CAL_ROWS);
+        u_dut.u_elig.u_cal.u_tbl.g_copy[0].u_ram.mem[row][(v/CAL_SEG_W)*CAL_SEG_CW_W+CAL_CHK_W+v%CAL_SEG_W]
+            ^= 1'b1;
+        cal_flips++;
+        return;
+      end
+    end
+  endtask
+
+  task automatic clear_hold_stats();
+    for (int v = 0; v < NV; v++) last_hold[v] = 0;
+    release_picks = 0;
+    cal_release_picks = 0;
+    four_way_hits = 0;
+    insert_meets_release = 0;
+    ecc_corr_seen = 0;
+    ecc_uncorr_seen = 0;
+    fatal_seen = 0;
+    cal_flips = 0;
+    cred_flips = 0;
+    for (int t = 0; t < 4; t++) cred_flipped[t] = '0;
+  endtask
+
   // Run every slot from one process. A task would be copied into each of
   // its callers, which made the build several times longer.
   bit   slot_req;
@@ -803,6 +911,7 @@ module tb_ingress_sched;
     tb.slot = SLOT_W_MAX'((SLOT0 + slot_idx) % SLOT_MOD);
     tb.ph   = 1'b0;
     if (ev.plane_err) dut_plane_err++;
+    count_ecc_events();
     check_pick();
     apply_port_events();
     apply_true_events();
@@ -817,6 +926,7 @@ module tb_ingress_sched;
     @(negedge clk);
     tb.ph = 1'b1;
     if (ev.plane_err) dut_plane_err++;
+    count_ecc_events();
     check_launch_second();
     drive_rsp(1);
     slot_idx++;
@@ -996,6 +1106,8 @@ module tb_ingress_sched;
     rsp = '0;
     forced_vld = 0;
     quiet = 0;
+    ecc_expected = 0;
+    clear_hold_stats();
     traffic_on = 0;
     grants_on = 1;
     blocked_grp = -1;
@@ -1221,6 +1333,76 @@ module tb_ingress_sched;
     end
     check_counters_settled();
     report("hold timing");
+
+    // Holds that end in the slot of a pick, an enqueue and a credit message
+    $display(
+        "test hold meet: picks at the end of their holds, with enqueues and credits on the VOQ");
+    do_reset();
+    clear_stats();
+    clear_hold_stats();
+    voq_set.delete();
+    voq_set.push_back(voq_in_group(4, 2, 1));
+    voq_set.push_back(voq_in_group(2, 1, 3));
+    q_max = 1;
+    grant_max = 8;
+    p_enq = 0.7;
+    p_grant = 1.0;
+    p_cell_err = 0.0;
+    p_crd_err = 0.0;
+    p_park = 0.3;
+    traffic_on = 1;
+    run_slots(8000);
+    drain(6000);
+    check_counters_settled();
+    report("hold meet");
+    $display(
+        "  picks at the end of a hold %0d (%0d from the calendar), with enqueue and credit %0d, long holds started while a row ends %0d",
+        release_picks, cal_release_picks, four_way_hits, insert_meets_release);
+    if (cal_release_picks == 0) fail("no pick at the end of a calendar hold");
+    if (four_way_hits == 0)
+      fail("enqueue, credit and pick at the end of a hold never met on one VOQ");
+    if (insert_meets_release == 0) fail("no long hold started in the slot of a row release");
+    grant_max = 3;
+    p_park = 0.0;
+
+    // Single-bit errors in the state memories, then a double-bit error
+    $display(
+        "test ecc: single-bit errors in the credit tables and the calendar, then a double-bit error");
+    do_reset();
+    clear_stats();
+    clear_hold_stats();
+    ecc_expected = 1;
+    q_max = 7;
+    p_enq = 0.2;
+    traffic_on = 1;
+    for (int n = 0; n < 3000; n++) begin
+      run_slot();
+      // Space the calendar errors beyond the longest hold, so no row takes two
+      if (n % 80 == 10) flip_cal_bit();
+      if (n % 20 == 15) flip_cred_bit(voq_set[$urandom_range(voq_set.size()-1)]);
+    end
+    drain(6000);
+    check_counters_settled();
+    report("ecc");
+    $display("  %0d calendar and %0d credit table bits flipped, %0d corrections, %0d uncorrectable",
+             cal_flips, cred_flips, ecc_corr_seen, ecc_uncorr_seen);
+    if (cal_flips == 0 || cred_flips == 0) fail("no error injected");
+    if (ecc_corr_seen < cal_flips) fail("fewer corrections than calendar errors");
+    if (ecc_uncorr_seen != 0 || fatal_seen != 0)
+      fail("single-bit errors reported as uncorrectable");
+    begin
+      int row;
+      grants_on = 0;
+      row = int'((SLOT0 + slot_idx + RPT_AHEAD + 4) % CAL_ROWS);
+      u_dut.u_elig.u_cal.u_tbl.g_copy[0].u_ram.mem[row][1:0] ^= 2'b11;
+      run_slots(12);
+      grants_on = 1;
+      $display("  double-bit error in calendar row %0d: %0d data errors, %0d fatal", row,
+               ecc_uncorr_seen, fatal_seen);
+      if (ecc_uncorr_seen != 0 || fatal_seen != 1)
+        fail("double-bit error not counted once as fatal");
+    end
+    ecc_expected = 0;
 
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_ingress_sched");
