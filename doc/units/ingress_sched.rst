@@ -699,9 +699,30 @@ The figures below were measured by ``make unit-ingress_sched`` (seed 1).
      - 0
      - 0 (0)
      - returns seen 1,099 to 1,283 slots after the first credit
+   * - hold meet
+     - 5,605
+     - 0 (0)
+     - 0
+     - 17 (17)
+     - 941 picks in the first slot after a calendar hold, 24 of them with
+       an enqueue and a credit message on the VOQ, 105 long holds started
+       in the slot of a row release
+   * - ecc
+     - 595
+     - 0 (0)
+     - 0
+     - 2 (2)
+     - 37 calendar and 8 credit-table errors, 41 corrections, no fatal
+       error; the double-bit error counted once as fatal
 
 Of the 63 voids in the random case, 61 replace cells with a bad status and
 2 follow grants for pairs that had no launchable VOQ at the pick.
+
+With the decoders of the SECDED tables made to pass the stored data
+uncorrected (a copy of ``msf_isched_ecc_table``, not a build option), the
+ecc case fails. The count report disagrees with the model about 120 slots
+after the first injected error, and an assertion later stops the run on a
+credited count beyond the buffer.
 
 Note that in ``CFG_64`` the credit message and the request message of one
 slot always belong to different OMs (the lanes are ``LANE_LAT`` OMs apart),
@@ -725,3 +746,6 @@ Known limits
   so a scheduler event and a VOQ manager event of the same kind in one cycle
   also count once.
 * The plane counter tables of ``msf_isched_table`` have no SECDED.
+* In ``CFG_64`` every hold is a multiple of k = 8 slots, so every hold goes
+  through the calendar. The pick-only hold states set directly by a pick
+  (k q of 1 or 2) occur only when k is 2, which is not simulated.
