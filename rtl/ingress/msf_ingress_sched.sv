@@ -144,7 +144,7 @@ module msf_ingress_sched
       .rst_ni      (rst_ni),
       .tb_i        (tb_i),
       .init_i      (init_q),
-      .init_idx_i  (init_idx_q[VI_W-1:0]),
+      .init_idx_i  (init_idx_q),
       .grant_i     (grant_i),
       .pick_vld_o  (pick_vld),
       .pick_found_o(pick_found),

@@ -14,7 +14,7 @@ module msf_isched_cal
     input  logic             rst_ni,
     input  tb_t              tb_i,
     input  logic             init_i,
-    input  logic [ VI_W-1:0] init_idx_i,
+    input  logic [ROW_W-1:0] init_idx_i,
     // Hold of the pick, in phase 1
     input  logic             ins_i,
     input  logic [ROW_W-1:0] ins_row_i,
@@ -101,7 +101,7 @@ module msf_isched_cal
     wdata = '0;
     if (init_i) begin
       we    = 1'b1;
-      waddr = init_idx_i[ROW_W-1:0];
+      waddr = init_idx_i;
     end else if (!tb_i.ph) begin
       we    = ins_q;
       waddr = ins_row_q;

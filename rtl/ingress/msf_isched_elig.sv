@@ -17,7 +17,7 @@ module msf_isched_elig
     input  logic                  rst_ni,
     input  tb_t                   tb_i,
     input  logic                  init_i,
-    input  logic     [  VI_W-1:0] init_idx_i,
+    input  logic     [    VI_W:0] init_idx_i,
     input  grant_t                grant_i,
     // Pick of the slot, valid in phase 1
     output logic                  pick_vld_o,
@@ -134,6 +134,10 @@ module msf_isched_elig
     return sum[2] ? 2'd3 : sum[1:0];
   endfunction
 
+  // Clear the calendar with the low index bits, which cover its rows
+  logic unused_init_idx;
+  assign unused_init_idx = init_idx_i[VI_W];
+
   // Keep the full counts in tables
   msf_isched_cred #(
       .CFG(CFG),
@@ -143,7 +147,7 @@ module msf_isched_elig
       .rst_ni    (rst_ni),
       .ph_i      (tb_i.ph),
       .init_i    (init_i),
-      .init_idx_i(init_idx_i),
+      .init_idx_i(init_idx_i[VI_W-1:0]),
       .add_i     (add_i),
       .add_voq_i (add_voq_i),
       .add_val_i (add_val_i),
@@ -170,7 +174,7 @@ module msf_isched_elig
       .rst_ni    (rst_ni),
       .tb_i      (tb_i),
       .init_i    (init_i),
-      .init_idx_i(init_idx_i),
+      .init_idx_i(init_idx_i[ROW_W-1:0]),
       .ins_i     (tb_i.ph && pick_found_q && pick_hold_q == HOLD_CAL),
       .ins_row_i (pick_row_q),
       .ins_voq_i (pick_voq),
