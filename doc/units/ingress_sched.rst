@@ -320,8 +320,9 @@ exactly the message's credits.
 The flops keep four levels of each count, set when it is at least 1, 2, 3
 and 4. The arbiters read the first level and the report the first three.
 Every change is stepped on the levels from the event alone (a credit of a
-cells lifts each level by a), except the fourth level after a pick, which
-cannot tell a count of 4 from a larger one. The tables therefore return the
+cells lifts each level by a), except the fourth level after a pick, because
+the levels cannot tell a count of 4, which drops below the fourth level,
+from a larger one. The tables therefore return the
 count of the VOQ picked in slot X in phase 1 of slot X + 1: copy B of both
 tables is read in phase 0 of X + 1, after the pick's own write, and a credit
 message of that phase 0 on the same VOQ is added on the way. The returned
@@ -334,8 +335,9 @@ The credited levels take their changes at fixed phases: a credit message and
 a hold return at the end of phase 0, an enqueue on the idle credit and the
 pick at the end of phase 1. An increment and a pick that meet on one VOQ
 cancel. The hold sweep reads copy B of both tables in phase 1 and returns
-the count (``rd_cred``) in the next phase 0 with the increment and the pick
-of the visit cycle added, because their writes land after the read. An
+the count (``rd_cred``) in the next phase 0 with the increment of the visit
+cycle added and its pick taken off, because their writes land after the
+read. An
 assertion compares the levels with every count that the sweep returns.
 
 Event timing
@@ -416,6 +418,9 @@ read in phase 0, so they are ready at the start of phase 1. The calendar
 row of the pick is registered in phase 0, which is why the slot number must
 not change within a slot.
 
+A void carries route {vd 1, drp 0, dst j n, src ``port_idx_i``, class c},
+metadata zero and an all-zero data beat, which is a valid SECDED codeword.
+
 Holds
 -----
 
@@ -490,9 +495,6 @@ until the entry next changes. An uncorrectable error is reported as
 counted once per cycle. The credits-in read of phase 0 is made for every
 slot at the credit-message VOQ, before the unit knows whether a change is
 applied, and its errors are counted only when the change is.
-
-A void carries route {vd 1, drp 0, dst j n, src ``port_idx_i``, class c},
-metadata zero and an all-zero data beat, which is a valid SECDED codeword.
 
 Request messages
 ----------------
