@@ -159,11 +159,11 @@ register-to-register paths alone.
      - address-queue RAM of lane 7 to ``ev_o[21]_reg``, 34 cells
      - ``make synth-block BLOCK=msf_om_ctrl``
    * - ``msf_isched_elig``
-     - 37,529
+     - 35,658
      - 2,447
-     - 4,244
-     - 88 (reg2out)
-     - 169
+     - 4,028
+     - 101 (reg2out)
+     - 138
      - credits-out RAM (copy B) to ``rd_cred_o[10]``, 23 cells
      - ``make synth-block BLOCK=msf_isched_elig``
    * - ``msf_isched_cred``

@@ -185,12 +185,12 @@ module msf_isched_elig
   );
 
   // Decode the VOQs named by the events
-  assign add_mask   = add_i ? voq_vec_t'(1) << add_voq_i : '0;
-  assign clr_mask   = clr_i ? voq_vec_t'(1) << clr_voq_i : '0;
+  assign add_mask   = (!tb_i.ph && add_i) ? voq_vec_t'(1) << add_voq_i : '0;
+  assign clr_mask   = (!tb_i.ph && clr_i) ? voq_vec_t'(1) << clr_voq_i : '0;
   assign block_mask = block_i ? voq_vec_t'(1) << block_voq_i : '0;
-  assign inc_mask   = inc_i ? voq_vec_t'(1) << inc_voq_i : '0;
-  assign pick_mask  = pick_found_q ? voq_vec_t'(1) << pick_voq : '0;
-  assign visit_mask = visit_i ? voq_vec_t'(1) << rd_voq_i : '0;
+  assign inc_mask   = (tb_i.ph && inc_i) ? voq_vec_t'(1) << inc_voq_i : '0;
+  assign pick_mask  = (tb_i.ph && pick_found_q) ? voq_vec_t'(1) << pick_voq : '0;
+  assign visit_mask = (tb_i.ph && visit_i) ? voq_vec_t'(1) << rd_voq_i : '0;
   assign ref_mask   = ref_vld ? voq_vec_t'(1) << ref_voq : '0;
 
   // Arbitrate within every (OM, class) group
@@ -265,11 +265,13 @@ module msf_isched_elig
   assign pick_voq_o = pick_voq;
 
   // Serve the hold sweep from flops
-  assign stale_vec = level_q[0] & ~fresh_q & ~pick_mask;
-  assign stale_o = stale_vec[rd_voq_i];
+  assign stale_vec = level_q[0] & ~fresh_q;
+  assign stale_o = stale_vec[rd_voq_i] && !(pick_found_q && pick_voq == rd_voq_i);
 
   // Apply a hold return and a credit message in phase 0. A return and a
-  // credit on one VOQ leave exactly the credit.
+  // credit on one VOQ leave exactly the credit. Every mask is empty outside
+  // its phase, so both phases share one next state and the level flops need
+  // no phase select.
   always_comb begin
     for (int unsigned i = 0; i < SAT; i++) begin
       base[i] = level_q[i] & ~clr_mask;
@@ -292,8 +294,8 @@ module msf_isched_elig
   assign down = pick_mask & ~inc_mask;
 
   always_comb begin
-    level_eff = level_q;
-    level_eff[SAT-1] = (level_q[SAT-1] & ~ref_mask) | (ref_sat ? ref_mask : '0);
+    level_eff = level_add;
+    level_eff[SAT-1] = (level_add[SAT-1] & ~ref_mask) | (ref_sat ? ref_mask : '0);
     for (int unsigned i = 0; i < SAT; i++) begin
       voq_vec_t above;
       voq_vec_t below;
@@ -350,18 +352,18 @@ module msf_isched_elig
       hold_lo_q <= '0;
       fresh_q   <= '0;
       cnt_q     <= '0;
-    end else if (!tb_i.ph) begin
-      level_q <= level_add;
+    end else begin
+      level_q <= level_next;
 
       // Restart the hold age of a VOQ whose first credit arrives, so the
       // sweep never counts time spent without a credit
-      fresh_q <= fresh_q | (add_mask & (~level_q[0] | clr_mask));
-    end else begin
-      level_q   <= level_next;
-      hold_hi_q <= hold_hi_next;
-      hold_lo_q <= hold_lo_next;
-      fresh_q   <= (fresh_q & ~visit_mask) | pick_mask | (up & ~level_eff[0]);
-      cnt_q     <= init_i ? '0 : cnt_d;
+      fresh_q <= (fresh_q & ~visit_mask) | pick_mask | (up & ~level_eff[0])
+                 | (add_mask & (~level_q[0] | clr_mask));
+      if (tb_i.ph) begin
+        hold_hi_q <= hold_hi_next;
+        hold_lo_q <= hold_lo_next;
+        cnt_q     <= init_i ? '0 : cnt_d;
+      end
     end
   end
 
