@@ -132,6 +132,8 @@ module msf_ingress_sched
   logic     [  OI_W-1:0] chg_iret_out;
   logic                  plane_err;
   logic                  void_sent;
+  logic                  ecc_corr;
+  logic                  ecc_uncorr;
 
   msf_isched_elig #(
       .CFG      (CFG),
@@ -142,6 +144,7 @@ module msf_ingress_sched
       .rst_ni      (rst_ni),
       .tb_i        (tb_i),
       .init_i      (init_q),
+      .init_idx_i  (init_idx_q),
       .grant_i     (grant_i),
       .pick_vld_o  (pick_vld),
       .pick_found_o(pick_found),
@@ -161,7 +164,9 @@ module msf_ingress_sched
       .rd_cred_o   (rd_cred),
       .stale_o     (stale),
       .visit_i     (visit),
-      .cnt_o       (cnt_o)
+      .cnt_o       (cnt_o),
+      .ecc_corr_o  (ecc_corr),
+      .ecc_uncorr_o(ecc_uncorr)
   );
 
   msf_isched_ctr #(
@@ -259,7 +264,8 @@ module msf_ingress_sched
       .void_o      (void_sent)
   );
 
-  // Count events
+  // Count events. An uncorrectable error in a state table is fatal for the
+  // port, and the statistics count it as such, not as a data error.
   logic plane_err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -274,6 +280,8 @@ module msf_ingress_sched
     ev_o           = '0;
     ev_o.void_sent = void_sent;
     ev_o.plane_err = plane_err_q;
+    ev_o.ecc_corr  = ecc_corr;
+    ev_o.fatal     = ecc_uncorr;
   end
 
 `ifndef SYNTHESIS
