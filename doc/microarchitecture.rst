@@ -111,7 +111,7 @@ number is i n + s on the ingress side and j n + d on the egress side.
    * - Stage
      - Connection
    * - IM(i)
-     - IP(i,s) to CIM r = (s + t + f) mod m
+     - IP(i,s) to CIM r = (s + t + (f xor i)) mod m
    * - CIM(r)
      - input i to output p = (i + t) mod k
    * - VOMQ(r,p,j)
@@ -122,9 +122,22 @@ number is i n + s on the ingress side and j n + d on the egress side.
 The CIM and COM rotations are those of *Split Buffering in Clos-Network
 Switches*, section "Deterministic Cyclic Interconnection Scheduling". The
 frame term in the IM rotation makes every input visit every central point
-once per k m slots. The functions ``im_to_cim``, ``cim_to_out``,
-``com_to_om`` and ``vomq_wait`` in ``msf_pkg`` are the only definition of
-the schedule.
+once per k m slots, because for a fixed i the map from f to f xor i is a
+bijection. The functions ``im_to_cim``, ``cim_to_out``, ``com_to_om`` and
+``vomq_wait`` in ``msf_pkg`` are the only definition of the schedule, and
+``im_to_cim`` takes the IM number i for the frame term. The xor needs k and
+m to be powers of two, which every build has.
+
+The IM rotation was chosen by its worst case over the patterns of the
+reference document, the permutation IP(i,s) to OP((i - s) mod k, s) of
+review finding D1 and the transpose IP(i,s) to OP(s, i). The performance
+model chapter gives the table. Every rotation of the form
+(s + t + f + g(i)) gives one of these permutations a single diagonal of
+central points for a whole frame, and the xor changes that diagonal from
+frame to frame. With (s + t + f) the worst case was 0.40 of offered (the
+permutation) and with (s + t + (f xor i)) it is 0.51 (the transpose), with
+every other pattern within 0.002. Neither meets the throughput target on
+the two permutations.
 
 VOMQ(r,p,j) is served in the slots with j = (p - t) mod k, and within a slot
 the service comes before the arrival. A cell that enters an empty VOMQ from
@@ -246,31 +259,56 @@ scheduler launches a void in place of any cell whose status is not ok.
 Slot allocator and hold-down
 ----------------------------
 
-Every slot, each port reports ``cnt_rpt_t``: for every (OM j, class c), the
-number of launchable cells and the number of launchable flows, each
-saturating at 3. A cell is launchable when it holds a credit and its flow is
-not held. A flow is one VOQ, that is one (destination, class) of the port.
-The report driven in real slot Y counts the grants received up to real slot
+Every slot, each port reports ``cnt_rpt_t``. For every (OM j, class c) it
+holds the number of launchable cells and launchable flows, and for each
+depth step s from 1 to ``HOLD_DEPTH`` the number of held flows that may
+enter a VOMQ of s cells, with their credited cells. Every count saturates
+at 3. A flow is one VOQ, that is one (destination, class) of the port. A
+cell is launchable when it holds a credit and its flow is released. The
+report driven in real slot Y counts the grants received up to real slot
 Y - 1 and evaluates the holds for logical slot Y + ``RPT_AHEAD``.
+
+.. list-table:: Count report per (OM, class) (``lcnt_t``)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``cells``
+     - 2
+     - credited cells of released flows
+   * - ``flows``
+     - 2
+     - released flows with a credited cell
+   * - ``step_flows[s]``, s = 1 to ``HOLD_DEPTH``
+     - 2 each
+     - held flows with a credited cell whose least admissible occupancy
+       (below) is s or less
+   * - ``step_cells``
+     - 2
+     - credited cells of the flows counted in ``step_flows[HOLD_DEPTH]``
+
+``HOLD_DEPTH`` is 2, so ``lcnt_t`` is 10 bits and ``cnt_rpt_t`` 320 bits.
 
 The allocator holds the exact occupancy of all k m k VOMQs, counted from the
 grants. When it decides logical slot T it first applies that slot's
 services, then for every port (i,s) looks at central point
-r = (s + T + f) mod m, p = (i + T) mod k. A pair (j, c) is feasible when
+r = (s + T + f) mod m, p = (i + T) mod k. With o the occupancy of
+VOMQ(r,p,j), a pair (j, c) is feasible when either rule holds.
 
-* the reported cells, less the port's grants to (j, c) in the last
-  ``ALLOC_INFLIGHT`` decisions, are above zero,
-* the reported flows, less the port's grants to (j, c) with q of one or more
-  in the last ``ALLOC_INFLIGHT`` decisions, are above zero, and
-* q of VOMQ(r,p,j) is below the VOMQ depth, and
-* if q is one or more, the reported flows less those grants with q of one or
-  more are at least two.
+* Released flows: the reported cells, less the port's grants to (j, c) in
+  the last ``ALLOC_INFLIGHT`` decisions, are above zero, the reported flows,
+  less those grants with q of one or more, are above zero, o is below the
+  VOMQ depth, and, if o is one or more, those flows are at least two.
+* Held flows: o is between 1 and ``HOLD_DEPTH``, ``step_flows[o]`` less the
+  port's grants to (j, c) with q of one or more in the last
+  ``ALLOC_INFLIGHT`` decisions is above zero, and ``step_cells`` less all
+  its grants to (j, c) in those decisions is above zero.
 
-The last rule keeps a lone flow out of a VOMQ that already holds cells,
-because its hold of 1 + k q slots would cost it more than waiting for an
-empty VOMQ in a later slot. Another flow of the same pair can use the slot
-without that cost. The slot-level model (``make perf``) gives the hot-spot
-pattern 0.56 of offered without the rule and 1.00 with it.
+The last condition of the first rule keeps a released lone flow out of a
+VOMQ that already holds cells, because the hold that follows would cost it
+more than waiting for an empty VOMQ. The fallback of ``msf_alloc_port``
+relaxes it as the slot allocator chapter describes.
 
 Among feasible pairs class 0 goes first. Classes 1 to 3 share the rest by
 weighted round-robin with the programmable weights. Within the chosen class
@@ -278,38 +316,109 @@ the OM with the shortest VOMQ wins, and ties go round-robin. The grant
 (``grant_t``: OM, class, q) goes out on the grant bus in real slot
 T - ``GRANT_LEAD``, and the allocator adds the cell to VOMQ(r,p,j).
 
-When the grant for logical slot T reaches the port, the port picks, by
-round-robin, one VOQ of (j, c) whose head cell is credited and whose flow is
-not held at T. It records the flow's release slot T + 1 + k q and counts the
-flow as launchable again only from that slot. The next cell of the flow then
-leaves the central stage in slot T + 1 + k q + w or later, after its
-predecessor's departure T + w + k q, so order holds per (source, output,
-class). Release slots are compared modulo the slot counter with a valid
-bit. The longest hold, 1 + 31 k = 249 slots, is well inside the 1,024-slot
-wrap.
+Hold-down and its refinement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-If no VOQ qualifies, or the cell comes back with a bad status, the port
-launches a void for (j, c) in slot T. The void occupies its VOMQ entry and
-service slot like a cell, so the allocator's counts and every departure slot
-stay exact. The OM discards and counts it.
+Each flow keeps the key L = T + k q of its last cell, modulo the slot
+counter, with a valid bit. Its last cell leaves the central stage in slot
+L + w(i,j), and w is the same for every cell of the flow. A flow is
+released at slot T' when T' > L. A released flow may be granted into any
+VOMQ below the depth limit, and its next cell then leaves after its
+predecessor whatever the occupancy. This is the reference rule of *Split
+Buffering in Clos-Network Switches*, section "In-Sequence Cell Forwarding
+Policy", with the exact q returned with the grant.
+
+A held flow (T' <= L) may still enter a VOMQ of occupancy q' at slot T' when
+
+    1 <= q' <= ``HOLD_DEPTH`` and T' + k q' > L.
+
+Its cell then leaves in T' + w + k q', after its predecessor. The least
+admissible occupancy of a held flow at T' is floor((L - T') / k) + 1, and
+the flow is counted in ``step_flows[s]`` for every s from that value up to
+``HOLD_DEPTH``. Without the refinement, a lone flow that entered a VOMQ of
+one cell at T stops until T + 1 + k. With it, the flow can follow into the
+next VOMQ of one or two cells in the following slots.
+
+When the grant for logical slot T' reaches the port, the port picks, by
+round-robin, one VOQ of (j, c) with a credited head cell that is either
+released at T' or held and admissible at the granted q by the rule above.
+It sets L = T' + k q and counts the flow as released again from slot
+L + 1. If no VOQ qualifies, or the cell comes back with a bad status, the
+port launches a void for (j, c) in slot T'. The void occupies its VOMQ entry
+and service slot like a cell, so the allocator's counts and every departure
+slot stay exact. The OM discards and counts it.
+
+The rule cannot ratchet, which is how the exact-departure rule of review
+finding D2 failed. A held flow only enters VOMQs of at most
+``HOLD_DEPTH`` cells, so every key it sets is at most k ``HOLD_DEPTH``
+slots ahead of its slot, and no flow is ever held longer than after a
+released grant into a VOMQ of 31 cells (1 + 31 k = 249 slots). The model
+tried the rule also for released flows and with deeper bounds. Both
+deepen the VOMQs and lose throughput (the performance model chapter gives
+the figures), so the bound is 2 and applies to held flows only.
+
+Order rests on the port alone. The report and the allocator only decide
+which pairs are offered, and a stale count costs a void, never an order
+error, because the port checks the rule against the granted q. The
+following must be proved or asserted:
+
+* at every pick, T' + k q - L lies between 1 and 2^(``slot_w`` - 1) - 1
+  modulo the slot counter for a held flow, and the flow is released
+  otherwise (an assertion in the eligibility block, and the order check of
+  the pipeline model at k = 2 with ``HOLD_DEPTH`` of 2),
+* L - T' never exceeds 31 k, so the modular compare is exact
+  (L - T' is at most 248 against a 1,024-slot counter),
+* the allocator's q equals the VOMQ occupancy at entry, as before.
+
+Release slots and keys are compared modulo the slot counter with a valid
+bit, so the wrap inside a hold is harmless.
 
 Request and credit plane
 ------------------------
 
 Each output keeps at most ``credit_cap`` credited cells outstanding (128 at
-most), and the outputs of an OM share its buffer, so nothing behind the VOMQs
-can refuse a cell.
+most), and the outputs of an OM share its buffer, so nothing behind the
+VOMQs can refuse a cell. Ports ask for credits and outputs grant them over
+the request and credit plane, which rides the slot schedule beside the cell
+path.
 
-In real slot X, port IP(i,s) drives one request message (``req_msg_t``). It
-follows the IM and CIM connections of slot X, passes straight through the
-COM, and reaches OM (i + X) mod k in slot X + ``LANE_LAT``. The OM therefore
-receives the messages of all ports of IM (j - X) mod k in that slot. In the
-other direction, OM j drives one credit message (``crd_msg_t``) to each port
-of IM (j - X) mod k, indexed by port number s. Each port meets each OM once
-every k slots in each direction. Every message carries its own SECDED and is
-discarded, and counted, if the code shows any error.
+Lanes and meetings
+~~~~~~~~~~~~~~~~~~
 
-Both ends keep modular 12-bit cumulative counters.
+In real slot X, port IP(i,s) drives one request lane word in each cycle of
+the slot. The words follow the IM and CIM connections of slot X, pass
+straight through the COM, and reach OM (i + X) mod k in slot
+X + ``LANE_LAT``. In the other direction, OM j drives one credit lane word
+per cycle to each port of IM (j - X) mod k. A port and an OM therefore meet
+once every k slots in each direction, and every frame of k slots holds
+exactly one meeting of every (port, OM) pair. A meeting carries two words,
+word 0 in phase 0 and word 1 in phase 1.
+
+.. list-table:: Bits per port and cycle
+   :header-rows: 1
+
+   * - Path
+     - Bits
+     - Contents
+   * - cell link (``link_t``)
+     - 357
+     - ``vld``, ``sop``, 67-bit header, 288-bit beat
+   * - request lane (``req_word_t``)
+     - 96
+     - 88-bit body and 8 SECDED check bits
+   * - credit lane (``crd_word_t``)
+     - 96
+     - 88-bit body and 8 SECDED check bits
+
+The check bits are the extended Hamming code of ``msf_secded_enc`` over the
+88-bit body. An all-zero word is an idle word and is a valid codeword.
+
+Counters
+~~~~~~~~
+
+Both ends keep modular 12-bit cumulative counters. They only count up,
+and every range check below compares differences that never exceed
+2,047, so the wrap is harmless.
 
 .. list-table:: Plane counters
    :header-rows: 1
@@ -318,47 +427,265 @@ Both ends keep modular 12-bit cumulative counters.
      - Per
      - Kept by
      - Meaning
-   * - requested (``RCTR_REQ``)
+   * - requested (``REQ``)
      - source, output, class
      - port
      - cells that need a granted credit
-   * - returned (``RCTR_RET``)
+   * - returned (``RET``)
      - source, output, class
      - port
      - granted credits given back unused
-   * - idle used (``RCTR_IUSE``)
+   * - idle used (``IUSE``)
      - source, output
      - port
      - idle credits taken by a cell
-   * - idle returned (``RCTR_IRET``)
+   * - idle returned (``IRET``)
      - source, output
      - port
      - idle credits given back unused
-   * - granted (``CCTR_GRANT``)
+   * - granted (``GRANT``)
      - source, output, class
      - OM
      - credits issued
-   * - parked (``CCTR_PARK``)
+   * - parked (``PARK``)
      - source, output
      - OM
      - idle credits issued
 
-An increment message carries the change since the counter was last sent, and
-the receiver adds it to its copy. An absolute message carries the counter
-itself, and the receiver replaces its copy. Each end sends one absolute
-message in every ``resync_interval`` messages on a lane, cycling through all
-of its counters for that far end, so a lost or corrupted message only delays
-traffic until the counter's next absolute value. Messages on one lane arrive
-in the order sent, so an absolute value already contains every increment sent
-before it.
+The counters toward one OM form groups of n counters, one per output d of
+the OM: four ``REQ`` groups and four ``RET`` groups (one per class), one
+``IUSE`` and one ``IRET`` group at the port, four ``GRANT`` groups and one
+``PARK`` group at the OM. A field of a word carries one group.
 
-A receiver never lets a message move its state beyond what the sender could
-have done. The OM applies a change of returned credits only up to what it
-has granted less what it already counts as returned, plus the idle credits
-the source has used and not yet returned (the credit scheduler chapter gives
-the count), and a port applies a change of granted credits only up
-to what it has requested. A change outside
-that range is discarded and counted as a plane error.
+Word format
+~~~~~~~~~~~
+
+.. list-table:: Request word body (``req_body_t``, 88 bits, most significant first)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``abs``
+     - 1
+     - absolute word, else increment word
+   * - ``epoch``
+     - 1
+     - counter generation of the sending port
+   * - ``state``
+     - 2
+     - link state of the port: ``RUN`` 0, ``STOP`` 1, ``CLEAR`` 2
+   * - ``src``
+     - 6
+     - sending port i n + s
+   * - ``payload``
+     - 78
+     - two increment fields or one absolute field
+
+.. list-table:: Credit word body (``crd_body_t``, 88 bits, most significant first)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``abs``
+     - 1
+     - absolute word, else increment word
+   * - ``epoch``
+     - 1
+     - the port's generation as last accepted by the OM
+   * - ``state``
+     - 2
+     - link state seen by the OM: ``RUN`` 0, ``STOPPED`` 1, ``CLEARED`` 2
+   * - ``dst``
+     - 6
+     - receiving port i n + s
+   * - ``starved``
+     - 8
+     - one bit per output of the OM, set while it is at its cap with a
+       request waiting
+   * - ``payload``
+     - 70
+     - two increment fields or one absolute field
+
+An increment field is a group code and n deltas of 4 bits, delta d in
+bits 4d + 3 to 4d. The group code is 4 bits in a request word and 3 bits
+in a credit word, so two request fields take 72 payload bits and two credit
+fields 70. Unused high bits are zero.
+
+.. list-table:: Group codes
+   :header-rows: 1
+
+   * - Code
+     - Request word
+     - Credit word
+   * - 0
+     - none
+     - none
+   * - 1 to 4
+     - ``REQ`` of class code - 1
+     - ``GRANT`` of class code - 1
+   * - 5 to 8
+     - ``RET`` of class code - 5
+     - 5: ``PARK``, 6 and 7 reserved
+   * - 9
+     - ``IUSE``
+     -
+   * - 10
+     - ``IRET``
+     -
+   * - 11 to 15
+     - reserved
+     -
+
+An absolute field is a group code, a half bit h and four 12-bit values,
+the counters of outputs 4 h to 4 h + 3 of the group, value 0 lowest. It
+takes 53 payload bits in a request word and 52 in a credit word. An
+absolute field never names group 0.
+
+Sending
+~~~~~~~
+
+Each end keeps, per counter, the value last sent, and a counter is pending
+while it differs from that value. The pending change of a counter is its
+value less the value last sent. Sending a delta v adds v to the value last
+sent, so a change of more than 15 stays pending for a later field.
+
+The words of a meeting are built in the slot before it from one snapshot of
+the counters, taken in one cycle. A change written in that cycle is in the
+snapshot.
+
+Word 1 of a meeting is absolute in every ``resync_interval``-th frame (0
+acts as 1, and an interval of 1 makes word 1 absolute in every frame). A
+frame counter in ``msf_clos_core`` marks these frames for the whole fabric.
+The absolute field carries the next (group, half) in a fixed rotation per
+(port, OM), 20 entries at the port and 10 at the OM, whether or not those
+counters are pending. It sets their values last sent to the values carried,
+so it clears their pending changes.
+
+Every other word is an increment word, and its fields are filled in order
+(word 0 field A, word 0 field B, word 1 field A, word 1 field B), each with
+the first group that has a pending change by this list:
+
+.. list-table:: Pick order per field
+   :header-rows: 1
+
+   * - Sender
+     - Fields A and B of word 0, field A of word 1
+     - Field B of word 1
+   * - port
+     - ``IUSE``; next ``REQ`` class round-robin; next of ``RET`` 0 to 3 and
+       ``IRET`` round-robin
+     - ``IUSE``; next of ``RET`` 0 to 3 and ``IRET`` round-robin; next
+       ``REQ`` class round-robin
+   * - OM
+     - next of ``GRANT`` 0 to 3 and ``PARK`` round-robin
+     - the same
+
+A group may fill a second field of the same meeting if a change of more
+than 15 is still pending. Each round-robin pointer (one per kind and
+(port, OM) pair) moves past the group it sends. A field with no pending
+group is group 0 with zero deltas.
+
+A ``RET`` group is not sent while the ``IUSE`` group of the same OM still
+has a pending change after the fields before it. ``IUSE`` goes first, and
+the receiver applies field A before field B and word 0 before word 1, so a
+return never reaches the OM ahead of the idle use that it rests on.
+
+Receiving
+~~~~~~~~~
+
+A receiver discards a whole word, and counts a plane error, when the code
+shows any error (single or double), ``src`` or ``dst`` is not the expected
+port of the schedule, ``state`` is 3, a group code is reserved, or the
+unused high bits are not zero.
+A word whose ``epoch`` differs from the receiver's copy is discarded
+without a count while a port restart is open (below), and counted
+otherwise. An idle word is neither applied nor counted. The fields of a good
+word are applied in order. An increment adds v to the copy. An absolute
+value x gives a change of x - copy, modulo 4,096.
+
+.. list-table:: Range checks
+   :header-rows: 1
+
+   * - Receiver
+     - Counter
+     - Change applied when
+     - Effect
+   * - OM
+     - ``REQ``
+     - the new copy is not below the requests already handed to the output
+       (the allowance)
+     - pending requests grow
+   * - OM
+     - ``RET``
+     - the change is at most the output's outstanding count
+     - outstanding falls by the change
+   * - OM
+     - ``IUSE``
+     - the change is at most the idle credits the source holds
+       (parked - used - idle returned, 0 or 1)
+     - the source no longer holds the idle credit
+   * - OM
+     - ``IRET``
+     - as ``IUSE``
+     - outstanding falls by the change
+   * - port
+     - ``GRANT``
+     - the change is at most requested - granted (the uncredited cells)
+     - the oldest uncredited cells are credited
+   * - port
+     - ``PARK``
+     - the port then holds at most one idle credit for the output
+     - the port holds the idle credit
+
+A change outside its range is discarded and counted as a plane error, and
+the copy keeps its value until the next absolute value. The ``RET`` bound
+is the output's outstanding count, which the cap keeps at 128 or below, so
+it never wraps. Every cumulative sum of the former bound wrapped after
+4,096 cells of one source and output. It does not read ``IUSE``, so a
+return can no longer be discarded for an idle use that is still on its
+way. The bound is loose by design. A faulty port can return at most the
+output's outstanding credits, and the cap is then still never exceeded.
+
+A lost or corrupted word only delays traffic, because each counter's next
+absolute value carries every change sent before it, and words on one lane
+arrive in the order sent.
+
+Loop bound
+~~~~~~~~~~
+
+The worst-case lag of a change, from the slot in which it is counted to the
+slot in which the far end applies it, is set by the pick order.
+
+* Port to OM, ``REQ``: ``IUSE`` takes at most one field per meeting,
+  because the port holds at most one idle credit per output and the fields
+  of a meeting come from one snapshot. ``REQ`` therefore gets at least two
+  fields in a meeting without an absolute word and at least one in a
+  meeting with one, and never two absolute meetings in a row when
+  ``resync_interval`` is 2 or more. Four ``REQ`` classes in round-robin
+  then get every pending class a field within 3 meetings. The lag is at most
+  3 k + 1 + ``LANE_LAT`` = 27 slots at k = 8, the extra slot for the
+  snapshot.
+* OM to port, ``GRANT`` and ``PARK``: five groups in round-robin, at least
+  four fields in a meeting without an absolute word and two in one with it,
+  so every pending group gets a field within 2 meetings, and the lag is at
+  most 2 k + 1 + ``LANE_LAT`` = 19 slots.
+* A field carries up to 15 per counter. A port has at most k arrivals per
+  frame, and an output issues at most one credit per slot, so a counter
+  that waits three meetings for its field has shared those arrivals with
+  the other pending classes. A counter can exceed 15 per field only
+  after a credit-hold return or a burst of grants to one source, and the
+  rest then goes in the next field of that group.
+
+The request-to-credit loop of a (port, output, class), without the wait for
+the output's own turn among its sources, is therefore at most
+27 + 1 + 19 + 1 = 48 slots at k = 8, the two single slots for the credit
+scheduler and the port's credit update. That is well under the cap of 128.
+The former format sent one counter per meeting, so a port with all 40
+counters of one OM pending waited up to 40 meetings (320 slots) in each
+direction. ``make perf`` measures the lags (columns "req lag" and "crd
+lag").
 
 Port side
 ~~~~~~~~~
@@ -367,19 +694,20 @@ When a cell is enqueued and its VOQ has no cell waiting for a credit, the
 port uses the idle credit it holds for the output, if any, and counts it as
 idle used. Otherwise the cell is requested. Granted credits go to the oldest
 uncredited cells of the VOQ, so every VOQ holds its credited cells at the
-head. Because a port accepts a change of granted credits only up to what it
-has requested, a grant never exceeds the uncredited cells.
+head.
 
 A port holds an idle credit for an output while parked less used less
 returned is one. It returns the idle credit through the idle-returned
 counter when it has held it unused for ``idle_ret_time`` slots and the last
-credit message from that OM marked the output as starved (at its cap with
-requests waiting). A quiet fabric therefore keeps its idle credits.
+credit word from that OM marked the output as starved. A quiet fabric
+therefore keeps its idle credits.
 
-A port also returns the granted credits of a VOQ whose credited head cell has
-not launched for at least ``credit_hold_time`` slots, and requests them again at once.
-A port starved by strict priority therefore cannot collect an output's whole
-cap.
+A port also returns the granted credits of a VOQ whose credited head cell
+has not launched for at least ``credit_hold_time`` slots, and requests them
+again at once. A port starved by strict priority therefore cannot collect
+an output's whole cap. A cell that comes back from the VOQ manager with a
+bad status returns its credit through the returned counter of its class,
+even when it rode an idle credit.
 
 Output side
 ~~~~~~~~~~~
@@ -388,14 +716,47 @@ Each output's credit scheduler issues at most one credit per slot to a
 (source, class) with pending requests (requested less granted), class 0
 first, classes 1 to 3 by weighted round-robin, and round-robin over sources
 within a class. It issues nothing while outstanding credits are at
-``credit_cap`` or while the OM reports the output off the plan. When it has
-room, no request waits, and the source holds no idle credit for the output,
-it parks one idle credit at a source, up to ``idle_limit`` parked idle
-credits per output.
+``credit_cap``, while the OM reports the output off the plan, or to a
+source whose link state is not ``RUN``. When it has room, no request waits,
+and the source holds no idle credit for the output, it parks one idle
+credit at a source, up to ``idle_limit`` parked idle credits per output.
 
 The outstanding count of an output rises by one for every credit or idle
 credit issued, and falls by one for every credited cell that leaves the OM
-buffer or is dropped there, and by every returned credit reported.
+buffer or is dropped there, and by every returned and idle-returned change
+applied.
+
+The counter tables of the OM are banked by output, so that one field, which
+names one counter of each output, reads and writes one word in each of the
+n banks in the same cycle.
+
+Port restart
+~~~~~~~~~~~~
+
+The ``state`` and ``epoch`` fields carry the handshake that a per-port reset
+needs (review case R3). The fabric does not yet reset one port alone, so
+every port sends ``RUN`` and epoch 0, and the steps below fix only what the
+words carry.
+
+#. The port sends ``STOP`` to every OM. It reports no launchable cells, so
+   the allocator grants it nothing more.
+#. Each OM, on a good word with ``STOP``, issues no further credit or idle
+   credit to that port and answers ``STOPPED`` in every credit word to it.
+   Because a lane keeps its order, every grant sent before the first
+   ``STOPPED`` word reaches the port before it.
+#. Once every OM has answered ``STOPPED``, and 1 + 32 k slots have passed
+   since its last launch so that its cells have left the VOMQs, the port
+   returns every credit and idle credit it holds through ``RET`` and
+   ``IRET``. It then waits for one full absolute rotation to every OM, so
+   that every OM has applied the returns.
+#. The port toggles ``epoch``, restarts all its counters and sequence
+   numbers at zero and sends ``CLEAR``. Each OM, on the first good word with
+   ``CLEAR`` and the new epoch, clears every copy and counter it keeps for
+   that port, restarts the egress sequence check of that source behind the
+   cells already queued, answers ``CLEARED`` with the new epoch, and
+   discards any later word that still carries the old epoch.
+#. Once every OM has answered ``CLEARED``, the port sends ``RUN`` and
+   accepts cells again.
 
 Output module
 -------------

@@ -32,6 +32,20 @@ table. Every figure on this page names the ``PERF_ARGS`` it was run with.
        for a pair with one launchable cell
    * - ``--all``
      - every ranking with the rotations (s + t + f) and (s + t + f + i)
+   * - ``--plane=vector``
+     - the vector plane of the microarchitecture (two words per meeting,
+       two group fields per word, deltas up to 15), instead of one counter
+       per message (``--plane=counter``, the default)
+   * - ``--resync=N``
+     - with the vector plane, word 1 of every N-th meeting is absolute and
+       carries no increment (8, the reset value of ``RESYNC_INTERVAL``)
+   * - ``--hold-depth=N``
+     - the refined hold with a depth bound of N (0 to 4, 0 by default for
+       the reference hold alone)
+   * - ``--depth-rank``
+     - offer held flows at their depth steps as ordinary feasible pairs;
+       without it they are offered only to a port-slot that would go
+       without a grant
 
 What the model contains
 -----------------------
@@ -58,11 +72,25 @@ slots are unbounded integers, so the model has no slot counter wrap.
   class). Each output sends one cell per slot in arrival order.
 * Credits: a cap of 128 per output, one credit per output per slot (class 0
   first, then classes 1 to 3 in turn), idle credits one per source up to 64
-  per output, and increment messages on the request and credit plane, one
-  per port per OM every k slots, each carrying one counter, with
-  ``LANE_LAT`` of 2. Idle credits are not returned and
-  credits are not reclaimed (``IDLE_RET_TIME`` and ``CREDIT_HOLD_TIME`` are
-  left out).
+  per output, and increment messages on the request and credit plane with
+  ``LANE_LAT`` of 2. With ``--plane=counter`` each meeting of a port and an
+  OM carries one counter. With ``--plane=vector`` it carries four fields
+  (three when word 1 is absolute), each with one group of n counters and
+  deltas up to 15, picked as the microarchitecture's pick order says:
+  idle used first, then requested classes round-robin at the port, and
+  granted classes and parked round-robin at the OM. Idle credits are not
+  returned and credits are not reclaimed (``IDLE_RET_TIME`` and
+  ``CREDIT_HOLD_TIME`` are left out), so the model has no returned or
+  idle-returned traffic.
+* Plane lag: "req lag" is the time from a request to the slot in which
+  the OM applies it, and "crd lag" from a credit issued to the slot in
+  which the port applies it, as mean and maximum over the measured slots.
+* Refined hold (``--hold-depth``): each VOQ keeps the key T + k q of its last
+  cell. A held flow may be granted into a VOMQ of q' cells, 1 <= q' <= N,
+  when T' + k q' is above its key. The report adds, per (OM, class), the
+  held flows per depth step and their credited cells, and the port's pick
+  applies the same rule with the granted q. The model fails the run if a
+  cell leaves before its predecessor.
 * Reference: an ideal output-queued switch with unbounded queues sees the
   same arrivals and gives the "OQ delay" column.
 
@@ -121,6 +149,259 @@ flight), "2nd-flow rule" (a launchable lone flow kept out of a non-empty
 VOMQ) or "VOMQ full". "fallback" is the share of port-slots granted through
 the fallback rule below. The backlog and credited cells are per port, the
 outstanding credits per output, all as means over the slots.
+
+Plane, hold and schedule revision
+---------------------------------
+
+The fabric missed the throughput target at 64 ports with four classes on
+flows into one OM, bursts and hot spot, and on the permutation of review
+finding D1. The model was used to choose three changes, each behind its own
+option so that the earlier figures stay reproducible: the vector plane, the
+refined hold with a depth bound of 2, and the IM rotation
+(s + t + (f xor i)) mod m. The microarchitecture specifies all three.
+
+Every run in this section uses ``--classes=4 --rank=fallback
+--no-isolation`` at 64 ports, with the further ``PERF_ARGS`` of the table.
+
+.. list-table:: Before and after, 64 ports, four classes, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Pattern
+     - before (no further options)
+     - ``--plane=vector``
+     - and ``--hold-depth=2 --depth-rank``
+     - after: and ``--sched=(s+t+(f^i))``
+   * - uniform
+     - 1.0000 (0)
+     - 1.0001 (0)
+     - 1.0000 (0)
+     - 1.0000 (0)
+   * - onoff10
+     - 0.9779 (0)
+     - 0.9792 (0)
+     - 0.9853 (0)
+     - 0.9862 (0)
+   * - onoff30
+     - 0.9091 (99,967)
+     - 0.9089 (100,553)
+     - 0.9188 (87,378)
+     - 0.9187 (87,920)
+   * - diagonal
+     - 0.9484 (47,713)
+     - 0.9674 (37,074)
+     - 0.9778 (24,873)
+     - 0.9758 (23,844)
+   * - hotspot
+     - 0.9999 (0)
+     - 1.0001 (0)
+     - 1.0001 (0)
+     - 1.0001 (0)
+   * - one_om
+     - 0.4586 (678,954)
+     - 0.9998 (0)
+     - 0.9998 (0)
+     - 0.9998 (0)
+   * - perm
+     - 0.2391 (956,272)
+     - 0.2391 (956,691)
+     - 0.4019 (749,956)
+     - 0.8495 (177,196)
+   * - transpose
+     - 0.8933 (134,424)
+     - 0.8934 (134,536)
+     - 0.9025 (113,812)
+     - 0.5055 (619,503)
+
+.. list-table:: Plane lag in slots, mean / maximum over the measured cells
+   :header-rows: 1
+
+   * - Pattern
+     - before, req lag
+     - before, crd lag
+     - after, req lag
+     - after, crd lag
+   * - uniform
+     - 32.3 / 226
+     - 19.5 / 204
+     - 6.6 / 18
+     - 6.4 / 17
+   * - diagonal
+     - 32.6 / 81
+     - 35.3 / 73
+     - 6.9 / 18
+     - 6.0 / 17
+   * - hotspot
+     - 26.4 / 138
+     - 21.4 / 145
+     - 6.9 / 18
+     - 5.9 / 17
+   * - one_om
+     - 118.6 / 282
+     - 134.8 / 257
+     - 7.4 / 18
+     - 6.3 / 17
+
+The lags of the other patterns are below 8 / 18 after the change. The
+largest lag seen, 18 slots, is two meetings and ``LANE_LAT``, inside the
+bound of 27 and 19 slots that the microarchitecture derives.
+
+The vector plane alone lifts flows into one OM from 0.46 to 1.00 and
+diagonal from 0.95 to 0.97. With one counter per meeting the 32 requested
+counters of a port toward one OM each moved once in 256 slots, and the
+outputs waited for requests and ports for credits, as the lags above show.
+
+Bursts of 30 still drop, as review finding D9 expects of any switch with a
+1,024-cell ingress buffer. Diagonal keeps a small loss, and the
+permutations stay far below the target. They are listed as known issues.
+
+Refined hold
+~~~~~~~~~~~~
+
+.. list-table:: Refined hold variants, vector plane, (s + t + f), delivered over offered
+   :header-rows: 1
+
+   * - Variant (``PERF_ARGS`` besides those above)
+     - onoff10
+     - onoff30
+     - diagonal
+     - hotspot
+     - perm
+     - transpose
+   * - none (``--plane=vector``)
+     - 0.9792
+     - 0.9089
+     - 0.9674
+     - 1.0001
+     - 0.2391
+     - 0.8934
+   * - held flows, bound 1, fill only (``--hold-depth=1``)
+     - 0.9849
+     - 0.9215
+     - 0.9767
+     - 1.0001
+     - 0.3450
+     - 0.8873
+   * - held flows, bound 2, fill only (``--hold-depth=2``)
+     - 0.9853
+     - 0.9219
+     - 0.9784
+     - 1.0001
+     - 0.3923
+     - 0.8873
+   * - held flows, bound 1 (``--hold-depth=1 --depth-rank``)
+     - 0.9857
+     - 0.9237
+     - 0.9758
+     - 1.0001
+     - 0.3435
+     - 0.9025
+   * - held flows, bound 2 (``--hold-depth=2 --depth-rank``), chosen
+     - 0.9853
+     - 0.9188
+     - 0.9778
+     - 1.0001
+     - 0.4019
+     - 0.9025
+   * - released flows too, bound 1, ranked
+     - 0.9789
+     - 0.9119
+     - 0.9640
+     - 1.0001
+     - 0.3490
+     - 0.7472
+   * - released flows too, bound 2, ranked
+     - 0.9806
+     - 0.8999
+     - 0.9161
+     - 0.9874
+     - 0.4059
+     - 0.7472
+   * - released flows too, bound 3, ranked
+     - 0.9778
+     - 0.8817
+     - 0.8671
+     - 0.9446
+     - 0.5000
+     - 0.7472
+
+The last three rows come from an earlier build of the model in which the
+depth steps also counted released flows. They were run with
+``--hold-depth=N`` and the ranked use of the steps, and have not been
+repeated with the model as shipped. Letting a released lone flow enter a
+non-empty VOMQ by the depth steps defeats the second-flow rule, deepens the
+VOMQs (mean 2.0 at uniform load with a bound of 2) and costs the transpose
+0.15 and diagonal up to 0.10. Restricted to held flows, a bound of 2 is
+never more than 0.005 below a bound of 1 and lifts the permutation from
+0.34 to 0.40, so the bound is 2. Deeper bounds were not tried for held
+flows, because the released-flow rows show the ratchet growing with depth.
+
+IM rotation
+~~~~~~~~~~~
+
+.. list-table:: IM rotation, vector plane and refined hold (``--hold-depth=2 --depth-rank --sched=NAME``), delivered over offered
+   :header-rows: 1
+
+   * - Pattern
+     - (s + t)
+     - (s + t + f)
+     - (s + t + f + i)
+     - (s + t + (f xor i))
+   * - uniform
+     -
+     - 1.0000
+     - 1.0000
+     - 1.0000
+   * - onoff10
+     -
+     - 0.9853
+     - 0.9853
+     - 0.9862
+   * - onoff30
+     -
+     - 0.9188
+     - 0.9188
+     - 0.9187
+   * - diagonal
+     -
+     - 0.9778
+     - 0.9924
+     - 0.9758
+   * - hotspot
+     -
+     - 1.0001
+     - 1.0001
+     - 1.0001
+   * - one_om
+     -
+     - 0.9998
+     - 0.9998
+     - 0.9998
+   * - perm
+     - 0.1276
+     - 0.4019
+     - 0.5595
+     - 0.8495
+   * - transpose
+     - 1.0000
+     - 0.9025
+     - 0.3859
+     - 0.5055
+   * - worst case
+     - 0.1276
+     - 0.4019
+     - 0.3859
+     - 0.5055
+
+The (s + t) column was run for the two permutations only (``--pattern=``).
+The rotation (s + t + (f xor i)) has the best worst case, 0.51 on the
+transpose against 0.40 on the permutation for (s + t + f), and stays within
+0.002 of (s + t + f) on every pattern of the reference document. It is
+therefore the chosen rotation. Within a frame the ports that share a
+diagonal of central points change with the frame, so neither permutation
+keeps one diagonal for a whole k m period. It keeps the property of finding
+D1: for a fixed i the map f to f xor i is a bijection, so every input still
+visits every central point once per k m slots. No rotation tried reaches
+the target on both permutations, and the miss stays listed.
 
 Results
 -------
@@ -611,6 +892,10 @@ without weights or per-source budgets. It returns no idle credits, reclaims
 no credits, sends no absolute plane messages and models no errors. It is
 pessimistic on bursts of 30 at 16 ports (0.9228 against 0.9529 in the RTL
 with the fallback), and the cause of that gap was not looked for. It keeps its own
-slot numbers unbounded. The RTL matches its allocator only in the rules
+slot numbers unbounded. With ``--plane=vector`` the returned and
+idle-returned groups are never pending, because the model makes no returns,
+so the lags it measures include no competition from them, and an absolute
+word only takes its field away. The refined hold, the vector plane and the
+rotation (s + t + (f xor i)) exist in the model only, not yet in the RTL. The RTL matches its allocator only in the rules
 listed above, and the pipeline of the ports is taken from the offsets, not
 from the RTL.

@@ -26,6 +26,9 @@ constexpr int ALLOC_AHEAD = 6;
 constexpr int RPT_AHEAD = 7;
 constexpr int LANE_LAT = 2;
 constexpr int CNT_SAT = 3;
+constexpr int MAX_DEPTH_STEP = 4;
+constexpr int PLANE_FIELDS = 2;
+constexpr int PLANE_DELTA_MAX = 15;
 
 int mod(int64_t a, int b) { return static_cast<int>(((a % b) + b) % b); }
 
@@ -55,6 +58,10 @@ struct Options {
   int fallback_q = 1;
   bool fallback_single = false;
   int fallback_flows = 3;
+  int plane = 0;       // 0 one counter per message, 1 vector words
+  int resync = 8;      // vector plane: every resync-th meeting sends one absolute word
+  int hold_depth = 0;  // refined hold: a held flow may enter a VOMQ of 1 to hold_depth cells
+  bool depth_fill = true;  // refined hold only where the port would otherwise go without a grant
   Sched sched = Sched::FRAME;
   Rank rank = Rank::SHORTEST;
   int warmup = 5000;
@@ -83,6 +90,7 @@ struct Voq {
   int credited = 0;
   int64_t release = INT64_MIN;
   int64_t last_dep = INT64_MIN / 2;
+  int64_t last_key = INT64_MIN / 2;  // T + k q of the last cell
   int reserved = 0;
   uint32_t next_seq = 0;
 };
@@ -98,6 +106,8 @@ struct Grant {
 struct Count {
   int cells = 0;
   int flows = 0;
+  int step[MAX_DEPTH_STEP + 1] = {0, 0, 0, 0, 0};  // flows launchable into a VOMQ of s cells
+  int step_cells = 0;                              // their credited cells
 };
 
 struct Message {
@@ -205,6 +215,7 @@ struct Diag {
   int64_t idle_rule = 0;
   int64_t idle_full = 0;
   int64_t fallback = 0;
+  int64_t depth_fill = 0;
   double backlog_sum = 0;
   double credited_sum = 0;
   double outstanding_sum = 0;
@@ -224,6 +235,10 @@ struct Result {
   double mean_vomq = 0;
   double void_rate = 0;
   double bg_mean_delay = 0;
+  int64_t req_lag_max = 0;
+  int64_t crd_lag_max = 0;
+  double req_lag_mean = 0;
+  double crd_lag_mean = 0;
 };
 
 class Fabric {
@@ -259,6 +274,12 @@ class Fabric {
     grant_delta_.assign(N, std::vector<int>(N * NUM_CLS, 0));
     park_delta_.assign(N, std::vector<int>(N, 0));
     crd_msg_ptr_.assign(N, std::vector<int>(K, 0));
+    req_group_ptr_.assign(N, std::vector<int>(K, 0));
+    crd_group_ptr_.assign(N, std::vector<int>(K, 0));
+    req_meeting_.assign(N, std::vector<int64_t>(K, 0));
+    crd_meeting_.assign(N, std::vector<int64_t>(K, 0));
+    req_stamp_.assign(N, std::vector<std::deque<int64_t>>(N * NUM_CLS));
+    grant_stamp_.assign(N, std::vector<std::deque<int64_t>>(N * NUM_CLS));
     om_queue_.assign(N, std::deque<Cell>());
     om_used_.assign(K, 0);
     oq_queue_.assign(N, std::deque<int64_t>());
@@ -281,6 +302,10 @@ class Fabric {
     res.void_rate = grants_ ? static_cast<double>(voids_) / grants_ : 0;
     res.bg_mean_delay = bg_count_ ? static_cast<double>(bg_sum_) / bg_count_ : 0;
     res.diag = diag_;
+    res.req_lag_max = req_lag_max_;
+    res.crd_lag_max = crd_lag_max_;
+    res.req_lag_mean = req_lag_count_ ? static_cast<double>(req_lag_sum_) / req_lag_count_ : 0;
+    res.crd_lag_mean = crd_lag_count_ ? static_cast<double>(crd_lag_sum_) / crd_lag_count_ : 0;
     return res;
   }
 
@@ -328,6 +353,16 @@ class Fabric {
   std::deque<Message> req_lane_;
   std::deque<Message> crd_lane_;
 
+  // Vector plane: group pointers and meeting counts per (port, OM)
+  std::vector<std::vector<int>> req_group_ptr_;
+  std::vector<std::vector<int>> crd_group_ptr_;
+  std::vector<std::vector<int64_t>> req_meeting_;
+  std::vector<std::vector<int64_t>> crd_meeting_;
+
+  // Plane lag: slot of each request and grant not yet at the far end
+  std::vector<std::vector<std::deque<int64_t>>> req_stamp_;
+  std::vector<std::vector<std::deque<int64_t>>> grant_stamp_;
+
   // Output modules
   std::vector<std::deque<Cell>> om_queue_;
   std::vector<int> om_used_;
@@ -350,6 +385,12 @@ class Fabric {
   int64_t grants_ = 0;
 
   int64_t voids_ = 0;
+  int64_t req_lag_max_ = 0;
+  int64_t crd_lag_max_ = 0;
+  int64_t req_lag_sum_ = 0;
+  int64_t req_lag_count_ = 0;
+  int64_t crd_lag_sum_ = 0;
+  int64_t crd_lag_count_ = 0;
   Diag diag_;
 
   bool measuring() const { return now_ >= opt_.warmup; }
@@ -414,6 +455,7 @@ class Fabric {
         iuse_delta_[u][dst]++;
       } else {
         req_delta_[u][vidx(dst, cls)]++;
+        req_stamp_[u][vidx(dst, cls)].push_back(y);
       }
     }
   }
@@ -424,6 +466,39 @@ class Fabric {
   int64_t bg_drops_ = 0;
 
  private:
+  // Refined hold: use the depth steps only for a port-slot that would go without a grant
+  void fill_from_depth(const std::vector<std::vector<bool>>& deep,
+                       std::vector<std::vector<bool>>& feasible, bool* any) {
+    if (any[0] || any[1] || any[2] || any[3]) return;
+    for (int c = 0; c < NUM_CLS; c++) {
+      for (int j = 0; j < K; j++) {
+        feasible[c][j] = deep[c][j];
+        any[c] = any[c] || deep[c][j];
+      }
+    }
+    if (measuring() && (any[0] || any[1] || any[2] || any[3])) diag_.depth_fill++;
+  }
+
+  // Refined hold: a pair is feasible at depth o when a flow may enter it there
+  bool depth_feasible(int o, int step_flows, int step_cells) const {
+    return opt_.hold_depth > 0 && o >= 1 && o <= opt_.hold_depth && o < VOMQ_DEPTH &&
+           step_flows > 0 && step_cells > 0;
+  }
+
+  // Refined hold: least VOMQ occupancy the flow may enter in slot t, 0 when released
+  int depth_step(const Voq& q, int64_t t) const {
+    if (q.release <= t) return 0;
+    if (opt_.hold_depth == 0) return MAX_DEPTH_STEP + 1;
+    int64_t ahead = q.last_key - t;
+    return static_cast<int>(ahead / K) + 1;
+  }
+
+  // Refined hold: the flow may enter a VOMQ of occupancy o in slot t
+  bool depth_ok(const Voq& q, int64_t t, int o) const {
+    if (q.release <= t) return true;
+    return o >= 1 && o <= opt_.hold_depth && t + static_cast<int64_t>(K) * o > q.last_key;
+  }
+
   // Launchable counts per (OM, class) for logical slot t
   void make_report(int64_t t) {
     for (int u = 0; u < N; u++) {
@@ -431,8 +506,15 @@ class Fabric {
       for (int v = 0; v < N; v++) {
         for (int c = 0; c < NUM_CLS; c++) {
           const Voq& q = voq_[u][vidx(v, c)];
-          if (q.credited == 0 || q.release > t) continue;
+          if (q.credited == 0) continue;
           Count& cnt = report_[u][(v / K) * NUM_CLS + c];
+          int first = depth_step(q, t);
+          bool stepped = first >= 1 && first <= opt_.hold_depth;
+          for (int d = first; stepped && d <= opt_.hold_depth; d++) {
+            cnt.step[d] = std::min(CNT_SAT, cnt.step[d] + 1);
+          }
+          if (stepped) cnt.step_cells = std::min(CNT_SAT, cnt.step_cells + q.credited);
+          if (q.release > t) continue;
           cnt.cells = std::min(CNT_SAT, cnt.cells + q.credited);
           cnt.flows = std::min(CNT_SAT, cnt.flows + 1);
         }
@@ -456,21 +538,27 @@ class Fabric {
       int p = cim_to_out(i, t);
       std::vector<std::vector<bool>> feasible(NUM_CLS, std::vector<bool>(K, false));
       std::vector<std::vector<bool>> loose(NUM_CLS, std::vector<bool>(K, false));
+      std::vector<std::vector<bool>> deep(NUM_CLS, std::vector<bool>(K, false));
       bool any[NUM_CLS] = {false, false, false, false};
       bool seen_reported = false;
       bool seen_ready = false;
       bool seen_rule = false;
       for (int c = 0; c < NUM_CLS; c++) {
         for (int j = 0; j < K; j++) {
-          int cells = report_reg_[u][j * NUM_CLS + c].cells;
-          int flows = report_reg_[u][j * NUM_CLS + c].flows;
+          const Count& rep = report_reg_[u][j * NUM_CLS + c];
+          int cells = rep.cells;
+          int flows = rep.flows;
+          int o = occ_[oidx(r, p, j)];
+          int step_flows = o >= 1 && o <= opt_.hold_depth ? rep.step[o] : 0;
+          int step_cells = rep.step_cells;
           for (const Grant& g : inflight_[u]) {
             if (g.vld && g.om == j && g.cls == c) {
               cells--;
+              step_cells--;
               if (g.q > 0) flows--;
+              if (g.q > 0) step_flows--;
             }
           }
-          int o = occ_[oidx(r, p, j)];
           bool ok = cells > 0 && flows > 0 && o < VOMQ_DEPTH;
           if (opt_.rank == Rank::DEPARTURE) {
             ok = o < VOMQ_DEPTH && departure_flow(u, j, c, t + vomq_wait(i, j) + K * o) >= 0;
@@ -483,6 +571,8 @@ class Fabric {
             seen_rule = seen_rule || ok;
             ok = false;
           }
+          deep[c][j] = depth_feasible(o, step_flows, step_cells);
+          if (!opt_.depth_fill && deep[c][j]) ok = true;
           feasible[c][j] = ok;
           any[c] = any[c] || ok;
         }
@@ -500,6 +590,7 @@ class Fabric {
         }
         if (measuring() && (any[0] || any[1] || any[2] || any[3])) diag_.fallback++;
       }
+      if (opt_.depth_fill) fill_from_depth(deep, feasible, any);
       Grant g;
       // Class 0 strict, then classes 1 to 3 round-robin at equal weights
       int cls = -1;
@@ -599,7 +690,7 @@ class Fabric {
       for (int n = 0; n < K && g.flow < 0; n++) {
         int d = (pick_ptr_[u][slot] + n) % K;
         Voq& q = voq_[u][vidx(g.om * K + d, g.cls)];
-        if (q.credited > 0 && q.release <= t) {
+        if (q.credited > 0 && depth_ok(q, t, g.q)) {
           chosen = d;
           break;
         }
@@ -614,7 +705,9 @@ class Fabric {
         e.cell = q.cells.front();
         q.cells.pop_front();
         q.credited--;
+        if (t + static_cast<int64_t>(K) * g.q <= q.last_key) fail("departure before predecessor");
         q.release = t + 1 + static_cast<int64_t>(K) * g.q;
+        q.last_key = t + static_cast<int64_t>(K) * g.q;
         if (g.flow >= 0) q.release = INT64_MIN;
         used_[u]--;
       }
@@ -711,6 +804,7 @@ class Fabric {
         granted_[v][src * NUM_CLS + cls]++;
         pending_[v]--;
         grant_delta_[src][vidx(v, cls)]++;
+        grant_stamp_[src][vidx(v, cls)].push_back(now_);
         outstanding_[v]++;
         credit_ptr_[v] = (src + 1) % N;
         if (cls > 0) crd_wrr_[v] = 1 + cls % (NUM_CLS - 1);
@@ -759,14 +853,119 @@ class Fabric {
     for (int u = 0; u < N; u++) {
       int i = u / K;
       int j = mod(i + x, K);
-      send_counter(req_delta_[u], iuse_delta_[u], req_msg_ptr_[u][j], j, u, x, &req_lane_);
+      if (opt_.plane == 1) {
+        send_request_words(u, j, x);
+      } else {
+        send_counter(req_delta_[u], iuse_delta_[u], req_msg_ptr_[u][j], j, u, x, &req_lane_);
+      }
     }
     for (int j = 0; j < K; j++) {
       int i = mod(j - x, K);
       for (int s = 0; s < K; s++) {
         int u = i * K + s;
-        send_counter(grant_delta_[u], park_delta_[u], crd_msg_ptr_[u][j], j, u, x, &crd_lane_);
+        if (opt_.plane == 1) {
+          send_credit_words(u, j, x);
+        } else {
+          send_counter(grant_delta_[u], park_delta_[u], crd_msg_ptr_[u][j], j, u, x, &crd_lane_);
+        }
       }
+    }
+  }
+
+  // Record the plane lag of the cells a message carries
+  void stamp_lag(const std::deque<Message>* lane, const Message& m) {
+    if (m.kind != 0) return;
+    bool request = lane == &req_lane_;
+    auto& stamps = request ? req_stamp_[m.port][vidx(m.out, m.cls)]
+                           : grant_stamp_[m.port][vidx(m.out, m.cls)];
+    for (int n = 0; n < m.value && !stamps.empty(); n++) {
+      int64_t lag = m.arrive - stamps.front();
+      stamps.pop_front();
+      if (!measuring()) continue;
+      if (request) {
+        req_lag_max_ = std::max(req_lag_max_, lag);
+        req_lag_sum_ += lag;
+        req_lag_count_++;
+      } else {
+        crd_lag_max_ = std::max(crd_lag_max_, lag);
+        crd_lag_sum_ += lag;
+        crd_lag_count_++;
+      }
+    }
+  }
+
+  // Vector plane: send one group of OM j, up to PLANE_DELTA_MAX per counter
+  bool send_group(std::vector<int>& deltas, int first_index, int stride, int kind, int cls, int u,
+                  int j, int64_t x, std::deque<Message>* lane) {
+    bool any = false;
+    for (int d = 0; d < K; d++) {
+      int& delta = deltas[first_index + d * stride];
+      if (delta == 0) continue;
+      int v = std::min(delta, PLANE_DELTA_MAX);
+      delta -= v;
+      Message m{x + LANE_LAT, u, j * K + d, cls, kind, v};
+      lane->push_back(m);
+      stamp_lag(lane, m);
+      any = true;
+    }
+    return any;
+  }
+
+  static bool group_pending(const std::vector<int>& deltas, int first_index, int stride) {
+    for (int d = 0; d < K; d++) {
+      if (deltas[first_index + d * stride] != 0) return true;
+    }
+    return false;
+  }
+
+  // Fields of one meeting: two words of two fields, one word less in a resync meeting
+  int meeting_fields(std::vector<std::vector<int64_t>>& meeting, int u, int j) {
+    int64_t n = meeting[u][j]++;
+    bool resync = opt_.resync > 0 && n % opt_.resync == opt_.resync - 1;
+    return PLANE_FIELDS * (resync ? 1 : 2);
+  }
+
+  // Vector plane, port to OM: idle used first, then requested classes round-robin
+  void send_request_words(int u, int j, int64_t x) {
+    int fields = meeting_fields(req_meeting_, u, j);
+    for (int f = 0; f < fields; f++) {
+      if (group_pending(iuse_delta_[u], j * K, 1)) {
+        send_group(iuse_delta_[u], j * K, 1, 1, 0, u, j, x, &req_lane_);
+        continue;
+      }
+      int& ptr = req_group_ptr_[u][j];
+      bool sent = false;
+      for (int n = 0; n < NUM_CLS && !sent; n++) {
+        int c = (ptr + n) % NUM_CLS;
+        if (!group_pending(req_delta_[u], vidx(j * K, c), NUM_CLS)) continue;
+        send_group(req_delta_[u], vidx(j * K, c), NUM_CLS, 0, c, u, j, x, &req_lane_);
+        ptr = (c + 1) % NUM_CLS;
+        sent = true;
+      }
+      if (!sent) return;
+    }
+  }
+
+  // Vector plane, OM to port: granted classes and parked round-robin
+  void send_credit_words(int u, int j, int64_t x) {
+    int fields = meeting_fields(crd_meeting_, u, j);
+    const int groups = NUM_CLS + 1;
+    for (int f = 0; f < fields; f++) {
+      int& ptr = crd_group_ptr_[u][j];
+      bool sent = false;
+      for (int n = 0; n < groups && !sent; n++) {
+        int g = (ptr + n) % groups;
+        if (g < NUM_CLS) {
+          if (!group_pending(grant_delta_[u], vidx(j * K, g), NUM_CLS)) continue;
+          send_group(grant_delta_[u], vidx(j * K, g), NUM_CLS, 0, g, u, j, x, &crd_lane_);
+        } else {
+          if (!group_pending(park_delta_[u], j * K, 1)) continue;
+          send_group(park_delta_[u], j * K, 1, 1, 0, u, j, x, &crd_lane_);
+        }
+        ptr = (g + 1) % groups;
+        sent = true;
+      }
+      if (!sent) return;
     }
   }
 
@@ -791,6 +990,7 @@ class Fabric {
       m.value = *delta;
       *delta = 0;
       lane->push_back(m);
+      stamp_lag(lane, m);
       ptr = (idx + 1) % slots;
       return;
     }
@@ -817,15 +1017,18 @@ const char* rank_name(Rank r) {
 }
 
 void print_header() {
-  std::printf("%-10s %-11s %-13s %8s %7s %8s %7s %8s %8s %7s\n", "pattern", "IM sched", "ranking",
-              "deliv/off", "drops", "meandly", "maxdly", "OQ dly", "VOMQ", "voids");
+  std::printf("%-10s %-11s %-13s %8s %7s %8s %7s %8s %8s %7s %13s %13s\n", "pattern", "IM sched",
+              "ranking", "deliv/off", "drops", "meandly", "maxdly", "OQ dly", "VOMQ", "voids",
+              "req lag", "crd lag");
 }
 
 void print_row(const Result& r, const Options& o) {
-  std::printf("%-10s %-11s %-13s %8.4f %7lld %8.1f %7lld %8.1f %8.3f %7.4f\n", r.name.c_str(),
-              sched_name(o.sched), rank_name(o.rank), r.ratio, static_cast<long long>(r.drops),
-              r.mean_delay, static_cast<long long>(r.max_delay), r.oq_mean_delay, r.mean_vomq,
-              r.void_rate);
+  std::printf("%-10s %-11s %-13s %8.4f %7lld %8.1f %7lld %8.1f %8.3f %7.4f %7.1f/%-5lld %7.1f/%-5lld\n",
+              r.name.c_str(), sched_name(o.sched), rank_name(o.rank), r.ratio,
+              static_cast<long long>(r.drops), r.mean_delay, static_cast<long long>(r.max_delay),
+              r.oq_mean_delay, r.mean_vomq, r.void_rate, r.req_lag_mean,
+              static_cast<long long>(r.req_lag_max), r.crd_lag_mean,
+              static_cast<long long>(r.crd_lag_max));
   std::fflush(stdout);
 }
 
@@ -864,18 +1067,19 @@ void print_diag(const Result& r) {
   double ss = d.samples ? static_cast<double>(d.samples) : 1.0;
   std::printf(
       "  %-10s grant %.4f (q>0 %.4f, mean q %.2f) | no grant: empty %.4f, no credit %.4f, held "
-      "%.4f, in flight %.4f, 2nd-flow rule %.4f, VOMQ full %.4f | fallback %.4f | per port: "
-      "backlog %.1f, credited %.1f | per output: outstanding %.1f\n",
+      "%.4f, in flight %.4f, 2nd-flow rule %.4f, VOMQ full %.4f | fallback %.4f, depth %.4f | per "
+      "port: backlog %.1f, credited %.1f | per output: outstanding %.1f\n",
       r.name.c_str(), d.granted / ps, d.granted_q / ps,
       d.granted ? static_cast<double>(d.q_sum) / d.granted : 0.0, d.idle_empty / ps,
       d.idle_uncredited / ps, d.idle_held / ps, d.idle_inflight / ps, d.idle_rule / ps,
-      d.idle_full / ps, d.fallback / ps, d.backlog_sum / ss, d.credited_sum / ss, d.outstanding_sum / ss);
+      d.idle_full / ps, d.fallback / ps, d.depth_fill / ps, d.backlog_sum / ss, d.credited_sum / ss, d.outstanding_sum / ss);
 }
 
 const char* kUsage =
     "usage: perf_model [--all] [--ports=16|64] [--classes=1|4] [--harness] [--sched=NAME]\n"
     "                  [--rank=NAME] [--pattern=NAME] [--no-isolation] [--diag]\n"
-    "                  [--fallback-q=N] [--fallback-flows=N] [--fallback-single]\n";
+    "                  [--fallback-q=N] [--fallback-flows=N] [--fallback-single]\n"
+    "                  [--plane=counter|vector] [--resync=N] [--hold-depth=N] [--depth-rank]\n";
 
 }  // namespace
 
@@ -889,6 +1093,10 @@ int main(int argc, char** argv) {
   int fallback_q = 1;
   bool fallback_single = false;
   int fallback_flows = 3;
+  int plane = 0;
+  int resync = 8;
+  int hold_depth = 0;
+  bool depth_fill = true;
   bool diag = false;
   bool isolation = true;
   Sched only_sched = Sched::FRAME;
@@ -923,6 +1131,20 @@ int main(int argc, char** argv) {
       fallback_q = std::atoi(argv[a] + 13);
     } else if (!std::strncmp(argv[a], "--fallback-flows=", 17)) {
       fallback_flows = std::atoi(argv[a] + 17);
+    } else if (!std::strcmp(argv[a], "--plane=counter")) {
+      plane = 0;
+    } else if (!std::strcmp(argv[a], "--plane=vector")) {
+      plane = 1;
+    } else if (!std::strncmp(argv[a], "--resync=", 9)) {
+      resync = std::atoi(argv[a] + 9);
+    } else if (!std::strncmp(argv[a], "--hold-depth=", 13)) {
+      hold_depth = std::atoi(argv[a] + 13);
+      if (hold_depth < 0 || hold_depth > MAX_DEPTH_STEP) {
+        std::fprintf(stderr, "%s", kUsage);
+        return 2;
+      }
+    } else if (!std::strcmp(argv[a], "--depth-rank")) {
+      depth_fill = false;
     } else if (!std::strcmp(argv[a], "--fallback-single")) {
       fallback_single = true;
     } else if (!std::strcmp(argv[a], "--no-isolation")) {
@@ -961,6 +1183,10 @@ int main(int argc, char** argv) {
     o.fallback_q = fallback_q;
     o.fallback_single = fallback_single;
     o.fallback_flows = fallback_flows;
+    o.plane = plane;
+    o.resync = resync;
+    o.hold_depth = hold_depth;
+    o.depth_fill = depth_fill;
     for (const std::string& p : patterns) jobs.push_back({o, p, true, Result(), 0});
     if (!isolation) continue;
     jobs.push_back({o, "isolation", true, Result(), 0});
@@ -969,6 +1195,7 @@ int main(int argc, char** argv) {
 
   std::printf("perf: slot-level model, n = k = m = %d, %d class%s, load 0.98, %d slots after %d warm-up\n", K,
               classes, classes == 1 ? "" : "es", Options().measure, Options().warmup);
+  std::printf("perf: %s plane, hold depth %d\n", plane == 1 ? "vector" : "one-counter", hold_depth);
   std::printf("perf: %zu runs on two threads\n", jobs.size());
   std::fflush(stdout);
 
