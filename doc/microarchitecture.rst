@@ -556,8 +556,9 @@ the counters, taken in one cycle. A change written in that cycle is in the
 snapshot.
 
 Word 1 of a meeting is absolute in every ``resync_interval``-th frame (0
-acts as 1, and an interval of 1 makes word 1 absolute in every frame). A
-frame counter in ``msf_clos_core`` marks these frames for the whole fabric.
+acts as 1, and an interval of 1 makes word 1 absolute in every frame). Each
+sender counts frames itself from reset, because the receiver needs no
+notice of the cadence.
 The absolute field carries the next (group, half) in a fixed rotation per
 (port, OM), 20 entries at the port and 10 at the OM, whether or not those
 counters are pending. It sets their values last sent to the values carried,
@@ -587,10 +588,12 @@ than 15 is still pending. Each round-robin pointer (one per kind and
 (port, OM) pair) moves past the group it sends. A field with no pending
 group is group 0 with zero deltas.
 
-A ``RET`` group is not sent while the ``IUSE`` group of the same OM still
-has a pending change after the fields before it. ``IUSE`` goes first, and
-the receiver applies field A before field B and word 0 before word 1, so a
-return never reaches the OM ahead of the idle use that it rests on.
+``IUSE`` goes first in every field, so a ``RET`` group is never sent
+while the ``IUSE`` group of the same OM has a pending change. The receiver
+applies field A before field B and word 0 before word 1, so an increment of
+returned never reaches the OM ahead of the idle use that it rests on. An
+absolute value of returned can, but the ``RET`` bound below does not read
+idle used, so that order no longer matters for the bound.
 
 Receiving
 ~~~~~~~~~
