@@ -65,7 +65,7 @@ Counter tables
 The counters of a source s' = i n + s live in the table of lane s, so the n
 request messages of one slot, which come from the n ports of one IM, and the
 n credit messages of one slot, which go to the n ports of one IM, each touch
-a different table. Each lane has one ``msf_ram_1r1w`` of 5 k n words of 60
+a different table. Each lane has one ``msf_ram_1r1w`` of 5 k n words of 48
 bits (320 words for ``CFG_64``).
 
 .. list-table:: Table words of lane s
@@ -76,24 +76,16 @@ bits (320 words for ``CFG_64``).
      - Fields (12 bits each)
    * - counter word
      - (IM i, output d, class c)
-     - requested copy, allowance, returned copy, granted value last sent,
-       returned on idle credits
+     - requested copy, allowance, returned copy, granted value last sent
    * - idle word
      - (IM i, output d)
      - parked, idle used copy, idle returned copy, parked value last sent
-       (the fifth field stays zero)
 
 Each table is accessed once per cycle. Phase 1 reads the word of the
 request message taken in phase 0, and phase 0 reads the word of the credit
 message of the next slot. Every word is written back one cycle after its
 read, and a read that meets that write takes the written word, so the two
 accesses of a slot can hit the same word.
-
-Beside the table each lane keeps an open-use count U per (IM i, output d)
-in a second ``msf_ram_1r1w`` of k n words of 8 bits. U counts the idle
-credits that the source has used and that may still come back through a
-returned counter. It is read in phase 1 with a returned or idle used
-message and written in phase 0, so it needs no bypass.
 
 Granted credits are not counted in the table directly. The table holds the
 allowance A, the number of requests handed to the output so far, and the
@@ -132,10 +124,10 @@ slot later.
    * - returned
      - copy + v, outstanding - v
      - copy = v, outstanding - (v - copy)
-     - change above granted - returned copy + returned on idle credits + U
+     - change above the output's outstanding count
    * - idle used
-     - copy + v, U + change
-     - copy = v, U + change
+     - copy + v
+     - copy = v
      - change above parked - used - returned
    * - idle returned
      - copy + v, outstanding - change
@@ -144,12 +136,15 @@ slot later.
 
 A port returns the credit of a cell that it drops through the returned
 counter of the cell's class, even when the cell rode an idle credit, which
-was never granted. The part of a returned change above granted less the
-class's own returns is therefore taken from U. It is added to the
-word's returned-on-idle field and subtracted from U, so later returns of the
-class are again judged against its grants. U saturates at
-``CFG.credit_cap_max``, since no more credits of one output can be
-outstanding.
+was never granted. A returned change is therefore bounded by the output's
+outstanding count (``outstanding_i``, the registered count of
+``msf_credit_out``), not by the grants of its class. That count never
+exceeds the cap, so the bound does not wrap, and it does not read idle
+used, so a return that arrives ahead of its idle use is applied. Every
+legal return is part of the outstanding count, so none is discarded. The
+bound is loose: the returns of several lanes in one slot are each checked
+alone, and a faulty port can return credits that other sources hold. The
+outstanding count then saturates at zero instead of wrapping.
 
 Discarded changes are counted as plane errors in the same slot count as the
 code errors of their message.
@@ -247,8 +242,16 @@ credit issued and checks, independently of the design:
   change, must bring the output's outstanding count back to the idle
   credits held, with no plane error; the same case fails with the former
   limit of granted less returned,
-* a returned change with neither a grant nor an idle use behind it must be
+* return race: an idle-credited cell dropped in the slot in which it took
+  the idle credit, with the returned change sent ahead of the idle used
+  change, must settle with no plane error (the return race counterexample
+  of the plane model),
+* a returned change one above the output's outstanding count must be
   counted as a plane error and leave the outstanding count unchanged,
+* bound wrap: with no idle credits, one flow of 4,095 cells, then a 4,096th
+  cell whose credit is returned when it is credited, with no grant after
+  it, must settle with no plane error and the outstanding count back at
+  zero (the bound wrap counterexample of the plane model),
 * 4,000 slots of random traffic at about 0.88 cells per slot per output with
   2 percent of request messages corrupted by one or two bits, 1 percent of
   credit messages lost at the port, random returns of held credits, idle
@@ -274,15 +277,10 @@ Known limits
   one OM is visited for a given counter less often, and a heavy flow among
   many light ones from the same source can then wait for its top-up. No test
   measures this case.
-* U is an upper bound, not an exact count. An idle-credited cell that
-  arrives normally stays in U, so a port that reports too many returns is
-  believed up to U (at most ``CFG.credit_cap_max``) and the output can then
-  issue more credits than the buffer holds.
-* A returned change that arrives before the idle used change of the same
-  cell is discarded as a plane error. The next absolute value of the
-  returned counter repairs it. The port sends the two changes in its own
-  round-robin order, so this happens when a cell is dropped soon after it
-  took an idle credit. No test covers this order.
+* The returned bound is the output's outstanding count, so a port that
+  reports too many returns is believed up to that count, and the output can
+  then issue credits that other sources still hold, beyond what the buffer
+  holds.
 * The counter tables have no SECDED. The copies of the ports' counters are
   repaired by absolute messages, but an error in the allowance or the last
   sent values is not.

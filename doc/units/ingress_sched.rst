@@ -361,7 +361,10 @@ The message of slot X goes to OM (i + X) mod k. The counter is chosen in
 phase 1 of slot X - 2, read in phase 0 of slot X - 1 and encoded in phase 1
 of slot X - 1. The 10 n counters of each OM (requested and returned per
 output and class, idle used and idle returned per output) each have a
-pending bit, and one ``msf_rr_arb`` per OM picks among them. An increment
+pending bit, and one ``msf_rr_arb`` per OM picks among them. A pending
+idle used counter of the OM goes first, lowest output first, and the
+arbiter does not advance in that slot, so a returned change never leaves
+ahead of an idle use that was pending when it was chosen. An increment
 carries the counter less its last sent value. Every ``resync_interval``-th
 lane slot of an OM (0 acts as 1) sends the absolute value of the next
 counter in a fixed cycle over all 10 n counters instead, whether or not it
@@ -493,23 +496,23 @@ The figures below were measured by ``make unit-ingress_sched`` (seed 1).
      - Plane errors (model)
      - Other
    * - random
-     - 3,073
+     - 3,022
      - 63 (63)
-     - 61
-     - 97 (97)
-     - 142 holds across the wrap, 31 idle credit uses
+     - 62
+     - 94 (94)
+     - 145 holds across the wrap, 36 idle credit uses
    * - hot
-     - 1,644
+     - 1,610
      - 0 (0)
      - 0
-     - 5 (5)
-     - 22 slots with enqueue, pick and credit message on one VOQ, 54
+     - 6 (6)
+     - 21 slots with enqueue, pick and credit message on one VOQ, 44
        with enqueue, pick and request message on one VOQ
    * - reset
-     - 1,198
-     - 2 (2)
+     - 1,184
+     - 0 (0)
      - 0
-     - 10 (10)
+     - 8 (8)
      -
    * - idle
      - 1
@@ -534,17 +537,17 @@ The figures below were measured by ``make unit-ingress_sched`` (seed 1).
      - 0 (0)
      - 0
      - 0 (0)
-     - credits seen returned at the far end 1,211 slots after they were
+     - credits seen returned at the far end 1,203 slots after they were
        all granted
    * - hold timing
      - 3 per trial
      - 0 (0)
      - 0
      - 0 (0)
-     - returns seen 1,099 to 1,283 slots after the first credit
+     - returns seen 1,035 to 1,227 slots after the first credit
 
-Of the 63 voids in the random case, 61 replace cells with a bad status and
-2 follow grants for pairs that had no launchable VOQ at the pick.
+Of the 63 voids in the random case, 62 replace cells with a bad status and
+1 follows a grant for a pair that had no launchable VOQ at the pick.
 
 Note that in ``CFG_64`` the credit message and the request message of one
 slot always belong to different OMs (the lanes are ``LANE_LAT`` OMs apart),

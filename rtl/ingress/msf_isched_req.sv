@@ -61,6 +61,8 @@ module msf_isched_req
   logic      [CFG.k-1:0]           om_vld;
   logic      [CFG.k-1:0]           om_adv;
   logic      [CFG.k-1:0][  NC-1:0] unused_gnt;
+  logic      [CFG.k-1:0]           iuse_any;
+  logic      [CFG.k-1:0][ D_W-1:0] iuse_first;
 
   logic      [CFG.k-1:0][     7:0] resync_cnt_q;
   logic      [CFG.k-1:0][CI_W-1:0] abs_ptr_q;
@@ -127,13 +129,35 @@ module msf_isched_req
         .vld_o (om_vld[j])
     );
 
-    assign om_adv[j] = ph && !init_i && !sel_abs && sel_om == K_W'(j);
+    // Find the first pending idle use of the OM
+    always_comb begin
+      iuse_any[j]   = 1'b0;
+      iuse_first[j] = '0;
+      for (int d = N - 1; d >= 0; d--) begin
+        if (pend_iuse_q[j*N+d]) begin
+          iuse_any[j]   = 1'b1;
+          iuse_first[j] = D_W'(d);
+        end
+      end
+    end
+
+    assign om_adv[j] = ph && !init_i && !sel_abs && !iuse_any[j] && sel_om == K_W'(j);
   end
 
   // Select the counter in phase 1, two slots ahead of its lane slot
+  // A pending idle use goes before any other counter of its OM, so that a
+  // return never reaches the OM ahead of the idle use it rests on.
   assign sel_om  = K_W'(tb_i.slot) + im_idx + K_W'(MSG_OFS);
   assign sel_abs = resync_cnt_q[sel_om] == '0;
-  assign sel_idx = sel_abs ? abs_ptr_q[sel_om] : om_idx[sel_om];
+  always_comb begin
+    if (sel_abs) begin
+      sel_idx = abs_ptr_q[sel_om];
+    end else if (iuse_any[sel_om]) begin
+      sel_idx = CI_W'(8 * N + 32'(iuse_first[sel_om]));
+    end else begin
+      sel_idx = om_idx[sel_om];
+    end
+  end
   assign sel_vld = sel_abs || om_vld[sel_om];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,6 +355,12 @@ module msf_isched_req
   a_read_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni) msg_re_o |-> !tb_i.ph)
   else $error("msf_isched_req: counter read outside phase 0");
+
+  a_iuse_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ph && !init_i && !sel_abs && iuse_any[sel_om] |-> 32'(sel_idx) >= 8 * N
+                                                       && 32'(sel_idx) < 9 * N)
+  else $error("msf_isched_req: counter picked ahead of a pending idle use");
 
   a_idle_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !req_o.b.vld |-> req_o == '0)

@@ -32,6 +32,7 @@ module msf_credit_lane
     input  logic     [    N-1:0]                                          park_vld_i,
     input  logic     [    N-1:0][   SRC_W-1:0]                            park_src_i,
     input  logic     [    N-1:0]                                          starved_i,
+    input  logic     [    N-1:0][         8:0]                            outstanding_i,
     output logic     [      1:0]                                          up_vld_o,
     output logic     [      1:0][   SUB_W-1:0]                            up_out_o,
     output logic     [      1:0][   CLS_W-1:0]                            up_cls_o,
@@ -61,16 +62,14 @@ module msf_credit_lane
   localparam logic [CtrIdxW-1:0] LastCtr = CtrIdxW'(NumCtrs - 1);
 
   // Word of one (source, output, class): request copy, allowance handed to
-  // the output, return copy, granted value last sent and the part of the
-  // return copy that came back on idle credits. An idle word of one
+  // the output, return copy and granted value last sent. An idle word of one
   // (source, output) holds parked, used copy, returned copy and parked value
-  // last sent in the same places and leaves the last field clear.
+  // last sent in the same places.
   typedef struct packed {
     logic [CTR_W-1:0] req;
     logic [CTR_W-1:0] allow;
     logic [CTR_W-1:0] ret;
     logic [CTR_W-1:0] sent;
-    logic [CTR_W-1:0] ret_idle;
   } ctr_word_t;
 
   typedef struct packed {
@@ -81,11 +80,6 @@ module msf_credit_lane
   } idle_word_t;
 
   localparam int unsigned WordW = $bits(ctr_word_t);
-  localparam int unsigned IdleW = $bits(idle_word_t);
-  localparam int unsigned IdleWords = K * N;
-  localparam int unsigned IdleAddrW = $clog2(IdleWords);
-  localparam int unsigned OpenW = $clog2(CFG.credit_cap_max + 1);
-  localparam logic [OpenW-1:0] OpenMax = OpenW'(CFG.credit_cap_max);
 
   typedef struct packed {
     logic             vld;
@@ -122,15 +116,6 @@ module msf_credit_lane
   logic                                          req_we;
   logic      [           AddrW-1:0]              req_waddr_q;
   logic      [           WordW-1:0]              req_wdata;
-  logic                                          open_re;
-  logic      [       IdleAddrW-1:0]              open_raddr;
-  logic      [           OpenW-1:0]              open_rdata;
-  logic                                          open_we;
-  logic      [       IdleAddrW-1:0]              open_waddr;
-  logic      [           OpenW-1:0]              open_wdata;
-  logic                                          req_open_we;
-  logic      [       IdleAddrW-1:0]              req_open_addr_q;
-  logic      [           OpenW-1:0]              req_open_wdata;
   logic                                          req_err;
 
   logic      [             K_W-1:0]              crd_im;
@@ -138,7 +123,7 @@ module msf_credit_lane
   logic      [               K-1:0][CtrIdxW-1:0] abs_ptr_q;
   logic      [               K-1:0][CtrIdxW-1:0] rr_ptr_q;
   logic      [               K-1:0][NumCtrs-1:0] dirty_q;
-  logic      [         NumCtrs-1:0]              dirty_set       [K];
+  logic      [         NumCtrs-1:0]              dirty_set      [K];
   logic      [               K-1:0][NumCtrs-1:0] dirty_next;
   logic      [         NumCtrs-1:0]              port_dirty;
   logic      [         CtrIdxW-1:0]              rr_pick;
@@ -175,10 +160,6 @@ module msf_credit_lane
   function automatic logic [AddrW-1:0] idle_addr(input logic [MOD_W-1:0] im,
                                                  input logic [SUB_W-1:0] out);
     return AddrW'(IdleBase + 32'(im) * N + 32'(out));
-  endfunction
-
-  function automatic logic [WordW-1:0] idle_raw(input idle_word_t idle);
-    return {idle, (WordW - IdleW)'(0)};
   endfunction
 
   function automatic logic [BUDGET_W-1:0] top_up(input logic [CTR_W-1:0] req,
@@ -269,55 +250,20 @@ module msf_credit_lane
 
   assign word = byp_q ? byp_word_q : ram_rdata;
 
-  // Count idle uses that may still come back on a returned counter
-  // The count sits beside the table because a returned message reads the
-  // word of its class, not the idle word. Reads are in phase 1 and writes in
-  // phase 0 only, so a read never meets a write.
-  assign open_re = tb_i.ph && !busy_q && msg_vld_i && (msg_ctr_i == RCTR_RET
-                                                       || msg_ctr_i == RCTR_IUSE);
-  assign open_raddr = IdleAddrW'(32'(msg_im_i) * N + 32'(msg_out_i));
-
-  always_comb begin
-    if (busy_q) begin
-      open_we    = 32'(init_addr_q) < IdleWords;
-      open_waddr = IdleAddrW'(init_addr_q);
-      open_wdata = '0;
-    end else begin
-      open_we    = req_open_we;
-      open_waddr = req_open_addr_q;
-      open_wdata = req_open_wdata;
-    end
-  end
-
-  msf_ram_1r1w #(
-      .WIDTH(OpenW),
-      .DEPTH(IdleWords)
-  ) u_open (
-      .clk_i  (clk_i),
-      .re_i   (open_re),
-      .raddr_i(open_raddr),
-      .rdata_o(open_rdata),
-      .we_i   (open_we),
-      .waddr_i(open_waddr),
-      .wdata_i(open_wdata)
-  );
-
   // Take the request message into the execute stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_op_q        <= '0;
-      req_waddr_q     <= '0;
-      req_open_addr_q <= '0;
+      req_op_q    <= '0;
+      req_waddr_q <= '0;
     end else if (tb_i.ph) begin
       req_op_q.vld <= !busy_q && msg_vld_i;
       req_op_q.abs <= msg_abs_i;
       req_op_q.ctr <= msg_ctr_i;
-      req_op_q.im <= msg_im_i;
+      req_op_q.im  <= msg_im_i;
       req_op_q.out <= msg_out_i;
       req_op_q.cls <= msg_cls_i;
       req_op_q.val <= msg_val_i;
-      req_waddr_q <= req_addr;
-      req_open_addr_q <= open_raddr;
+      req_waddr_q  <= req_addr;
     end else begin
       req_op_q.vld <= 1'b0;
     end
@@ -328,37 +274,24 @@ module msf_credit_lane
     ctr_word_t                 cw;
     idle_word_t                iw;
     logic       [BUDGET_W-1:0] budget;
-    logic       [   CTR_W-1:0] granted;
-    logic       [   CTR_W-1:0] room;
-    logic       [   CTR_W-1:0] excess;
-    logic                      over;
-    logic       [     OpenW:0] open_sum;
     logic       [   CTR_W-1:0] change;
     logic       [   CTR_W-1:0] holding;
     logic       [   CTR_W-1:0] parked;
     logic       [BUDGET_W-1:0] delta;
 
-    cw             = word;
-    iw             = word[WordW-1-:IdleW];
-    budget         = budget_i[req_op_q.im][req_op_q.out][req_op_q.cls];
-    granted        = cw.allow - CTR_W'(budget);
-    parked         = iw.park + CTR_W'(park_pend_i[req_op_q.im][N_W'(req_op_q.out)]);
-    holding        = parked - iw.used - iw.back;
-    change         = '0;
-    delta          = '0;
-    req_err        = 1'b0;
-    room           = '0;
-    excess         = '0;
-    over           = 1'b0;
-    open_sum       = '0;
+    cw          = word;
+    iw          = word;
+    budget      = budget_i[req_op_q.im][req_op_q.out][req_op_q.cls];
+    parked      = iw.park + CTR_W'(park_pend_i[req_op_q.im][N_W'(req_op_q.out)]);
+    holding     = parked - iw.used - iw.back;
+    change      = '0;
+    delta       = '0;
+    req_err     = 1'b0;
 
-    req_open_we    = 1'b0;
-    req_open_wdata = open_rdata;
-
-    idle_vld_o     = 1'b0;
-    idle_out_o     = req_op_q.out;
-    idle_im_o      = req_op_q.im;
-    idle_hold_o    = 1'b0;
+    idle_vld_o  = 1'b0;
+    idle_out_o  = req_op_q.out;
+    idle_im_o   = req_op_q.im;
+    idle_hold_o = 1'b0;
 
     unique case (req_op_q.ctr)
       RCTR_REQ: begin
@@ -373,28 +306,16 @@ module msf_credit_lane
         req_wdata = cw;
       end
       RCTR_RET: begin
-        // Take a change beyond the class's own grants from the idle uses
+        // Bound a return by the output's outstanding count, which never wraps
         change = req_op_q.abs ? req_op_q.val - cw.ret : req_op_q.val;
-        room = granted - cw.ret + cw.ret_idle;
-        excess = change - room;
-        over = change > room;
-        req_err = over && excess > CTR_W'(open_rdata);
+        req_err = change > CTR_W'(outstanding_i[req_op_q.out]);
         cw.ret = cw.ret + change;
-        if (over) begin
-          cw.ret_idle    = cw.ret_idle + excess;
-          req_open_we    = 1'b1;
-          req_open_wdata = open_rdata - OpenW'(excess);
-        end
         req_wdata = cw;
       end
       RCTR_IUSE, RCTR_IRET: begin
         if (req_op_q.ctr == RCTR_IUSE) begin
-          change = req_op_q.abs ? req_op_q.val - iw.used : req_op_q.val;
+          change  = req_op_q.abs ? req_op_q.val - iw.used : req_op_q.val;
           iw.used = iw.used + change;
-          open_sum = (OpenW + 1)'(open_rdata) + (OpenW + 1)'(change);
-          req_open_we = 1'b1;
-          req_open_wdata = (change > CTR_W'(OpenMax) || open_sum > (OpenW + 1)'(OpenMax)) ? OpenMax
-                         : open_sum[OpenW-1:0];
         end else begin
           change  = req_op_q.abs ? req_op_q.val - iw.back : req_op_q.val;
           iw.back = iw.back + change;
@@ -403,7 +324,7 @@ module msf_credit_lane
         iw.park     = parked;
         idle_vld_o  = req_op_q.vld && !req_err;
         idle_hold_o = holding != change;
-        req_wdata   = idle_raw(iw);
+        req_wdata   = iw;
       end
       default: begin
         req_wdata = cw;
@@ -411,7 +332,6 @@ module msf_credit_lane
     endcase
 
     req_we = req_op_q.vld && !req_err;
-    req_open_we = req_open_we && req_we;
 
     up_req_delta_d = delta;
     ret_amount_d = change;
@@ -531,7 +451,7 @@ module msf_credit_lane
     logic       [   CTR_W-1:0] last_sent;
 
     cw = word;
-    iw = word[WordW-1-:IdleW];
+    iw = word;
     out = '0;
     cls = '0;
     up_crd_delta = '0;
@@ -555,7 +475,7 @@ module msf_credit_lane
       value     = iw.park + CTR_W'(park_pend_i[crd_op_q.im][N_W'(out)]);
       last_sent = iw.sent;
       iw.sent   = value;
-      crd_wdata = idle_raw(iw);
+      crd_wdata = iw;
     end
 
     crd_we           = crd_op_q.vld;

@@ -206,6 +206,7 @@ module msf_credit_sched
         .park_vld_i       (park_vld),
         .park_src_i       (park_src),
         .starved_i        (starved),
+        .outstanding_i    (outstanding),
         .up_vld_o         (lane_up_vld[s]),
         .up_out_o         (lane_up_out[s]),
         .up_cls_o         (lane_up_cls[s]),

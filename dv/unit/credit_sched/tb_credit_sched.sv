@@ -712,7 +712,7 @@ module tb_credit_sched;
     end
   endtask
 
-  // A return with neither a grant nor an idle use behind it is discarded and counted
+  // A return above the output's outstanding count is discarded and counted
   task automatic over_return(input int unsigned d, input int unsigned c);
     int unsigned p;
     int unsigned errs_before;
@@ -724,7 +724,7 @@ module tb_credit_sched;
     if (p == P) $fatal(1, "over-return: no port without grants and idle uses");
     errs_before = err_seen;
     out_before  = u_dut.outstanding[d];
-    ret_ctr[p][d][c]++;
+    ret_ctr[p][d][c] += CTR_W'(out_before + 1);
     run_slots(40);
     if (err_seen == errs_before) $fatal(1, "over-return: not counted as a plane error");
     if (u_dut.outstanding[d] != out_before) begin
@@ -736,6 +736,59 @@ module tb_credit_sched;
     // The port keeps resending the bad counter, so start afresh
     do_reset();
     err_sent += err_seen - errs_before;
+  endtask
+
+  // A cell takes an idle credit and is dropped in the same slot, and the
+  // port sends the returned change ahead of the idle use
+  task automatic return_race(input int unsigned d, input int unsigned c);
+    int unsigned p;
+    int unsigned errs_before;
+    p = P;
+    for (int q = num_ports - 1; q >= 0; q--) if (holding(q, d) != 0) p = q;
+    if (p == P) $fatal(1, "return race: no port holds an idle credit for output %0d", d);
+    errs_before = err_seen;
+    iuse_ctr[p][d]++;
+    ret_ctr[p][d][c]++;
+    model_out[d]--;
+    rr_ptr[p] = 0;
+    $display("tb_credit_sched: port %0d returns an idle-credited cell for output %0d ahead of its idle use",
+             p, d);
+    settle("return race", 400);
+    if (err_seen != errs_before) begin
+      $fatal(1, "return race: %0d plane errors for a legal return", err_seen - errs_before);
+    end
+  endtask
+
+  // One flow passes 4,096 granted credits, then its last credited cell is
+  // dropped and its credit returned with no grant to follow
+  task automatic bound_wrap(input int unsigned p, input int unsigned d, input int unsigned c);
+    int unsigned errs_before;
+    int unsigned waited;
+    flow_src   = p;
+    flow_out   = d;
+    flow_cls   = c;
+    flow_cells = 4095;
+    run_slots(4200);
+    settle("4,095-cell flow", 300);
+    new_cell(p, d, c);
+    waited = 0;
+    while (ready_cells[p][d][c] == 0) begin
+      run_slot();
+      waited++;
+      if (waited > 200) $fatal(1, "bound wrap: the last cell got no credit");
+    end
+    if (issued_grant[p][d][c] != 4096) begin
+      $fatal(1, "bound wrap: %0d credits issued, want 4096", issued_grant[p][d][c]);
+    end
+    errs_before = err_seen;
+    ready_cells[p][d][c]--;
+    ret_ctr[p][d][c]++;
+    model_out[d]--;
+    $display("tb_credit_sched: port %0d returns credit 4,096 of output %0d class %0d", p, d, c);
+    settle("bound wrap", 400);
+    if (err_seen != errs_before) begin
+      $fatal(1, "bound wrap: %0d plane errors for a legal return", err_seen - errs_before);
+    end
   endtask
 
   int unsigned srcs[NUM_CLS][$];
@@ -772,7 +825,14 @@ module tb_credit_sched;
 
     // An idle-credited cell dropped at its port returns the credit on its class
     drop_idle_cell(1, 2);
+    return_race(4, 1);
     over_return(5, 3);
+
+    // Returned bound across the 12-bit wrap, without idle credits
+    cfg.idle_limit = 7'd0;
+    do_reset();
+    bound_wrap(9, 6, 1);
+    cfg.idle_limit = 7'd64;
 
     // Idle limit below half the cap
     cfg.idle_limit = 7'd5;
