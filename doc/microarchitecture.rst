@@ -648,8 +648,10 @@ is the output's outstanding count, which the cap keeps at 128 or below, so
 it never wraps. Every cumulative sum of the former bound wrapped after
 4,096 cells of one source and output. It does not read ``IUSE``, so a
 return can no longer be discarded for an idle use that is still on its
-way. The bound is loose by design. A faulty port can return at most the
-output's outstanding credits, and the cap is then still never exceeded.
+way. The bound is loose. A faulty port can return credits that other sources
+hold, up to the output's outstanding count, and the output can then issue
+beyond its cap. The former bound had the same exposure through its count
+of open idle uses.
 
 A lost or corrupted word only delays traffic, because each counter's next
 absolute value carries every change sent before it, and words on one lane
