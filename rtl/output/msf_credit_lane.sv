@@ -119,6 +119,7 @@ module msf_credit_lane
   logic                                          req_err;
 
   logic      [             K_W-1:0]              crd_im;
+  logic      [             K_W-1:0]              crd_im_q;
   logic      [               K-1:0][        7:0] count_q;
   logic      [               K-1:0][CtrIdxW-1:0] abs_ptr_q;
   logic      [               K-1:0][CtrIdxW-1:0] rr_ptr_q;
@@ -373,7 +374,17 @@ module msf_credit_lane
   // Choose the credit message of the next slot in phase 0
   // Every resync_interval-th visit to a port carries the absolute value of
   // the next counter in turn, whether or not anything changed.
-  assign crd_im = om_idx_i[K_W-1:0] - tb_i.slot[K_W-1:0] - 1'b1;
+  // Register the port's IM in phase 1 for phase 0 of the next slot, so that
+  // the pick does not start from the time base
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crd_im_q <= '0;
+    end else if (tb_i.ph) begin
+      crd_im_q <= om_idx_i[K_W-1:0] - tb_i.slot[K_W-1:0] - K_W'(2);
+    end
+  end
+
+  assign crd_im = crd_im_q;
   assign port_dirty = dirty_q[crd_im];
 
   always_comb begin
@@ -581,6 +592,11 @@ module msf_credit_lane
   a_crd_phase :
   assert property (@(posedge clk_i) disable iff (!rst_ni) crd_op_q.vld |-> tb_i.ph)
   else $error("msf_credit_lane: credit message executes in phase 0");
+
+  a_crd_im :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !busy_q && !tb_i.ph |-> crd_im == om_idx_i[K_W-1:0] - tb_i.slot[K_W-1:0] - 1'b1)
+  else $error("msf_credit_lane: credit pick for the wrong IM");
 `endif
 
 endmodule
