@@ -206,3 +206,118 @@ Second reading of the plan
        starved, so a quiet fabric keeps its idle credits.
      - ``make latency`` (after a quiet period longer than
        ``IDLE_RET_TIME``)
+
+Revised plane, hold-down and schedule
+-------------------------------------
+
+The vector plane, the refined hold and the rotation (s + t + (f xor i)) of
+the microarchitecture were reviewed before their RTL was built. The rows
+name the test that must cover each case. A test marked *planned* does not
+exist yet, and the known-issues list carries it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The allocator text still read the central point as (s + T + f) mod m
+       while the cell path uses (s + T + (f xor i)) mod m. For i other than 0
+       the allocator then counts the wrong VOMQ, a flow is released on a key
+       that is too early, and its next cell leaves seven slots before its
+       predecessor.
+     - critical
+     - The allocator reads ``im_to_cim(i, s, T)``, so the row of each slice
+       depends on its IM. The RTL still uses (s + t + f) in every unit,
+       which is consistent.
+     - pipeline model at k = 2 with the xor rotation and the assertion that
+       the allocator's q equals the bank's occupancy under traffic from every
+       IM (*planned*)
+   * - P2
+     - A credit word lost just before a port restart leaves a credit that
+       the port never returns, and the OM keeps it outstanding after
+       ``CLEAR``, so every restart can take one credit from the cap.
+     - critical
+     - The OM keeps an open count per (source, output) and subtracts the
+       restarting port's residue from the outstanding counts once the
+       port's queued cells have left.
+     - per-port reset under traffic with the last credit word before
+       ``STOP`` corrupted (*planned*, per-port reset is not built)
+   * - P3
+     - The epoch check discarded the ``CLEAR`` word itself, because it
+       carries the new epoch, so the handshake could never finish.
+     - critical
+     - A good ``CLEAR`` word with the complement of the OM's epoch is
+       accepted and its epoch adopted.
+     - plane model of the restart handshake and per-port reset test
+       (*planned*)
+   * - P4
+     - A credit-hold return that expires between a pick and its launch
+       could return the picked cell's credit too, and the cell's departure
+       then lowers the outstanding count a second time.
+     - critical
+     - The credited count falls at the pick, so a return takes only
+       credited cells not yet picked, and a grant change that meets a return
+       on one VOQ is added after it. The RTL already lowers the credited
+       count at the pick.
+     - a directed case with the hold expiring in each slot between pick and
+       launch (*planned*); the hold cases of ``make unit-ingress_sched`` do
+       not place the expiry there
+   * - P5
+     - A faulty port could return credits held by other sources, bounded
+       only by the output's outstanding count, and push the output past its
+       cap, so that the OM buffer could overflow. The text claimed the cap
+       still held.
+     - major
+     - ``RET`` and ``IRET`` changes of one word are bounded together by the
+       source's own open count. The RTL bounds them by the outstanding
+       count until the OM status names the source of a freed cell, and the
+       known-issues list carries that.
+     - ``make unit-credit_sched`` (a return one above the outstanding count
+       is counted and discarded); fault injection into a port's returned
+       counter with egress stalled (*planned*)
+   * - P6
+     - A key whose valid bit never clears aliases after 512 slots and holds
+       a quiet flow for about 418 slots.
+     - minor
+     - A sweep clears the valid bit of every released key within 257 slots.
+     - directed test of a flow quiet for 600 slots (*planned*)
+   * - P7
+     - With every code error discarded, a lane bit stuck at one value
+       discards every absolute word that needs it, and a change lost before
+       the fault is never repaired, so cells stay uncredited for good.
+     - major
+     - Single-bit errors are corrected, counted and applied. The RTL still
+       discards them, and the known-issues list carries that.
+     - harness run with one lane bit forced and a transient double-bit error
+       (*planned*)
+   * - P8
+     - An all-zero idle word is a codeword, so a lane stuck at zero loses
+       every change without a plane error.
+     - minor
+     - Check bits are sent inverted, and every meeting carries two words.
+     - lane stuck-at-zero injection (*planned*)
+   * - P9
+     - Banking the OM's counter tables by output gives each bank 16
+       read-modify-writes per cycle, not one.
+     - minor
+     - The text now states the access rate (two per cycle per port lane and
+       output) and leaves the store's organization open.
+     - synthesis of the OM plane block at full size (*planned*)
+   * - P10
+     - With ``resync_interval`` of 0 or 1 the loop bound is 64 slots, not 48.
+     - minor
+     - Both bounds are given.
+     - ``make perf`` with ``--resync=1`` (*planned*)
+   * - P11
+     - The chosen design still misses the throughput target on bursts,
+       diagonal and the permutations in its own model, and bursts of 30 lose
+       far more than the reference model's 829 cells at 64 ports.
+     - major
+     - None in this revision. The misses are listed, and the text no longer
+       puts the bursts of 30 loss down to the buffer alone.
+     - ``make perf`` (performance model chapter); ``make throughput``

@@ -293,7 +293,9 @@ Y - 1 and evaluates the holds for logical slot Y + ``RPT_AHEAD``.
 The allocator holds the exact occupancy of all k m k VOMQs, counted from the
 grants. When it decides logical slot T it first applies that slot's
 services, then for every port (i,s) looks at central point
-r = (s + T + f) mod m, p = (i + T) mod k. With o the occupancy of
+r = ``im_to_cim(i, s, T)`` = (s + T + (f xor i)) mod m, p = (i + T) mod k,
+the same central point that the cell path uses. The row that a slice of the
+allocator reads therefore depends on its IM i. With o the occupancy of
 VOMQ(r,p,j), a pair (j, c) is feasible when either rule holds.
 
 * Released flows: the reported cells, less the port's grants to (j, c) in
@@ -371,7 +373,11 @@ following must be proved or asserted:
 * the allocator's q equals the VOMQ occupancy at entry, as before.
 
 Release slots and keys are compared modulo the slot counter with a valid
-bit, so the wrap inside a hold is harmless.
+bit, so the wrap inside a hold is harmless. The valid bit of a key clears
+once the flow is released: a sweep visits one VOQ per slot and clears the
+bit of a released key, so no key is compared more than 257 slots after its
+release, long before its difference to the slot passes 511 and would read
+as a hold again.
 
 Request and credit plane
 ------------------------
@@ -411,7 +417,10 @@ word 0 in phase 0 and word 1 in phase 1.
      - 88-bit body and 8 SECDED check bits
 
 The check bits are the extended Hamming code of ``msf_secded_enc`` over the
-88-bit body. An all-zero word is an idle word and is a valid codeword.
+88-bit body, sent inverted, so that an all-zero lane is not a codeword and
+shows as a code error. A sender drives a word in both cycles of every
+meeting, with group 0 in any field that has nothing to carry, so no lane is
+ever idle after reset.
 
 Counters
 ~~~~~~~~
@@ -598,15 +607,21 @@ idle used, so that order no longer matters for the bound.
 Receiving
 ~~~~~~~~~
 
-A receiver discards a whole word, and counts a plane error, when the code
-shows any error (single or double), ``src`` or ``dst`` is not the expected
-port of the schedule, ``state`` is 3, a group code is reserved, or the
-unused high bits are not zero.
+A receiver corrects a single-bit error, counts it and applies the word. It
+discards a whole word, and counts a plane error, when the code shows a
+double-bit error, ``src`` or ``dst`` is not the expected port of the
+schedule, ``state`` is 3, a group code is reserved, or the unused high bits
+are not zero. Correcting single errors matters, because a lane bit stuck at
+one value would otherwise discard every absolute word that needs it, and a
+change lost before the fault would then never be repaired.
+
 A word whose ``epoch`` differs from the receiver's copy is discarded
 without a count while a port restart is open (below), and counted
-otherwise. An idle word is neither applied nor counted. The fields of a good
-word are applied in order. An increment adds v to the copy. An absolute
-value x gives a change of x - copy, modulo 4,096.
+otherwise. The one exception is a good request word with ``state``
+``CLEAR`` and the complement of the OM's copy, which the OM accepts and
+whose epoch becomes its copy. The fields of a good word are applied in
+order. An increment adds v to the copy. An absolute value x gives a change
+of x - copy, modulo 4,096.
 
 .. list-table:: Range checks
    :header-rows: 1
@@ -622,8 +637,9 @@ value x gives a change of x - copy, modulo 4,096.
      - pending requests grow
    * - OM
      - ``RET``
-     - the change is at most the output's outstanding count
-     - outstanding falls by the change
+     - the ``RET`` and ``IRET`` changes of the word for that output,
+       summed, are at most the open count O(s,d)
+     - outstanding and O(s,d) fall by the change
    * - OM
      - ``IUSE``
      - the change is at most the idle credits the source holds
@@ -631,8 +647,8 @@ value x gives a change of x - copy, modulo 4,096.
      - the source no longer holds the idle credit
    * - OM
      - ``IRET``
-     - as ``IUSE``
-     - outstanding falls by the change
+     - as ``IUSE``, and within O(s,d) as for ``RET``
+     - outstanding and O(s,d) fall by the change
    * - port
      - ``GRANT``
      - the change is at most requested - granted (the uncredited cells)
@@ -643,15 +659,25 @@ value x gives a change of x - copy, modulo 4,096.
      - the port holds the idle credit
 
 A change outside its range is discarded and counted as a plane error, and
-the copy keeps its value until the next absolute value. The ``RET`` bound
-is the output's outstanding count, which the cap keeps at 128 or below, so
-it never wraps. Every cumulative sum of the former bound wrapped after
-4,096 cells of one source and output. It does not read ``IUSE``, so a
-return can no longer be discarded for an idle use that is still on its
-way. The bound is loose. A faulty port can return credits that other sources
-hold, up to the output's outstanding count, and the output can then issue
-beyond its cap. The former bound had the same exposure through its count
-of open idle uses.
+the copy keeps its value until the next absolute value.
+
+The OM keeps an open count O(s,d) of 8 bits per (source, output): the
+credits and idle credits issued to source s for output d, less the returns
+applied from s, less the credited cells of s that left the buffer of output
+d or were dropped there. The OM's status must therefore name the source of
+every credited cell that it frees. O(s,d) never exceeds the cap, so the
+bound never wraps, unlike every cumulative sum of the former bound, which
+wrapped after 4,096 cells of one source and output. It does not read
+``IUSE``, so a return can no longer be discarded for an idle use that is
+still on its way. A faulty port can return only credits issued to itself,
+and the changes of one word are checked as one sum, so two fields cannot
+pass the bound together. The outputs of one OM receive words from n ports
+in a cycle, and each port's fields touch only its own open counts.
+
+The RTL bounds ``RET`` by the output's outstanding count instead, because
+the OM status does not yet name the source of a freed cell. That bound also
+never wraps and ignores ``IUSE``, but a faulty port can then return
+credits that other sources hold and push the output past its cap.
 
 A lost or corrupted word only delays traffic, because each counter's next
 absolute value carries every change sent before it, and words on one lane
@@ -687,6 +713,9 @@ The request-to-credit loop of a (port, output, class), without the wait for
 the output's own turn among its sources, is therefore at most
 27 + 1 + 19 + 1 = 48 slots at k = 8, the two single slots for the credit
 scheduler and the port's credit update. That is well under the cap of 128.
+With ``resync_interval`` of 0 or 1 word 1 is absolute in every meeting,
+``REQ`` may get only one field per meeting and the OM two, so the lags grow
+to 4 k + 3 = 35 and 3 k + 3 = 27 slots and the loop to 64 slots.
 The former format sent one counter per meeting, so a port with all 40
 counters of one OM pending waited up to 40 meetings (320 slots) in each
 direction. ``make perf`` measures the lags (columns "req lag" and "crd
@@ -707,9 +736,13 @@ counter when it has held it unused for ``idle_ret_time`` slots and the last
 credit word from that OM marked the output as starved. A quiet fabric
 therefore keeps its idle credits.
 
-A port also returns the granted credits of a VOQ whose credited head cell
+A port also returns the credited cells of a VOQ whose credited head cell
 has not launched for at least ``credit_hold_time`` slots, and requests them
-again at once. A port starved by strict priority therefore cannot collect
+again at once. The credited count of a VOQ falls at the pick, so a return
+takes only credited cells that are not yet picked, and a picked cell on
+its way to launch keeps its credit. When a ``GRANT`` change and a return
+meet on one VOQ in one cycle, the return takes the cells credited before
+the change, and the change is added after it. A port starved by strict priority therefore cannot collect
 an output's whole cap. A cell that comes back from the VOQ manager with a
 bad status returns its credit through the returned counter of its class,
 even when it rode an idle credit.
@@ -731,9 +764,14 @@ credit issued, and falls by one for every credited cell that leaves the OM
 buffer or is dropped there, and by every returned and idle-returned change
 applied.
 
-The counter tables of the OM are banked by output, so that one field, which
-names one counter of each output, reads and writes one word in each of the
-n banks in the same cycle.
+In every cycle the OM applies one word from each of the n ports of one IM,
+that is up to 2 n fields, each of which names one counter of each of its n
+outputs, and it builds one credit word for each of those ports from a
+snapshot of 5 groups of n counters and their values last sent. The counter
+store must give each (port lane s, output d) pair two read-modify-writes
+per cycle, field B seeing the result of field A when both name one
+counter. Its organization is not fixed yet. A store of one 1R1W table per
+output cannot do it.
 
 Port restart
 ~~~~~~~~~~~~
@@ -755,10 +793,14 @@ words carry.
    ``IRET``. It then waits for one full absolute rotation to every OM, so
    that every OM has applied the returns.
 #. The port toggles ``epoch``, restarts all its counters and sequence
-   numbers at zero and sends ``CLEAR``. Each OM, on the first good word with
-   ``CLEAR`` and the new epoch, clears every copy and counter it keeps for
-   that port, restarts the egress sequence check of that source behind the
-   cells already queued, answers ``CLEARED`` with the new epoch, and
+   numbers at zero and sends ``CLEAR``. Each OM takes the first good word
+   with ``CLEAR`` and the new epoch (the exception of the epoch check
+   above), adopts the new epoch and clears every copy and counter it keeps
+   for that port. Once the cells of that port already queued in the OM have
+   left, it subtracts the port's remaining open counts O(s,d) from the
+   outstanding counts, so that a credit word or a return lost before the
+   restart leaks nothing. It restarts the egress sequence check of that
+   source behind those cells, answers ``CLEARED`` with the new epoch, and
    discards any later word that still carries the old epoch.
 #. Once every OM has answered ``CLEARED``, the port sends ``RUN`` and
    accepts cells again.

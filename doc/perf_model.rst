@@ -250,9 +250,13 @@ diagonal from 0.95 to 0.97. With one counter per meeting the 32 requested
 counters of a port toward one OM each moved once in 256 slots, and the
 outputs waited for requests and ports for credits, as the lags above show.
 
-Bursts of 30 still drop, as review finding D9 expects of any switch with a
-1,024-cell ingress buffer. Diagonal keeps a small loss, and the
-permutations stay far below the target. They are listed as known issues.
+Bursts of 30 still drop. Review finding D9 shows that a 1,024-cell ingress
+buffer drops cells on this pattern even in an ideal switch, but the
+harness's output-queued reference model drops only 829 cells at 64 ports
+(0.9789 of offered, ``make throughput``, with the harness's own traffic),
+so most of the loss here is the fabric's own. Bursts of 10 and diagonal
+also miss, and the permutations stay far below the target. They are listed
+as known issues.
 
 Refined hold
 ~~~~~~~~~~~~
