@@ -137,7 +137,8 @@ central points for a whole frame, and the xor changes that diagonal from
 frame to frame. With (s + t + f) the worst case was 0.40 of offered (the
 permutation) and with (s + t + (f xor i)) it is 0.51 (the transpose), with
 every other pattern within 0.002. Neither meets the throughput target on
-the two permutations.
+the two permutations. The RTL still uses (s + t + f) in ``im_to_cim`` and in
+every unit that calls it.
 
 VOMQ(r,p,j) is served in the slots with j = (p - t) mod k, and within a slot
 the service comes before the arrival. A cell that enters an empty VOMQ from
@@ -289,6 +290,8 @@ Y - 1 and evaluates the holds for logical slot Y + ``RPT_AHEAD``.
      - credited cells of the flows counted in ``step_flows[HOLD_DEPTH]``
 
 ``HOLD_DEPTH`` is 2, so ``lcnt_t`` is 10 bits and ``cnt_rpt_t`` 320 bits.
+The RTL does not yet carry the depth steps, and its ports apply the
+reference hold alone.
 
 The allocator holds the exact occupancy of all k m k VOMQs, counted from the
 grants. When it decides logical slot T it first applies that slot's
@@ -387,6 +390,12 @@ most), and the outputs of an OM share its buffer, so nothing behind the
 VOMQs can refuse a cell. Ports ask for credits and outputs grant them over
 the request and credit plane, which rides the slot schedule beside the cell
 path.
+
+This section specifies the vector plane. The RTL still sends one counter
+per message on a lane held for the whole slot, as the chapters on the
+ingress scheduler and the credit scheduler describe, with the receiver
+rules of this section where those chapters say so. The known-issues chapter
+lists what is not yet built.
 
 Lanes and meetings
 ~~~~~~~~~~~~~~~~~~

@@ -250,6 +250,11 @@ diagonal from 0.95 to 0.97. With one counter per meeting the 32 requested
 counters of a port toward one OM each moved once in 256 slots, and the
 outputs waited for requests and ports for credits, as the lags above show.
 
+The isolation case with all three changes (``--classes=4 --rank=fallback
+--plane=vector --hold-depth=2 --depth-rank --sched=(s+t+(f^i))``, isolation
+included) gives a background mean delay of 15.98 slots with the hot inputs
+and 15.92 without (+0.4 %), with no background drop.
+
 Bursts of 30 still drop. Review finding D9 shows that a 1,024-cell ingress
 buffer drops cells on this pattern even in an ideal switch, but the
 harness's output-queued reference model drops only 829 cells at 64 ports

@@ -108,7 +108,9 @@ discarded and counted on ``plane_err_o`` when the code shows any error
 or above, when an idle-credit counter carries a non-zero class, or when two
 messages of the slot name sources of the same lane. An all-zero lane is
 idle. A good message is routed to the lane of its source and applied one
-slot later.
+slot later. When the lane takes the message it also samples the output's
+park pending bit of the message's idle word as it will stand in the next
+cycle, so the apply in phase 0 does not wait on the output's flops.
 
 .. list-table:: Applying a request message
    :header-rows: 1
@@ -169,9 +171,13 @@ chosen class's arbiter advances.
 When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is
 set, as long as fewer than min(``idle_limit``, cap / 2) sources hold one.
-This pick is made in phase 1 by a tree arbiter of the same kind. It is not
-registered in phase 0, because an idle return in phase 0 can change which
-sources hold an idle credit.
+This pick is made in phase 1 by a tree arbiter of the same kind. The
+lanes hand their idle used and idle returned changes to the output in phase
+1, registered, and the output applies them at the end of that cycle. The
+pick of that cycle therefore still sees the source as holding its idle
+credit, which can delay a park by one slot but never parks a second one. A
+credit message built in the same cycle from the idle word just written
+leaves out the pending park that the table already holds.
 
 The outstanding count rises by one for every credit and idle credit issued
 and falls by ``freed`` once per slot and by every returned and idle-returned
