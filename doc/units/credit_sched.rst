@@ -290,5 +290,10 @@ Known limits
 * The counter tables have no SECDED. The copies of the ports' counters are
   repaired by absolute messages, but an error in the allowance or the last
   sent values is not.
-* The synthesis size of the 2,048 budget counters and 40 arbiters per OM has
-  not been measured.
+* ``msf_credit_lane`` alone is 11,307 cells with 803 flops and one
+  320 x 48 table, and meets 480 MHz with 39 ps of slack on its
+  credit-message pick (``make synth-block BLOCK=msf_credit_lane``). Before
+  the budgets, park pending bits and idle changes were registered at the
+  lane boundary it missed by 682 ps. ``msf_credit_out`` and the whole
+  ``msf_credit_sched`` (8 lanes and 8 outputs, so well above 40,000 cells)
+  were not synthesized.

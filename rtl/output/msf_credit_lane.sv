@@ -98,60 +98,73 @@ module msf_credit_lane
     logic [K_W-1:0]     im;
   } crd_op_t;
 
-  logic                                          busy_q;
-  logic      [           AddrW-1:0]              init_addr_q;
+  logic                                                        busy_q;
+  logic      [           AddrW-1:0]                            init_addr_q;
 
-  logic                                          ram_re;
-  logic      [           AddrW-1:0]              ram_raddr;
-  logic      [           WordW-1:0]              ram_rdata;
-  logic                                          ram_we;
-  logic      [           AddrW-1:0]              ram_waddr;
-  logic      [           WordW-1:0]              ram_wdata;
-  logic                                          byp_q;
-  logic      [           WordW-1:0]              byp_word_q;
-  logic      [           WordW-1:0]              word;
+  logic                                                        ram_re;
+  logic      [           AddrW-1:0]                            ram_raddr;
+  logic      [           WordW-1:0]                            ram_rdata;
+  logic                                                        ram_we;
+  logic      [           AddrW-1:0]                            ram_waddr;
+  logic      [           WordW-1:0]                            ram_wdata;
+  logic                                                        byp_q;
+  logic      [           WordW-1:0]                            byp_word_q;
+  logic      [           WordW-1:0]                            word;
 
-  req_op_t                                       req_op_q;
-  logic      [           AddrW-1:0]              req_addr;
-  logic                                          req_we;
-  logic      [           AddrW-1:0]              req_waddr_q;
-  logic      [           WordW-1:0]              req_wdata;
-  logic                                          req_err;
+  req_op_t                                                     req_op_q;
+  logic      [           AddrW-1:0]                            req_addr;
+  logic                                                        req_we;
+  logic      [           AddrW-1:0]                            req_waddr_q;
+  logic      [           WordW-1:0]                            req_wdata;
+  logic                                                        req_err;
 
-  logic      [             K_W-1:0]              crd_im;
-  logic      [             K_W-1:0]              crd_im_q;
-  logic      [               K-1:0][        7:0] count_q;
-  logic      [               K-1:0][CtrIdxW-1:0] abs_ptr_q;
-  logic      [               K-1:0][CtrIdxW-1:0] rr_ptr_q;
-  logic      [               K-1:0][NumCtrs-1:0] dirty_q;
-  logic      [         NumCtrs-1:0]              dirty_set      [K];
-  logic      [               K-1:0][NumCtrs-1:0] dirty_next;
-  logic      [         NumCtrs-1:0]              port_dirty;
-  logic      [         CtrIdxW-1:0]              rr_pick;
-  logic                                          rr_any;
-  crd_op_t                                       crd_sel;
-  crd_op_t                                       crd_op_q;
-  logic      [           AddrW-1:0]              crd_addr;
-  logic      [           AddrW-1:0]              crd_waddr_q;
-  logic                                          crd_we;
-  logic      [           WordW-1:0]              crd_wdata;
-  crd_body_t                                     crd_body;
-  logic      [$bits(crd_msg_t)-1:0]              crd_cw;
-  crd_msg_t                                      crd_q;
+  logic      [             K_W-1:0]                            crd_im;
+  logic      [             K_W-1:0]                            crd_im_q;
+  logic      [               K-1:0][        7:0]               count_q;
+  logic      [               K-1:0][CtrIdxW-1:0]               abs_ptr_q;
+  logic      [               K-1:0][CtrIdxW-1:0]               rr_ptr_q;
+  logic      [               K-1:0][NumCtrs-1:0]               dirty_q;
+  logic      [         NumCtrs-1:0]                            dirty_set      [K];
+  logic      [               K-1:0][NumCtrs-1:0]               dirty_next;
+  logic      [         NumCtrs-1:0]                            port_dirty;
+  logic      [         CtrIdxW-1:0]                            rr_pick;
+  logic                                                        rr_any;
+  crd_op_t                                                     crd_sel;
+  crd_op_t                                                     crd_op_q;
+  logic      [           AddrW-1:0]                            crd_addr;
+  logic      [           AddrW-1:0]                            crd_waddr_q;
+  logic                                                        crd_we;
+  logic      [           WordW-1:0]                            crd_wdata;
+  crd_body_t                                                   crd_body;
+  logic      [$bits(crd_msg_t)-1:0]                            crd_cw;
+  crd_msg_t                                                    crd_q;
 
-  logic                                          up_req_vld_q;
-  logic      [           SUB_W-1:0]              up_req_out_q;
-  logic      [           CLS_W-1:0]              up_req_cls_q;
-  logic      [           MOD_W-1:0]              up_req_im_q;
-  logic      [        BUDGET_W-1:0]              up_req_delta_q;
-  logic                                          up_crd_vld;
-  logic      [        BUDGET_W-1:0]              up_crd_delta;
-  logic                                          ret_vld_q;
-  logic      [           SUB_W-1:0]              ret_out_q;
-  logic      [           CTR_W-1:0]              ret_amount_q;
-  logic                                          range_err_q;
-  logic      [        BUDGET_W-1:0]              up_req_delta_d;
-  logic      [           CTR_W-1:0]              ret_amount_d;
+  logic                                                        up_req_vld_q;
+  logic      [           SUB_W-1:0]                            up_req_out_q;
+  logic      [           CLS_W-1:0]                            up_req_cls_q;
+  logic      [           MOD_W-1:0]                            up_req_im_q;
+  logic      [        BUDGET_W-1:0]                            up_req_delta_q;
+  logic                                                        up_crd_vld;
+  logic      [        BUDGET_W-1:0]                            up_crd_delta;
+  logic                                                        ret_vld_q;
+  logic      [           SUB_W-1:0]                            ret_out_q;
+  logic      [           CTR_W-1:0]                            ret_amount_q;
+  logic                                                        range_err_q;
+  logic                                                        idle_vld_d;
+  logic                                                        idle_hold_d;
+  logic                                                        idle_vld_q;
+  logic      [           SUB_W-1:0]                            idle_out_q;
+  logic      [           MOD_W-1:0]                            idle_im_q;
+  logic                                                        idle_hold_q;
+  logic                                                        idle_written;
+  logic                                                        pend_next;
+  logic                                                        req_pend_q;
+  logic      [        BUDGET_W-1:0]                            budget_next;
+  logic      [        BUDGET_W-1:0]                            req_budget_q;
+  logic      [               N-1:0]                            crd_pend_q;
+  logic      [               N-1:0][NUM_CLS-1:0][BUDGET_W-1:0] crd_budget_q;
+  logic      [        BUDGET_W-1:0]                            up_req_delta_d;
+  logic      [           CTR_W-1:0]                            ret_amount_d;
 
   function automatic logic [AddrW-1:0] grant_addr(
       input logic [MOD_W-1:0] im, input logic [SUB_W-1:0] out, input logic [CLS_W-1:0] cls);
@@ -251,12 +264,50 @@ module msf_credit_lane
 
   assign word = byp_q ? byp_word_q : ram_rdata;
 
+  // Sample the park pending bit of the message's idle word
+  // The bit is taken as it stands after this cycle: a park issued now sets
+  // it, and the idle change handed over now clears it.
+  always_comb begin
+    logic [SRC_W-1:0] source;
+    source = SRC_W'(32'(msg_im_i) * N + S_IDX);
+    pend_next = park_pend_i[msg_im_i][N_W'(msg_out_i)];
+    if (idle_vld_q && idle_im_q == msg_im_i && idle_out_q == msg_out_i) begin
+      pend_next = 1'b0;
+    end
+    if (park_vld_i[N_W'(msg_out_i)] && park_src_i[N_W'(msg_out_i)] == source) begin
+      pend_next = 1'b1;
+    end
+  end
+
+  // Sample the message's budget as the output will hold it next cycle
+  // The output updates budgets at the end of phase 1 with this lane's own
+  // top-ups and its grant, so the same changes are applied to the sample.
+  always_comb begin
+    logic [SRC_W-1:0] source;
+    source = SRC_W'(32'(msg_im_i) * N + S_IDX);
+    budget_next = budget_i[msg_im_i][N_W'(msg_out_i)][msg_cls_i];
+    for (int up = 0; up < 2; up++) begin
+      if (up_vld_o[up] && up_im_o[up] == msg_im_i && up_out_o[up] == msg_out_i
+          && up_cls_o[up] == msg_cls_i) begin
+        budget_next = budget_next + up_delta_o[up];
+      end
+    end
+    if (grant_vld_i[N_W'(msg_out_i)] && grant_src_i[N_W'(msg_out_i)] == source
+        && grant_cls_i[N_W'(msg_out_i)] == msg_cls_i) begin
+      budget_next = budget_next - 1'b1;
+    end
+  end
+
   // Take the request message into the execute stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_op_q    <= '0;
       req_waddr_q <= '0;
+      req_pend_q  <= 1'b0;
+      req_budget_q <= '0;
     end else if (tb_i.ph) begin
+      req_pend_q   <= pend_next;
+      req_budget_q <= budget_next;
       req_op_q.vld <= !busy_q && msg_vld_i;
       req_op_q.abs <= msg_abs_i;
       req_op_q.ctr <= msg_ctr_i;
@@ -282,17 +333,15 @@ module msf_credit_lane
 
     cw          = word;
     iw          = word;
-    budget      = budget_i[req_op_q.im][req_op_q.out][req_op_q.cls];
-    parked      = iw.park + CTR_W'(park_pend_i[req_op_q.im][N_W'(req_op_q.out)]);
+    budget      = req_budget_q;
+    parked      = iw.park + CTR_W'(req_pend_q);
     holding     = parked - iw.used - iw.back;
     change      = '0;
     delta       = '0;
     req_err     = 1'b0;
 
-    idle_vld_o  = 1'b0;
-    idle_out_o  = req_op_q.out;
-    idle_im_o   = req_op_q.im;
-    idle_hold_o = 1'b0;
+    idle_vld_d  = 1'b0;
+    idle_hold_d = 1'b0;
 
     unique case (req_op_q.ctr)
       RCTR_REQ: begin
@@ -323,8 +372,8 @@ module msf_credit_lane
         end
         req_err     = change > holding;
         iw.park     = parked;
-        idle_vld_o  = req_op_q.vld && !req_err;
-        idle_hold_o = holding != change;
+        idle_vld_d  = req_op_q.vld && !req_err;
+        idle_hold_d = holding != change;
         req_wdata   = iw;
       end
       default: begin
@@ -349,6 +398,10 @@ module msf_credit_lane
       ret_out_q      <= '0;
       ret_amount_q   <= '0;
       range_err_q    <= 1'b0;
+      idle_vld_q     <= 1'b0;
+      idle_out_q     <= '0;
+      idle_im_q      <= '0;
+      idle_hold_q    <= 1'b0;
     end else if (!tb_i.ph) begin
       up_req_vld_q   <= req_we && req_op_q.ctr == RCTR_REQ && up_req_delta_d != '0;
       up_req_out_q   <= req_op_q.out;
@@ -359,10 +412,15 @@ module msf_credit_lane
       ret_out_q      <= req_op_q.out;
       ret_amount_q   <= ret_amount_d;
       range_err_q    <= req_op_q.vld && req_err;
+      idle_vld_q     <= idle_vld_d;
+      idle_out_q     <= req_op_q.out;
+      idle_im_q      <= req_op_q.im;
+      idle_hold_q    <= idle_hold_d;
     end else begin
       up_req_vld_q <= 1'b0;
       ret_vld_q    <= 1'b0;
       range_err_q  <= 1'b0;
+      idle_vld_q   <= 1'b0;
     end
   end
 
@@ -370,6 +428,30 @@ module msf_credit_lane
   assign ret_out_o = ret_out_q;
   assign ret_amount_o = ret_amount_q;
   assign range_err_o = range_err_q;
+
+  // Hand idle changes to the output in phase 1
+  // The output clears its park pending bit only at the end of phase 1,
+  // while the table already holds the park, so a credit message built from
+  // the same idle word in that cycle must not add the pending park again.
+  assign idle_vld_o = idle_vld_q;
+  assign idle_out_o = idle_out_q;
+  assign idle_im_o = idle_im_q;
+  assign idle_hold_o = idle_hold_q;
+  assign idle_written = idle_vld_q && idle_im_q == MOD_W'(crd_op_q.im)
+                        && idle_out_q == SUB_W'(32'(crd_op_q.ctr) - GrantCtrs);
+
+  // Take the budgets and park pending bits of the port's IM in phase 0
+  // Both change only at the end of phase 1, so the copies match the values
+  // in force when the credit message is built in phase 1.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crd_budget_q <= '0;
+      crd_pend_q   <= '0;
+    end else if (!tb_i.ph) begin
+      crd_budget_q <= budget_i[crd_im];
+      crd_pend_q   <= park_pend_i[crd_im];
+    end
+  end
 
   // Choose the credit message of the next slot in phase 0
   // Every resync_interval-th visit to a port carries the absolute value of
@@ -469,7 +551,7 @@ module msf_credit_lane
     if (32'(crd_op_q.ctr) < GrantCtrs) begin
       out    = SUB_W'(crd_op_q.ctr >> 2);
       cls    = CLS_W'(crd_op_q.ctr);
-      budget = budget_i[crd_op_q.im][out][cls];
+      budget = crd_budget_q[out][cls];
       if (up_req_vld_q && up_req_im_q == MOD_W'(crd_op_q.im) && up_req_out_q == out
           && up_req_cls_q == cls) begin
         budget = budget + up_req_delta_q;
@@ -483,7 +565,7 @@ module msf_credit_lane
     end else begin
       out       = SUB_W'(32'(crd_op_q.ctr) - GrantCtrs);
       budget    = '0;
-      value     = iw.park + CTR_W'(park_pend_i[crd_op_q.im][N_W'(out)]);
+      value     = iw.park + CTR_W'(crd_pend_q[N_W'(out)] && !idle_written);
       last_sent = iw.sent;
       iw.sent   = value;
       crd_wdata = iw;
@@ -571,6 +653,16 @@ module msf_credit_lane
     assert (Depth <= INIT_CYCLES)
     else $fatal(1, "msf_credit_lane: table clear longer than INIT_CYCLES");
   end
+
+  a_budget_sample :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_op_q.vld |-> req_budget_q == budget_i[req_op_q.im][req_op_q.out][req_op_q.cls])
+  else $error("msf_credit_lane: sampled budget differs from the output's");
+
+  a_pend_sample :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_op_q.vld |-> req_pend_q == park_pend_i[req_op_q.im][N_W'(req_op_q.out)])
+  else $error("msf_credit_lane: sampled park pending bit differs from the output's");
 
   a_budget_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
