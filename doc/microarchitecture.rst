@@ -373,12 +373,12 @@ in the order sent, so an absolute value already contains every increment sent
 before it.
 
 A receiver never lets a message move its state beyond what the sender could
-have done. The OM applies a change of returned credits only up to what it
-has granted less what it already counts as returned, plus the idle credits
-the source has used and not yet returned (the credit scheduler chapter gives
-the count), and a port applies a change of granted credits only up
-to what it has requested. A change outside
-that range is discarded and counted as a plane error.
+have done. The OM applies a change of returned or idle-returned credits only
+up to the output's outstanding count, which holds every credit that can
+still come back and does not wrap, and a port applies a change of granted
+credits only up to what it has requested. A change outside that range is
+discarded and counted as a plane error. The revised plane chapter specifies
+a tighter bound per (source, output).
 
 Port side
 ~~~~~~~~~
@@ -389,6 +389,10 @@ idle used. Otherwise the cell is requested. Granted credits go to the oldest
 uncredited cells of the VOQ, so every VOQ holds its credited cells at the
 head. Because a port accepts a change of granted credits only up to what it
 has requested, a grant never exceeds the uncredited cells.
+
+A pending change of the idle used counter of an OM is sent ahead of every
+other counter of that OM, so a return that rests on an idle use never
+reaches the OM before the use.
 
 A port holds an idle credit for an output while parked less used less
 returned is one. It returns the idle credit through the idle-returned
