@@ -211,7 +211,7 @@ Revised plane, hold-down and schedule
 -------------------------------------
 
 The vector plane, the refined hold and the rotation (s + t + (f xor i)) of
-the microarchitecture were reviewed before their RTL was built. The rows
+the revised plane chapter were reviewed before their RTL was built. The rows
 name the test that must cover each case. A test marked *planned* does not
 exist yet, and the known-issues list carries it.
 
