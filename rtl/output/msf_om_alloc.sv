@@ -5,11 +5,13 @@ module msf_om_alloc
 #(
     parameter  cfg_t        CFG    = CFG_64,
     parameter  int unsigned PLAN_W = 8,
+    parameter  int unsigned ROWS   = CFG.om_bank_rows > (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
+        (CFG.om_banks - CFG.m + 1) ? CFG.om_bank_rows :
+        (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) / (CFG.om_banks - CFG.m + 1),
     localparam int unsigned LANES  = CFG.m,
     localparam int unsigned BANKS  = CFG.om_banks,
     localparam int unsigned BANK_W = $clog2(BANKS),
-    localparam int unsigned FREE_W = $clog2(CFG.om_bank_rows + 1),
-    localparam int unsigned WINDOW = 1 << PLAN_W,
+    localparam int unsigned FREE_W = $clog2(ROWS + 1),
     localparam int unsigned HALF   = (LANES + 1) / 2
 ) (
     input  logic                         clk_i,
@@ -18,13 +20,18 @@ module msf_om_alloc
     // Arrivals of slot A, held through slot A + 1
     input  logic [LANES-1:0]             arr_wr_i,
     input  logic [LANES-1:0][PLAN_W-1:0] arr_plan_i,
-    // Free rows per bank, including every pop already issued
-    input  logic [BANKS-1:0][FREE_W-1:0] free_i,
+    // Reserved banks of each plan and of the write slot, from phase 0 of slot A + 1
+    input  logic [LANES-1:0][ BANKS-1:0] busy_i,
+    input  logic [BANKS-1:0]             write_busy_i,
+    // Rows freed by the reads of the slot, valid in phase 1
+    input  logic [BANKS-1:0]             read_free_i,
     // Picks, valid from phase 1 of slot A + 2 through phase 0 of slot A + 3
     output logic [LANES-1:0]             pick_wr_o,
     output logic [LANES-1:0]             pick_ok_o,
     output logic [LANES-1:0][BANK_W-1:0] pick_bank_o,
+    output logic [LANES-1:0][ BANKS-1:0] pick_sel_o,
     output logic [LANES-1:0]             pick_second_o,
+    output logic [LANES-1:0]             pick_clash_o,
     output logic [LANES-1:0][PLAN_W-1:0] pick_plan_o,
     output logic [BANKS-1:0]             pick_first_mask_o,
     output logic [BANKS-1:0]             pick_second_mask_o
@@ -32,19 +39,18 @@ module msf_om_alloc
 
   typedef logic [BANKS-1:0] mask_t;
   typedef logic [PLAN_W-1:0] plan_t;
+  typedef logic [FREE_W-1:0] free_t;
 
   logic                         slot_end;
   logic                         phase0;
   plan_t                        slot_now;
   plan_t                        write_slot;
 
-  // Reservation bitmap, one column per planned slot
-  mask_t                        busy_q      [WINDOW];
+  // Free rows per bank, less every pick already counted
+  free_t [BANKS-1:0]            free_q;
 
   // Lookup stage, phase 0 of slot A + 1
   logic  [LANES-1:0]            lk_wr_q;
-  mask_t [LANES-1:0]            lk_busy_q;
-  mask_t                        lk_ws_q;
   logic  [LANES-1:0][LANES-1:0] lk_eq_q;
   logic  [LANES-1:0][LANES-1:0] lk_xeq_q;
   logic  [LANES-1:0]            lk_xws_q;
@@ -55,6 +61,7 @@ module msf_om_alloc
   logic  [LANES-1:0]            c1_wr_q;
   logic  [LANES-1:0]            c1_ok_q;
   logic  [LANES-1:0]            c1_second_q;
+  logic  [LANES-1:0]            c1_clash_q;
   mask_t [LANES-1:0]            c1_sel_q;
   mask_t [LANES-1:0]            c1_busy_q;
   mask_t                        c1_w1_q;
@@ -68,6 +75,7 @@ module msf_om_alloc
   // Picks
   logic  [LANES-1:0]            pk_wr_q;
   logic  [LANES-1:0]            pk_ok_q;
+  logic  [LANES-1:0]            pk_clash_q;
   mask_t [LANES-1:0]            pk_sel_q;
   logic  [LANES-1:0]            pk_second_q;
   mask_t                        pk_w1_q;
@@ -79,8 +87,7 @@ module msf_om_alloc
   assign slot_now   = tb_i.slot[PLAN_W-1:0];
   assign write_slot = slot_now + plan_t'(2);
 
-  // Look up the reserved banks of each plan and of the write slot
-  mask_t [LANES-1:0] lk_busy_d;
+  // Compare plans with the lanes before and with the picks not yet reserved
   logic [LANES-1:0][LANES-1:0] lk_eq_d;
   logic [LANES-1:0][LANES-1:0] lk_xeq_d;
   logic [LANES-1:0] lk_xws_d;
@@ -88,8 +95,7 @@ module msf_om_alloc
 
   always_comb begin
     for (int a = 0; a < LANES; a++) begin
-      lk_busy_d[a] = busy_q[arr_plan_i[a]];
-      lk_xws_d[a]  = c1_wr_q[a] && (c1_plan_q[a] == write_slot);
+      lk_xws_d[a] = c1_wr_q[a] && (c1_plan_q[a] == write_slot);
       for (int o = 0; o < LANES; o++) begin
         lk_eq_d[a][o]  = (o < a) && arr_wr_i[o] && (arr_plan_i[o] == arr_plan_i[a]);
         lk_xeq_d[a][o] = c1_wr_q[o] && (c1_plan_q[o] == arr_plan_i[a]);
@@ -101,7 +107,7 @@ module msf_om_alloc
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       for (int o = 0; o < BANKS; o++) begin
-        precede_d[b][o] = (free_i[b] > free_i[o]) || ((free_i[b] == free_i[o]) && (b < o));
+        precede_d[b][o] = (free_q[b] > free_q[o]) || ((free_q[b] == free_q[o]) && (b < o));
       end
     end
   end
@@ -109,8 +115,6 @@ module msf_om_alloc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lk_wr_q   <= '0;
-      lk_busy_q <= '0;
-      lk_ws_q   <= '0;
       lk_eq_q   <= '0;
       lk_xeq_q  <= '0;
       lk_xws_q  <= '0;
@@ -118,8 +122,6 @@ module msf_om_alloc
       precede_q <= '0;
     end else if (phase0) begin
       lk_wr_q   <= arr_wr_i;
-      lk_busy_q <= lk_busy_d;
-      lk_ws_q   <= busy_q[write_slot];
       lk_eq_q   <= lk_eq_d;
       lk_xeq_q  <= lk_xeq_d;
       lk_xws_q  <= lk_xws_d;
@@ -143,10 +145,18 @@ module msf_om_alloc
     return sel;
   endfunction
 
-  // Block banks that are reserved, full or already written
-  function automatic mask_t blocked(input mask_t busy, input mask_t w1, input mask_t w2,
-                                    input mask_t has1, input mask_t has2, input mask_t ws);
-    return busy | w2 | (w1 & (ws | ~has2)) | ~has1;
+  // Block banks that are full or whose write cycles are taken
+  function automatic mask_t blocked(input mask_t w1, input mask_t w2, input mask_t has1,
+                                    input mask_t has2, input mask_t ws);
+    return w2 | (w1 & (ws | ~has2)) | ~has1;
+  endfunction
+
+  // Prefer banks with no read in the plan's slot, else take any writable bank
+  function automatic mask_t choose(input mask_t open_banks, input mask_t busy,
+                                   input logic [BANKS-1:0][BANKS-1:0] precede);
+    mask_t clear;
+    clear = open_banks & ~busy;
+    return (clear != '0) ? first_ranked(clear, precede) : first_ranked(open_banks, precede);
   endfunction
 
   // Chain, first half, in phase 1 of slot A + 1
@@ -154,6 +164,7 @@ module msf_om_alloc
   mask_t [LANES-1:0] c1_busy_d;
   logic [LANES-1:0] c1_ok_d;
   logic [LANES-1:0] c1_second_d;
+  logic [LANES-1:0] c1_clash_d;
   mask_t c1_w1_d;
   mask_t c1_w2_d;
   mask_t c1_has1_d;
@@ -167,18 +178,18 @@ module msf_om_alloc
     mask_t ws;
     mask_t [LANES-1:0] busy;
 
-    // Count the previous slot's pops against the free rows
+    // Count the previous slot's picks against the free rows
     for (int b = 0; b < BANKS; b++) begin
       int unsigned need;
       need = 1 + int'(pk_w1_q[b]) + int'(pk_w2_q[b]);
-      c1_has1_d[b] = int'(free_i[b]) >= need;
-      c1_has2_d[b] = int'(free_i[b]) >= need + 1;
+      c1_has1_d[b] = int'(free_q[b]) >= need;
+      c1_has2_d[b] = int'(free_q[b]) >= need + 1;
     end
 
     // Add the previous slot's reservations
-    ws = lk_ws_q;
+    ws = write_busy_i;
     for (int a = 0; a < LANES; a++) begin
-      busy[a] = lk_busy_q[a];
+      busy[a] = busy_i[a];
       for (int o = 0; o < LANES; o++) begin
         if (lk_xeq_q[a][o]) busy[a] |= pk_sel_q[o];
       end
@@ -191,10 +202,12 @@ module msf_om_alloc
     c1_sel_d = '0;
     c1_ok_d = '0;
     c1_second_d = '0;
+    c1_clash_d = '0;
     for (int a = 0; a < HALF; a++) begin
-      cand = lk_wr_q[a] ? ~blocked(busy[a], w1, w2, c1_has1_d, c1_has2_d, ws) : '0;
-      c1_sel_d[a] = first_ranked(cand, precede_q);
+      cand = lk_wr_q[a] ? ~blocked(w1, w2, c1_has1_d, c1_has2_d, ws) : '0;
+      c1_sel_d[a] = choose(cand, busy[a], precede_q);
       c1_ok_d[a] = |cand;
+      c1_clash_d[a] = |(c1_sel_d[a] & busy[a]);
       c1_second_d[a] = |(c1_sel_d[a] & w1);
       w2 |= c1_sel_d[a] & w1;
       w1 |= c1_sel_d[a];
@@ -212,6 +225,7 @@ module msf_om_alloc
       c1_wr_q <= '0;
       c1_ok_q <= '0;
       c1_second_q <= '0;
+      c1_clash_q <= '0;
       c1_sel_q <= '0;
       c1_busy_q <= '0;
       c1_w1_q <= '0;
@@ -225,6 +239,7 @@ module msf_om_alloc
       c1_wr_q <= lk_wr_q;
       c1_ok_q <= c1_ok_d;
       c1_second_q <= c1_second_d;
+      c1_clash_q <= c1_clash_d;
       c1_sel_q <= c1_sel_d;
       c1_busy_q <= c1_busy_d;
       c1_w1_q <= c1_w1_d;
@@ -241,6 +256,7 @@ module msf_om_alloc
   mask_t [LANES-1:0] pk_sel_d;
   logic [LANES-1:0] pk_ok_d;
   logic [LANES-1:0] pk_second_d;
+  logic [LANES-1:0] pk_clash_d;
   mask_t pk_w1_d;
   mask_t pk_w2_d;
 
@@ -256,10 +272,12 @@ module msf_om_alloc
     pk_sel_d    = c1_sel_q;
     pk_ok_d     = c1_ok_q;
     pk_second_d = c1_second_q;
+    pk_clash_d  = c1_clash_q;
     for (int a = HALF; a < LANES; a++) begin
-      cand = c1_wr_q[a] ? ~blocked(busy[a], w1, w2, c1_has1_q, c1_has2_q, c1_ws_q) : '0;
-      pk_sel_d[a] = first_ranked(cand, precede_q);
+      cand = c1_wr_q[a] ? ~blocked(w1, w2, c1_has1_q, c1_has2_q, c1_ws_q) : '0;
+      pk_sel_d[a] = choose(cand, busy[a], precede_q);
       pk_ok_d[a] = |cand;
+      pk_clash_d[a] = |(pk_sel_d[a] & busy[a]);
       pk_second_d[a] = |(pk_sel_d[a] & w1);
       w2 |= pk_sel_d[a] & w1;
       w1 |= pk_sel_d[a];
@@ -275,6 +293,7 @@ module msf_om_alloc
     if (!rst_ni) begin
       pk_wr_q     <= '0;
       pk_ok_q     <= '0;
+      pk_clash_q  <= '0;
       pk_sel_q    <= '0;
       pk_second_q <= '0;
       pk_w1_q     <= '0;
@@ -283,6 +302,7 @@ module msf_om_alloc
     end else if (phase0) begin
       pk_wr_q     <= c1_wr_q;
       pk_ok_q     <= pk_ok_d;
+      pk_clash_q  <= pk_clash_d;
       pk_sel_q    <= pk_sel_d;
       pk_second_q <= pk_second_d;
       pk_w1_q     <= pk_w1_d;
@@ -291,26 +311,14 @@ module msf_om_alloc
     end
   end
 
-  // Reserve picked banks and retire the current slot's column
-  mask_t set[WINDOW];
-
-  always_comb begin
-    for (int p = 0; p < WINDOW; p++) begin
-      set[p] = '0;
-      for (int a = 0; a < LANES; a++) begin
-        if (pk_wr_q[a] && pk_ok_q[a] && (pk_plan_q[a] == plan_t'(p))) set[p] |= pk_sel_q[a];
-      end
-    end
-  end
-
+  // Count the slot's picks and reads at its end
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int p = 0; p < WINDOW; p++) begin
-        busy_q[p] <= '0;
-      end
+      free_q <= {BANKS{free_t'(ROWS)}};
     end else if (slot_end) begin
-      for (int p = 0; p < WINDOW; p++) begin
-        busy_q[p] <= (plan_t'(p) == slot_now) ? '0 : busy_q[p] | set[p];
+      for (int b = 0; b < BANKS; b++) begin
+        free_q[b] <= free_q[b] - free_t'(pk_w1_q[b]) - free_t'(pk_w2_q[b]) +
+            free_t'(read_free_i[b]);
       end
     end
   end
@@ -327,7 +335,9 @@ module msf_om_alloc
 
   assign pick_wr_o          = pk_wr_q;
   assign pick_ok_o          = pk_ok_q;
+  assign pick_sel_o         = pk_sel_q;
   assign pick_second_o      = pk_second_q;
+  assign pick_clash_o       = pk_clash_q;
   assign pick_plan_o        = pk_plan_q;
   assign pick_first_mask_o  = pk_w1_q;
   assign pick_second_mask_o = pk_w2_q;
@@ -352,6 +362,13 @@ module msf_om_alloc
   a_second_no_read_late :
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase0 |-> (pk_w2_d & c1_ws_q) == '0)
   else $error("msf_om_alloc: second write in a bank with a read");
+
+  // Rows never run out, since every bank holds at most ROWS cells
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_chk
+    a_free_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_q[b]) <= ROWS)
+    else $error("msf_om_alloc: bank %0d free count %0d out of range", b, free_q[b]);
+  end
 `endif
 
 endmodule

@@ -4,7 +4,8 @@ module msf_om_aq
   import msf_pkg::*;
 #(
     parameter  cfg_t        CFG     = CFG_64,
-    parameter  int unsigned ENTRY_W = 20,
+    // Entry of the CFG_64 build: flags, bank, row, class and plan
+    parameter  int unsigned ENTRY_W = 2 + 4 + 7 + CLS_W + 8,
     localparam int unsigned LANES   = CFG.m,
     localparam int unsigned LANE_W  = LANES > 1 ? $clog2(LANES) : 1,
     localparam int unsigned DEPTH   = 1 << $clog2((CFG.credit_cap_max + LANES - 1) / LANES),

@@ -6,50 +6,80 @@ module msf_om_ctrl
     parameter  cfg_t        CFG             = CFG_64,
     parameter  type         om_out_status_t = msf_pkg::om_out_status_t,
     parameter  type         om_ev_t         = msf_pkg::om_ev_t,
+    parameter  int unsigned ROWS            = CFG.om_bank_rows > (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
+        (CFG.om_banks - CFG.m + 1) ? CFG.om_bank_rows :
+        (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) / (CFG.om_banks - CFG.m + 1),
+    parameter  int unsigned PLAN_W          = $clog2(CFG.credit_cap_max + CFG.m + 16),
+    parameter  int unsigned ENTRY_W         = 2 + $clog2(CFG.om_banks) + $clog2(ROWS) + CLS_W + PLAN_W,
     localparam int unsigned LANES           = CFG.m,
     localparam int unsigned OUTS            = CFG.n,
     localparam int unsigned BANKS           = CFG.om_banks,
-    localparam int unsigned ROWS            = CFG.om_bank_rows,
     localparam int unsigned LANE_W          = LANES > 1 ? $clog2(LANES) : 1,
     localparam int unsigned OUT_W           = OUTS > 1 ? $clog2(OUTS) : 1,
     localparam int unsigned BANK_W          = BANKS > 1 ? $clog2(BANKS) : 1,
     localparam int unsigned ROW_W           = ROWS > 1 ? $clog2(ROWS) : 1
 ) (
-    input  logic                                   clk_i,
+    input  logic                                    clk_i,
     // verilator lint_off SYNCASYNCNET
-    input  logic                                   rst_ni,
+    input  logic                                    rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic           [MOD_W-1:0]             om_idx_i,
-    input  tb_t                                    tb_i,
+    input  logic           [ MOD_W-1:0]             om_idx_i,
+    input  tb_t                                     tb_i,
     // Arriving headers, phase 0 of slot A
-    input  logic           [LANES-1:0]             in_vld_i,
-    input  logic           [LANES-1:0]             in_sop_i,
-    input  hdr_t           [LANES-1:0]             in_hdr_i,
+    input  logic           [ LANES-1:0]             in_vld_i,
+    input  logic           [ LANES-1:0]             in_sop_i,
+    input  hdr_t           [ LANES-1:0]             in_hdr_i,
     // Corrected headers to store, phase 1 of slot A
-    output hdr_t           [LANES-1:0]             store_hdr_o,
+    output hdr_t           [ LANES-1:0]             store_hdr_o,
+    // Writes of slot A to the allocator, held through slot A + 1
+    output logic           [ LANES-1:0]             arr_wr_o,
+    output logic           [ LANES-1:0][PLAN_W-1:0] arr_plan_o,
+    output logic           [ BANKS-1:0]             read_free_o,
+    // Picks of the allocator
+    input  logic           [ LANES-1:0]             pick_wr_i,
+    input  logic           [ LANES-1:0]             pick_ok_i,
+    input  logic           [ LANES-1:0][BANK_W-1:0] pick_bank_i,
+    input  logic           [ LANES-1:0]             pick_second_i,
+    input  logic           [ LANES-1:0]             pick_clash_i,
+    input  logic           [ LANES-1:0][PLAN_W-1:0] pick_plan_i,
+    input  logic           [ BANKS-1:0]             pick_first_mask_i,
+    input  logic           [ BANKS-1:0]             pick_second_mask_i,
+    // Free-row lists
+    output logic           [ BANKS-1:0]             row_pop_o,
+    input  logic           [ BANKS-1:0][ ROW_W-1:0] row_i,
+    input  logic           [ BANKS-1:0]             row_corr_i,
+    input  logic           [ BANKS-1:0]             row_fatal_i,
+    output logic           [ BANKS-1:0]             row_push_o,
+    output logic           [ BANKS-1:0][ ROW_W-1:0] row_push_row_o,
+    // Address queues
+    output logic           [  OUTS-1:0][$clog2(LANES+1)-1:0] aq_push_cnt_o,
+    output logic           [  OUTS-1:0][ LANES-1:0][ENTRY_W-1:0] aq_push_entry_o,
+    output logic           [  OUTS-1:0]             aq_pop_o,
+    input  logic           [  OUTS-1:0][ENTRY_W-1:0] aq_head_i,
+    input  logic           [  OUTS-1:0]             aq_head_vld_i,
+    input  logic           [  OUTS-1:0]             aq_corr_i,
+    input  logic           [  OUTS-1:0]             aq_fatal_i,
     // Bank writes in slot A + 3
-    output logic           [BANKS-1:0]             wr_en_o,
-    output logic           [BANKS-1:0][ ROW_W-1:0] wr_row_o,
-    output logic           [BANKS-1:0][LANE_W-1:0] wr_lane_o,
+    output logic           [ BANKS-1:0]             wr_en_o,
+    output logic           [ BANKS-1:0][ ROW_W-1:0] wr_row_o,
+    output logic           [ BANKS-1:0][LANE_W-1:0] wr_lane_o,
     // Bank reads, phase 1 of slot R
-    output logic           [BANKS-1:0]             rd_en_o,
-    output logic           [BANKS-1:0][ ROW_W-1:0] rd_row_o,
-    output logic           [ OUTS-1:0]             rd_out_vld_o,
-    output logic           [ OUTS-1:0][BANK_W-1:0] rd_out_bank_o,
-    output logic           [ OUTS-1:0][ CLS_W-1:0] rd_out_cls_o,
+    output logic           [ BANKS-1:0]             rd_en_o,
+    output logic           [ BANKS-1:0][ ROW_W-1:0] rd_row_o,
+    output logic           [  OUTS-1:0]             rd_out_vld_o,
+    output logic           [  OUTS-1:0][BANK_W-1:0] rd_out_bank_o,
+    output logic           [  OUTS-1:0][ CLS_W-1:0] rd_out_cls_o,
     // Read checks from the bank side, one cycle each
-    input  logic           [ OUTS-1:0]             chk_corr_i,
-    input  logic           [ OUTS-1:0]             chk_uncorr_i,
-    input  logic           [ OUTS-1:0]             chk_hdr_drop_i,
-    input  logic           [ OUTS-1:0]             chk_mismatch_i,
-    input  logic           [ OUTS-1:0]             eg_rdy_i,
-    output om_out_status_t [ OUTS-1:0]             status_o,
-    output om_ev_t                                 ev_o
+    input  logic           [  OUTS-1:0]             chk_corr_i,
+    input  logic           [  OUTS-1:0]             chk_uncorr_i,
+    input  logic           [  OUTS-1:0]             chk_hdr_drop_i,
+    input  logic           [  OUTS-1:0]             chk_mismatch_i,
+    input  logic           [  OUTS-1:0]             eg_rdy_i,
+    output om_out_status_t [  OUTS-1:0]             status_o,
+    output om_ev_t                                  ev_o
 );
 
-  localparam int unsigned PLAN_W = $clog2(CFG.credit_cap_max + LANES + 16);
   localparam int unsigned RANK_W = $clog2(LANES + 1);
-  localparam int unsigned FREE_W = $clog2(ROWS + 1);
   localparam int unsigned OCC_W = $clog2(CFG.credit_cap_max + LANES + 1) + 1;
   localparam int unsigned EV_W = 4;
   localparam int unsigned EARLIEST = 4;
@@ -58,14 +88,18 @@ module msf_om_ctrl
 
   // Address queue entry
   typedef struct packed {
-    logic              dead;  // no cell, allocation failed
+    logic              dead;   // no cell, allocation failed
+    logic              clash;  // shares its bank with another read of its planned slot
     logic [BANK_W-1:0] bank;
     logic [ROW_W-1:0]  row;
     logic [CLS_W-1:0]  cls;
     plan_t             plan;
   } entry_t;
 
-  localparam int unsigned ENTRY_W = $bits(entry_t);
+  // Check the entry width handed to the address queues
+  if (ENTRY_W != $bits(entry_t)) begin : g_entry_w_check
+    $error("msf_om_ctrl: ENTRY_W %0d does not match the entry of %0d bits", ENTRY_W, $bits(entry_t));
+  end
 
   typedef enum logic [2:0] {
     ARR_NONE,
@@ -247,18 +281,11 @@ module msf_om_ctrl
   lane_t [LANES-1:0] s2_q;
   lane_t [LANES-1:0] wb_q;
   logic [LANES-1:0] wb_ok_q;
+  logic [LANES-1:0] wb_clash_q;
   logic [LANES-1:0][BANK_W-1:0] wb_bank_q;
   logic [LANES-1:0] wb_second_q;
   logic [BANKS-1:0] wb_first_mask_q;
   logic [BANKS-1:0] wb_second_mask_q;
-
-  logic [LANES-1:0] pick_wr;
-  logic [LANES-1:0] pick_ok;
-  logic [LANES-1:0][BANK_W-1:0] pick_bank;
-  logic [LANES-1:0] pick_second;
-  logic [LANES-1:0][PLAN_W-1:0] pick_plan;
-  logic [BANKS-1:0] pick_first_mask;
-  logic [BANKS-1:0] pick_second_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -267,6 +294,7 @@ module msf_om_ctrl
       s2_q             <= '0;
       wb_q             <= '0;
       wb_ok_q          <= '0;
+      wb_clash_q       <= '0;
       wb_bank_q        <= '0;
       wb_second_q      <= '0;
       wb_first_mask_q  <= '0;
@@ -276,92 +304,49 @@ module msf_om_ctrl
       s1_q             <= cl_lane;
       s2_q             <= s1_q;
       wb_q             <= s2_q;
-      wb_ok_q          <= pick_ok;
-      wb_bank_q        <= pick_bank;
-      wb_second_q      <= pick_second;
-      wb_first_mask_q  <= pick_first_mask;
-      wb_second_mask_q <= pick_second_mask;
+      wb_ok_q          <= pick_ok_i;
+      wb_clash_q       <= pick_clash_i;
+      wb_bank_q        <= pick_bank_i;
+      wb_second_q      <= pick_second_i;
+      wb_first_mask_q  <= pick_first_mask_i;
+      wb_second_mask_q <= pick_second_mask_i;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Bank allocation, slots A + 1 and A + 2
 
-  logic [BANKS-1:0][FREE_W-1:0] free_rows;
-  logic [LANES-1:0] s1_wr;
-  plan_t [LANES-1:0] s1_plan;
   logic [LANES-1:0] s2_wr;
   plan_t [LANES-1:0] s2_plan;
 
   always_comb begin
     for (int a = 0; a < LANES; a++) begin
-      s1_wr[a]   = s1_q[a].wr;
-      s1_plan[a] = s1_q[a].plan;
-      s2_wr[a]   = s2_q[a].wr;
-      s2_plan[a] = s2_q[a].plan;
+      arr_wr_o[a]   = s1_q[a].wr;
+      arr_plan_o[a] = s1_q[a].plan;
+      s2_wr[a]      = s2_q[a].wr;
+      s2_plan[a]    = s2_q[a].plan;
     end
   end
-
-  msf_om_alloc #(
-      .CFG   (CFG),
-      .PLAN_W(PLAN_W)
-  ) u_alloc (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .tb_i              (tb_i),
-      .arr_wr_i          (s1_wr),
-      .arr_plan_i        (s1_plan),
-      .free_i            (free_rows),
-      .pick_wr_o         (pick_wr),
-      .pick_ok_o         (pick_ok),
-      .pick_bank_o       (pick_bank),
-      .pick_second_o     (pick_second),
-      .pick_plan_o       (pick_plan),
-      .pick_first_mask_o (pick_first_mask),
-      .pick_second_mask_o(pick_second_mask)
-  );
 
   // ---------------------------------------------------------------------------
   // Free rows, pops in phase 1 of slot A + 2 and phase 0 of slot A + 3
 
-  logic [BANKS-1:0] row_pop;
-  logic [BANKS-1:0][ROW_W-1:0] row_out;
   logic [BANKS-1:0][ROW_W-1:0] first_row_q;
-  logic [BANKS-1:0] row_corr;
-  logic [BANKS-1:0] row_fatal;
-  logic [BANKS-1:0] row_push;
-  logic [BANKS-1:0][ROW_W-1:0] row_push_row;
 
-  assign row_pop = slot_end ? pick_first_mask : wb_second_mask_q;
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_rows
-    msf_om_rows #(
-        .CFG(CFG)
-    ) u_rows (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .pop_i     (row_pop[b]),
-        .row_o     (row_out[b]),
-        .corr_o    (row_corr[b]),
-        .fatal_o   (row_fatal[b]),
-        .push_i    (row_push[b]),
-        .push_row_i(row_push_row[b]),
-        .free_o    (free_rows[b])
-    );
-  end
+  assign row_pop_o = slot_end ? pick_first_mask_i : wb_second_mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_row_q <= '0;
     end else if (phase0) begin
-      first_row_q <= row_out;
+      first_row_q <= row_i;
     end
   end
 
   // Steer the writes of slot A + 3, first writes in phase 0
   always_comb begin
     wr_en_o   = phase0 ? wb_first_mask_q : wb_second_mask_q;
-    wr_row_o  = row_out;
+    wr_row_o  = row_i;
     wr_lane_o = '0;
     for (int b = 0; b < BANKS; b++) begin
       for (int a = 0; a < LANES; a++) begin
@@ -383,8 +368,6 @@ module msf_om_ctrl
   entry_t [OUTS-1:0] head;
   logic [OUTS-1:0] head_vld;
   logic [OUTS-1:0] aq_pop_q;
-  logic [OUTS-1:0] aq_corr;
-  logic [OUTS-1:0] aq_fatal;
   logic [LANES-1:0] alloc_fail;
   logic [OUTS-1:0][RANK_W-1:0] fail_count;
 
@@ -394,12 +377,13 @@ module msf_om_ctrl
 
   always_comb begin
     for (int a = 0; a < LANES; a++) begin
-      alloc_fail[a]    = wb_q[a].wr && !wb_ok_q[a];
-      wb_entry[a].dead = !wb_ok_q[a];
-      wb_entry[a].bank = wb_bank_q[a];
-      wb_entry[a].row  = wb_second_q[a] ? row_out[wb_bank_q[a]] : first_row_q[wb_bank_q[a]];
-      wb_entry[a].cls  = wb_q[a].cls;
-      wb_entry[a].plan = wb_q[a].plan;
+      alloc_fail[a]     = wb_q[a].wr && !wb_ok_q[a];
+      wb_entry[a].dead  = !wb_ok_q[a];
+      wb_entry[a].clash = wb_clash_q[a];
+      wb_entry[a].bank  = wb_bank_q[a];
+      wb_entry[a].row   = wb_second_q[a] ? row_i[wb_bank_q[a]] : first_row_q[wb_bank_q[a]];
+      wb_entry[a].cls   = wb_q[a].cls;
+      wb_entry[a].plan  = wb_q[a].plan;
       for (int d = 0; d < OUTS; d++) begin
         push_hit[d][a] = wb_q[a].wr && (wb_q[a].out == OUT_W'(d));
         fail_hit[d][a] = alloc_fail[a] && (wb_q[a].out == OUT_W'(d));
@@ -423,22 +407,16 @@ module msf_om_ctrl
     end
   end
 
-  for (genvar d = 0; d < OUTS; d++) begin : g_aq
-    msf_om_aq #(
-        .CFG    (CFG),
-        .ENTRY_W(ENTRY_W)
-    ) u_aq (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .slot_end_i  (slot_end),
-        .push_cnt_i  (push_cnt[d]),
-        .push_entry_i(push_entry[d]),
-        .pop_i       (aq_pop_q[d]),
-        .head_o      (head[d]),
-        .head_vld_o  (head_vld[d]),
-        .corr_o      (aq_corr[d]),
-        .fatal_o     (aq_fatal[d])
-    );
+  always_comb begin
+    for (int d = 0; d < OUTS; d++) begin
+      aq_push_cnt_o[d] = push_cnt[d];
+      aq_pop_o[d]      = aq_pop_q[d];
+      head[d]          = entry_t'(aq_head_i[d]);
+      head_vld[d]      = aq_head_vld_i[d];
+      for (int r = 0; r < LANES; r++) begin
+        aq_push_entry_o[d][r] = push_entry[d][r];
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -470,7 +448,7 @@ module msf_om_ctrl
     for (int d = 0; d < OUTS; d++) begin
       plan_dead[d] = planned_q[d] && head_vld[d] && head[d].dead;
       plan_due[d]  = planned_q[d] && head_vld[d] && !head[d].dead && head[d].plan == slot_now;
-      plan_rd[d]   = plan_due[d] && eg_rdy_i[d];
+      plan_rd[d]   = plan_due[d] && eg_rdy_i[d] && !head[d].clash;
       if (plan_rd[d]) begin
         plan_taken[head[d].bank] = 1'b1;
       end
@@ -497,7 +475,7 @@ module msf_om_ctrl
     end
     rd_vld = plan_rd | spare_rd;
     pop    = plan_dead | plan_rd | spare_dead | spare_rd;
-    leave  = plan_dead | (plan_due & ~eg_rdy_i);
+    leave  = plan_dead | (plan_due & ~plan_rd);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -528,18 +506,19 @@ module msf_om_ctrl
   always_comb begin
     rd_en_o      = '0;
     rd_row_o     = '0;
-    row_push     = '0;
-    row_push_row = '0;
+    row_push_o     = '0;
+    row_push_row_o = '0;
     for (int d = 0; d < OUTS; d++) begin
       if (rd_vld_q[d]) begin
         rd_en_o[rd_bank_q[d]]      = 1'b1;
         rd_row_o[rd_bank_q[d]]     = rd_row_q[d];
-        row_push[rd_bank_q[d]]     = 1'b1;
-        row_push_row[rd_bank_q[d]] = rd_row_q[d];
+        row_push_o[rd_bank_q[d]]     = 1'b1;
+        row_push_row_o[rd_bank_q[d]] = rd_row_q[d];
       end
     end
   end
 
+  assign read_free_o   = row_push_o;
   assign rd_out_vld_o  = rd_vld_q;
   assign rd_out_bank_o = rd_bank_q;
   assign rd_out_cls_o  = rd_cls_q;
@@ -637,12 +616,12 @@ module msf_om_ctrl
       arr_fatal[a]    = slot_end && ((kind[a] == ARR_ROUTE_BAD) || (kind[a] == ARR_MODULE_BAD) ||
                                      alloc_fail[a]);
     end
-    ev_now.corr        = count_flags({arr_corr, row_corr, aq_corr, chk_corr_i});
+    ev_now.corr        = count_flags({arr_corr, row_corr_i, aq_corr_i, chk_corr_i});
     ev_now.uncorr      = count_flags(FLAGS'(chk_uncorr_i));
     ev_now.hdr_drop    = count_flags(FLAGS'({arr_hdr_drop, chk_hdr_drop_i}));
     ev_now.void_drop   = count_flags(FLAGS'(arr_void));
     ev_now.mismatch    = count_flags(FLAGS'(chk_mismatch_i));
-    ev_now.fatal       = |arr_fatal || |row_fatal || |aq_fatal;
+    ev_now.fatal       = |arr_fatal || |row_fatal_i || |aq_fatal_i;
 
     ev_total.corr      = ev_acc_q.corr + ev_now.corr;
     ev_total.uncorr    = ev_acc_q.uncorr + ev_now.uncorr;
@@ -673,11 +652,11 @@ module msf_om_ctrl
 `ifndef SYNTHESIS
   // The allocator works on exactly the lanes of slot A
   a_pick_lanes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_end |-> pick_wr == s2_wr)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_end |-> pick_wr_i == s2_wr)
   else $error("msf_om_ctrl: allocator lanes out of step");
 
   a_pick_plans :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_end |-> pick_plan == s2_plan)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_end |-> pick_plan_i == s2_plan)
   else $error("msf_om_ctrl: allocator plans out of step");
 
   for (genvar d = 0; d < OUTS; d++) begin : g_out_chk

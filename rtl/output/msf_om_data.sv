@@ -5,14 +5,16 @@ module msf_om_data
 #(
     parameter  cfg_t        CFG    = CFG_64,
     parameter  type         link_t = msf_pkg::link_t,
+    parameter  int unsigned ROWS   = CFG.om_bank_rows > (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
+        (CFG.om_banks - CFG.m + 1) ? CFG.om_bank_rows :
+        (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) / (CFG.om_banks - CFG.m + 1),
     localparam int unsigned LANES  = CFG.m,
     localparam int unsigned OUTS   = CFG.n,
     localparam int unsigned BANKS  = CFG.om_banks,
-    localparam int unsigned ROWS   = CFG.om_bank_rows,
     localparam int unsigned LANE_W = LANES > 1 ? $clog2(LANES) : 1,
-    localparam int unsigned OUT_W  = OUTS > 1 ? $clog2(OUTS) : 1,
     localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1,
-    localparam int unsigned ROW_W  = ROWS > 1 ? $clog2(ROWS) : 1
+    localparam int unsigned ROW_W  = ROWS > 1 ? $clog2(ROWS) : 1,
+    localparam int unsigned WORDS  = 2 * WORDS_PER_BEAT
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -35,214 +37,103 @@ module msf_om_data
     output logic  [ OUTS-1:0]             chk_mismatch_o
 );
 
-  // One stored cell
-  typedef struct packed {
-    hdr_t  hdr;
-    beat_t first;
-    beat_t second;
-  } cell_row_t;
+  logic [WORDS-1:0][OUTS-1:0][WORD_CW_W-1:0] word;
+  logic [WORDS-1:0][OUTS-1:0]                word_corr;
+  logic [WORDS-1:0][OUTS-1:0]                word_uncorr;
+  logic [ OUTS-1:0][WORDS-1:0]               out_corr;
+  logic [ OUTS-1:0][WORDS-1:0]               out_uncorr;
+  logic [ OUTS-1:0]                          eg_vld;
+  logic [ OUTS-1:0]                          eg_sop;
+  hdr_t [ OUTS-1:0]                          eg_hdr;
 
-  localparam int unsigned CELL_W = $bits(cell_row_t);
-  localparam int unsigned WRITE_DELAY = 3;
+  // Slice the cell into its data words, first beat then second beat
+  for (genvar w = 0; w < WORDS; w++) begin : g_word
+    localparam int unsigned Beat = w / WORDS_PER_BEAT;
+    localparam int unsigned Index = w % WORDS_PER_BEAT;
 
-  logic slot_end;
-  logic phase0;
-
-  assign slot_end = slot_end_i;
-  assign phase0   = !slot_end_i;
-
-  // Hold each arriving cell until its write slot
-  beat_t     [LANES-1:0] first_beat_q;
-  cell_row_t [LANES-1:0] line_q       [WRITE_DELAY];
-
-  always_ff @(posedge clk_i) begin
-    if (phase0) begin
-      first_beat_q <= in_beat_i;
-    end else begin
-      for (int a = 0; a < LANES; a++) begin
-        line_q[0][a] <= '{hdr: store_hdr_i[a], first: first_beat_q[a], second: in_beat_i[a]};
-      end
-      for (int s = 1; s < WRITE_DELAY; s++) begin
-        line_q[s] <= line_q[s-1];
-      end
-    end
-  end
-
-  // Banks
-  cell_row_t [BANKS-1:0] bank_rdata;
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    msf_ram_sp #(
-        .WIDTH(CELL_W),
-        .DEPTH(ROWS)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .en_i   (wr_en_i[b] || rd_en_i[b]),
-        .we_i   (wr_en_i[b]),
-        .addr_i (wr_en_i[b] ? wr_row_i[b] : rd_row_i[b]),
-        .wdata_i(line_q[WRITE_DELAY-1][wr_lane_i[b]]),
-        .rdata_o(bank_rdata[b])
-    );
-  end
-
-  // Steer each read to its output in phase 0 of slot R + 1
-  logic      [OUTS-1:0]             out_vld_q;
-  logic      [OUTS-1:0][BANK_W-1:0] out_bank_q;
-  logic      [OUTS-1:0][ CLS_W-1:0] out_cls_q;
-  logic      [OUTS-1:0]             raw_vld_q;
-  cell_row_t [OUTS-1:0]             raw_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_vld_q  <= '0;
-      out_bank_q <= '0;
-      out_cls_q  <= '0;
-      raw_vld_q  <= '0;
-    end else if (slot_end) begin
-      out_vld_q  <= rd_out_vld_i;
-      out_bank_q <= rd_out_bank_i;
-      out_cls_q  <= rd_out_cls_i;
-    end else begin
-      raw_vld_q <= out_vld_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (phase0) begin
-      for (int d = 0; d < OUTS; d++) begin
-        raw_q[d] <= bank_rdata[out_bank_q[d]];
-      end
-    end
-  end
-
-  // Check and correct in phase 1 of slot R + 1, drive the egress in slot R + 2
-  link_t [  OUTS-1:0] eg_q;
-  beat_t [  OUTS-1:0] second_q;
-  logic  [  OUTS-1:0] corr_q;
-  logic  [  OUTS-1:0] uncorr_q;
-  logic  [  OUTS-1:0] hdr_drop_q;
-  logic  [  OUTS-1:0] mismatch_q;
-
-  logic  [PORT_W-1:0] port_base;
-
-  assign port_base = PORT_W'(om_idx_i) << OUT_W;
-
-  for (genvar d = 0; d < OUTS; d++) begin : g_out
-    logic [PORT_W-1:0] dst;
-    route_t route;
-    meta_t meta;
-    meta_t meta_marked;
-    logic route_ok;
-    logic meta_ok;
-    logic hdr_corr;
-    beat_t first_fixed;
-    beat_t second_fixed;
-    logic first_corr;
-    logic second_corr;
-    logic first_uncorr;
-    logic second_uncorr;
-    hdr_t hdr_out;
-    logic match;
-    logic deliver;
-
-    assign dst = port_base | PORT_W'(d);
-
-    msf_hdr_dec u_hdr_dec (
-        .hdr_i     (raw_q[d].hdr),
-        .route_o   (route),
-        .meta_o    (meta),
-        .route_ok_o(route_ok),
-        .meta_ok_o (meta_ok),
-        .corr_o    (hdr_corr)
-    );
-
-    // verilator lint_off PINCONNECTEMPTY
-    msf_beat_dec u_first_dec (
-        .beat_i  (raw_q[d].first),
-        .data_o  (),
-        .beat_o  (first_fixed),
-        .corr_o  (first_corr),
-        .uncorr_o(first_uncorr)
-    );
-
-    msf_beat_dec u_second_dec (
-        .beat_i  (raw_q[d].second),
-        .data_o  (),
-        .beat_o  (second_fixed),
-        .corr_o  (second_corr),
-        .uncorr_o(second_uncorr)
-    );
-    // verilator lint_on PINCONNECTEMPTY
+    logic [LANES-1:0][WORD_CW_W-1:0] lane_word;
 
     always_comb begin
-      meta_marked     = meta;
-      meta_marked.err = meta.err || first_uncorr || second_uncorr;
+      for (int a = 0; a < LANES; a++) lane_word[a] = in_beat_i[a][Index];
     end
 
-    msf_hdr_enc u_hdr_enc (
-        .route_i(route),
-        .meta_i (meta_marked),
-        .hdr_o  (hdr_out)
+    msf_om_word #(
+        .CFG (CFG),
+        .LATE(Beat == 1),
+        .ROWS(ROWS)
+    ) u_word (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .slot_end_i   (slot_end_i),
+        .in_i         (lane_word),
+        .wr_en_i      (wr_en_i),
+        .wr_row_i     (wr_row_i),
+        .wr_lane_i    (wr_lane_i),
+        .rd_en_i      (rd_en_i),
+        .rd_row_i     (rd_row_i),
+        .rd_out_vld_i (rd_out_vld_i),
+        .rd_out_bank_i(rd_out_bank_i),
+        .word_o       (word[w]),
+        .corr_o       (word_corr[w]),
+        .uncorr_o     (word_uncorr[w])
     );
+  end
 
-    assign match   = (route.dst == dst) && (route.cls == out_cls_q[d]) && !route.vd && !route.drp;
-    assign deliver = raw_vld_q[d] && route_ok && meta_ok && match;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        eg_q[d]       <= '0;
-        corr_q[d]     <= 1'b0;
-        uncorr_q[d]   <= 1'b0;
-        hdr_drop_q[d] <= 1'b0;
-        mismatch_q[d] <= 1'b0;
-      end else if (slot_end) begin
-        eg_q[d].vld   <= deliver;
-        eg_q[d].sop   <= deliver;
-        eg_q[d].hdr   <= hdr_out;
-        eg_q[d].beat  <= first_fixed;
-        corr_q[d]     <= raw_vld_q[d] && (hdr_corr || first_corr || second_corr);
-        uncorr_q[d]   <= deliver && (first_uncorr || second_uncorr);
-        hdr_drop_q[d] <= raw_vld_q[d] && !(route_ok && meta_ok);
-        mismatch_q[d] <= raw_vld_q[d] && route_ok && meta_ok && !match;
-      end else begin
-        eg_q[d].sop   <= 1'b0;
-        eg_q[d].beat  <= second_q[d];
-        corr_q[d]     <= 1'b0;
-        uncorr_q[d]   <= 1'b0;
-        hdr_drop_q[d] <= 1'b0;
-        mismatch_q[d] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (slot_end) begin
-        second_q[d] <= second_fixed;
+  always_comb begin
+    for (int d = 0; d < OUTS; d++) begin
+      for (int w = 0; w < WORDS; w++) begin
+        out_corr[d][w]   = word_corr[w][d];
+        out_uncorr[d][w] = word_uncorr[w][d];
       end
     end
   end
 
-  assign eg_o           = eg_q;
-  assign chk_corr_o     = corr_q;
-  assign chk_uncorr_o   = uncorr_q;
-  assign chk_hdr_drop_o = hdr_drop_q;
-  assign chk_mismatch_o = mismatch_q;
+  msf_om_head #(
+      .CFG  (CFG),
+      .ROWS (ROWS),
+      .WORDS(WORDS)
+  ) u_head (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .om_idx_i      (om_idx_i),
+      .slot_end_i    (slot_end_i),
+      .store_hdr_i   (store_hdr_i),
+      .wr_en_i       (wr_en_i),
+      .wr_row_i      (wr_row_i),
+      .wr_lane_i     (wr_lane_i),
+      .rd_en_i       (rd_en_i),
+      .rd_row_i      (rd_row_i),
+      .rd_out_vld_i  (rd_out_vld_i),
+      .rd_out_bank_i (rd_out_bank_i),
+      .rd_out_cls_i  (rd_out_cls_i),
+      .word_corr_i   (out_corr),
+      .word_uncorr_i (out_uncorr),
+      .eg_vld_o      (eg_vld),
+      .eg_sop_o      (eg_sop),
+      .eg_hdr_o      (eg_hdr),
+      .chk_corr_o    (chk_corr_o),
+      .chk_uncorr_o  (chk_uncorr_o),
+      .chk_hdr_drop_o(chk_hdr_drop_o),
+      .chk_mismatch_o(chk_mismatch_o)
+  );
+
+  // Merge the beats, each of which is zero outside its own cycle
+  always_comb begin
+    for (int d = 0; d < OUTS; d++) begin
+      eg_o[d].vld = eg_vld[d];
+      eg_o[d].sop = eg_sop[d];
+      eg_o[d].hdr = eg_hdr[d];
+      for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+        eg_o[d].beat[w] = word[w][d] | word[WORDS_PER_BEAT+w][d];
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank_chk
-    a_one_access :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !(wr_en_i[b] && rd_en_i[b]))
-    else $error("msf_om_data: bank %0d read and written in one cycle", b);
-
-    a_read_phase :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i[b] |-> slot_end)
-    else $error("msf_om_data: bank %0d read outside phase 1", b);
-  end
-
   for (genvar d = 0; d < OUTS; d++) begin : g_eg_chk
-    a_two_beats :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        eg_q[d].vld && eg_q[d].sop |=> eg_q[d].vld && !eg_q[d].sop)
-    else $error("msf_om_data: output %0d cell without its second beat", d);
+    a_beat_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) eg_vld[d] |-> !$isunknown(eg_o[d].beat))
+    else $error("msf_om_data: output %0d beat unknown", d);
   end
 `endif
 

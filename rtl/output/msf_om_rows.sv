@@ -4,7 +4,9 @@ module msf_om_rows
   import msf_pkg::*;
 #(
     parameter  cfg_t        CFG    = CFG_64,
-    localparam int unsigned ROWS   = CFG.om_bank_rows,
+    parameter  int unsigned ROWS   = CFG.om_bank_rows > (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
+        (CFG.om_banks - CFG.m + 1) ? CFG.om_bank_rows :
+        (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) / (CFG.om_banks - CFG.m + 1),
     localparam int unsigned ROW_W  = ROWS > 1 ? $clog2(ROWS) : 1,
     localparam int unsigned FREE_W = $clog2(ROWS + 1),
     localparam int unsigned CHK_W  = secded_chk_w(ROW_W),
@@ -20,8 +22,7 @@ module msf_om_rows
     output logic              corr_o,
     output logic              fatal_o,
     input  logic              push_i,
-    input  logic [ ROW_W-1:0] push_row_i,
-    output logic [FREE_W-1:0] free_o
+    input  logic [ ROW_W-1:0] push_row_i
 );
 
   localparam logic [ROW_W-1:0] LastPtr = ROW_W'(ROWS - 1);
@@ -105,15 +106,14 @@ module msf_om_rows
   assign row_o   = from_ram_q ? ram_row : fresh_row_q;
   assign corr_o  = from_ram_q && ram_corr;
   assign fatal_o = from_ram_q && ram_uncorr;
-  assign free_o  = free_q;
 
 `ifndef SYNTHESIS
   a_pop_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> free_o != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> free_q != '0)
   else $error("msf_om_rows: pop with no free row");
 
   a_push_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> free_o < FREE_W'(ROWS) || pop_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> free_q < FREE_W'(ROWS) || pop_i)
   else $error("msf_om_rows: push beyond the bank size");
 
   a_free_count :

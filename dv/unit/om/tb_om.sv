@@ -13,6 +13,8 @@ module tb_om;
   localparam int EARLIEST = 4;
   localparam int READ_TO_EGRESS = 2;
   localparam int NO_SLOT = -1;
+  // Least rows per bank for which every write finds a bank
+  localparam int ROWS = (OUTS * CAP - LANES + CFG.om_banks - LANES + 1) / (CFG.om_banks - LANES + 1);
 
   typedef enum int {
     K_CELL,
@@ -731,10 +733,10 @@ module tb_om;
       int free_total;
       free_total = 0;
       for (int b = 0; b < CFG.om_banks; b++) begin
-        free_total += int'(u_dut.u_ctrl.free_rows[b]);
+        free_total += int'(u_dut.u_alloc.free_q[b]);
       end
       $display("fill: model holds %0d cells, buffer has %0d free rows", cells_held(), free_total);
-      if (free_total != CFG.om_banks * CFG.om_bank_rows - OUTS * CAP) begin
+      if (free_total != CFG.om_banks * ROWS - OUTS * CAP) begin
         fail($sformatf("fill: buffer free rows %0d", free_total));
       end
     end
@@ -744,7 +746,7 @@ module tb_om;
     foreach (stall[d]) stall[d] = 1'b0;
     drain("fill");
 
-    // Two cells per output into a buffer with one free row per bank
+    // Two cells per output into a buffer filled to 16 cells below its credits
     $display("crowd: buffer filled to %0d cells, then two cells per output in a slot",
              OUTS * CAP - 2 * OUTS);
     for (int d = 0; d < OUTS; d++) wait_tokens(d, CAP);
@@ -755,18 +757,12 @@ module tb_om;
     test_mode = M_IDLE;
     run_slots(6);
     begin
-      int most;
       string spread;
-      most   = 0;
       spread = "";
       for (int b = 0; b < CFG.om_banks; b++) begin
-        int free;
-        free = int'(u_dut.u_ctrl.free_rows[b]);
-        if (free > most) most = free;
-        spread = {spread, $sformatf(" %0d", free)};
+        spread = {spread, $sformatf(" %0d", int'(u_dut.u_alloc.free_q[b]))};
       end
       $display("crowd: free rows per bank:%s", spread);
-      if (most != 1) fail($sformatf("crowd: most free rows in a bank %0d, expected 1", most));
     end
     for (int half = 0; half < 2; half++) begin
       for (int d = half * OUTS / 2; d < (half + 1) * OUTS / 2; d++) begin
@@ -782,10 +778,11 @@ module tb_om;
       int free_total;
       free_total = 0;
       for (int b = 0; b < CFG.om_banks; b++) begin
-        free_total += int'(u_dut.u_ctrl.free_rows[b]);
+        free_total += int'(u_dut.u_alloc.free_q[b]);
       end
-      if (free_total != 0)
-        fail($sformatf("crowd: %0d free rows left in a full buffer", free_total));
+      if (free_total != CFG.om_banks * ROWS - OUTS * CAP)
+        fail($sformatf("crowd: %0d free rows left, expected %0d", free_total,
+                       CFG.om_banks * ROWS - OUTS * CAP));
     end
     foreach (stall[d]) stall[d] = 1'b0;
     drain("crowd");
