@@ -40,6 +40,7 @@ module msf_om
   beat_t [LANES-1:0]                          in_beat;
   hdr_t  [LANES-1:0]                          store_hdr;
 
+  logic  [LANES-1:0][ PLAN_W-1:0]             next_plan;
   logic  [LANES-1:0]                          arr_wr;
   logic  [LANES-1:0][ PLAN_W-1:0]             arr_plan;
   logic  [BANKS-1:0]                          read_free;
@@ -109,6 +110,7 @@ module msf_om
       .in_sop_i          (in_sop),
       .in_hdr_i          (in_hdr),
       .store_hdr_o       (store_hdr),
+      .next_plan_o       (next_plan),
       .arr_wr_o          (arr_wr),
       .arr_plan_o        (arr_plan),
       .read_free_o       (read_free),
@@ -163,7 +165,7 @@ module msf_om
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .tb_i         (tb_i),
-        .look_plan_i  (arr_plan),
+        .plan_i       (next_plan),
         .pick_vld_i   (pick_wr & pick_ok),
         .pick_sel_i   (pick_sel),
         .pick_second_i(pick_second),

@@ -20,7 +20,7 @@ module msf_om_alloc
     // Arrivals of slot A, held through slot A + 1
     input  logic [LANES-1:0]             arr_wr_i,
     input  logic [LANES-1:0][PLAN_W-1:0] arr_plan_i,
-    // Reserved banks of each plan and of the write slot, from phase 0 of slot A + 1
+    // Reserved banks of each plan and of the write slot, in phase 0 of slot A + 1
     input  logic [LANES-1:0][ BANKS-1:0] busy_i,
     input  logic [BANKS-1:0]             write_busy_i,
     // Rows freed by the reads of the slot, valid in phase 1
@@ -51,6 +51,9 @@ module msf_om_alloc
 
   // Lookup stage, phase 0 of slot A + 1
   logic  [LANES-1:0]            lk_wr_q;
+  mask_t [LANES-1:0]            lk_busy_q;
+  mask_t                        lk_ws_q;
+  mask_t [3:0]                  lk_room_q;
   logic  [LANES-1:0][LANES-1:0] lk_eq_q;
   logic  [LANES-1:0][LANES-1:0] lk_xeq_q;
   logic  [LANES-1:0]            lk_xws_q;
@@ -112,9 +115,23 @@ module msf_om_alloc
     end
   end
 
+  // Compare the free rows with every count the chain may need
+  mask_t [3:0] room_d;
+
+  always_comb begin
+    for (int n = 0; n < 4; n++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        room_d[n][b] = 32'(free_q[b]) > n;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lk_wr_q   <= '0;
+      lk_busy_q <= '0;
+      lk_ws_q   <= '0;
+      lk_room_q <= '0;
       lk_eq_q   <= '0;
       lk_xeq_q  <= '0;
       lk_xws_q  <= '0;
@@ -122,6 +139,9 @@ module msf_om_alloc
       precede_q <= '0;
     end else if (phase0) begin
       lk_wr_q   <= arr_wr_i;
+      lk_busy_q <= busy_i;
+      lk_ws_q   <= write_busy_i;
+      lk_room_q <= room_d;
       lk_eq_q   <= lk_eq_d;
       lk_xeq_q  <= lk_xeq_d;
       lk_xws_q  <= lk_xws_d;
@@ -181,15 +201,15 @@ module msf_om_alloc
     // Count the previous slot's picks against the free rows
     for (int b = 0; b < BANKS; b++) begin
       int unsigned need;
-      need = 1 + int'(pk_w1_q[b]) + int'(pk_w2_q[b]);
-      c1_has1_d[b] = int'(free_q[b]) >= need;
-      c1_has2_d[b] = int'(free_q[b]) >= need + 1;
+      need = int'(pk_w1_q[b]) + int'(pk_w2_q[b]);
+      c1_has1_d[b] = lk_room_q[need][b];
+      c1_has2_d[b] = lk_room_q[need+1][b];
     end
 
     // Add the previous slot's reservations
-    ws = write_busy_i;
+    ws = lk_ws_q;
     for (int a = 0; a < LANES; a++) begin
-      busy[a] = busy_i[a];
+      busy[a] = lk_busy_q[a];
       for (int o = 0; o < LANES; o++) begin
         if (lk_xeq_q[a][o]) busy[a] |= pk_sel_q[o];
       end

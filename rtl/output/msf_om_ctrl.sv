@@ -31,7 +31,8 @@ module msf_om_ctrl
     input  hdr_t           [ LANES-1:0]             in_hdr_i,
     // Corrected headers to store, phase 1 of slot A
     output hdr_t           [ LANES-1:0]             store_hdr_o,
-    // Writes of slot A to the allocator, held through slot A + 1
+    // Plans of slot A in its phase 1, and its writes held through slot A + 1
+    output logic           [ LANES-1:0][PLAN_W-1:0] next_plan_o,
     output logic           [ LANES-1:0]             arr_wr_o,
     output logic           [ LANES-1:0][PLAN_W-1:0] arr_plan_o,
     output logic           [ BANKS-1:0]             read_free_o,
@@ -321,6 +322,7 @@ module msf_om_ctrl
 
   always_comb begin
     for (int a = 0; a < LANES; a++) begin
+      next_plan_o[a] = cl_lane[a].plan;
       arr_wr_o[a]   = s1_q[a].wr;
       arr_plan_o[a] = s1_q[a].plan;
       s2_wr[a]      = s2_q[a].wr;

@@ -37,47 +37,136 @@ module msf_om_data
     output logic  [ OUTS-1:0]             chk_mismatch_o
 );
 
+  localparam int unsigned HALF_W = WORD_CW_W / 2;
+  localparam int unsigned HDR_LOW_W = HDR_W / 2;
+  localparam int unsigned HDR_HIGH_W = HDR_W - HDR_LOW_W;
+
   logic [WORDS-1:0][OUTS-1:0][WORD_CW_W-1:0] word;
   logic [WORDS-1:0][OUTS-1:0]                word_corr;
   logic [WORDS-1:0][OUTS-1:0]                word_uncorr;
   logic [ OUTS-1:0][WORDS-1:0]               out_corr;
   logic [ OUTS-1:0][WORDS-1:0]               out_uncorr;
+  logic [ OUTS-1:0]                          raw_vld;
+  hdr_t [ OUTS-1:0]                          raw_hdr;
   logic [ OUTS-1:0]                          eg_vld;
   logic [ OUTS-1:0]                          eg_sop;
   hdr_t [ OUTS-1:0]                          eg_hdr;
 
-  // Slice the cell into its data words, first beat then second beat
+  // Store the header in two slices, written with the second beat
+  logic [LANES-1:0][HDR_LOW_W-1:0] hdr_low;
+  logic [LANES-1:0][HDR_HIGH_W-1:0] hdr_high;
+  logic [OUTS-1:0][HDR_LOW_W-1:0] raw_low;
+  logic [OUTS-1:0][HDR_HIGH_W-1:0] raw_high;
+
+  always_comb begin
+    for (int a = 0; a < LANES; a++) begin
+      {hdr_high[a], hdr_low[a]} = store_hdr_i[a];
+    end
+    for (int d = 0; d < OUTS; d++) begin
+      raw_hdr[d] = {raw_high[d], raw_low[d]};
+    end
+  end
+
+  msf_om_slice #(
+      .CFG  (CFG),
+      .WIDTH(HDR_LOW_W),
+      .LATE (1'b1),
+      .ROWS (ROWS)
+  ) u_hdr_low (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .slot_end_i   (slot_end_i),
+      .in_i         (hdr_low),
+      .wr_en_i      (wr_en_i),
+      .wr_row_i     (wr_row_i),
+      .wr_lane_i    (wr_lane_i),
+      .rd_en_i      (rd_en_i),
+      .rd_row_i     (rd_row_i),
+      .rd_out_vld_i (rd_out_vld_i),
+      .rd_out_bank_i(rd_out_bank_i),
+      .raw_vld_o    (raw_vld),
+      .raw_o        (raw_low)
+  );
+
+  // Every slice sees the same reads, so the valid flags of one serve all
+  // verilator lint_off PINCONNECTEMPTY
+  msf_om_slice #(
+      .CFG  (CFG),
+      .WIDTH(HDR_HIGH_W),
+      .LATE (1'b1),
+      .ROWS (ROWS)
+  ) u_hdr_high (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .slot_end_i   (slot_end_i),
+      .in_i         (hdr_high),
+      .wr_en_i      (wr_en_i),
+      .wr_row_i     (wr_row_i),
+      .wr_lane_i    (wr_lane_i),
+      .rd_en_i      (rd_en_i),
+      .rd_row_i     (rd_row_i),
+      .rd_out_vld_i (rd_out_vld_i),
+      .rd_out_bank_i(rd_out_bank_i),
+      .raw_vld_o    (),
+      .raw_o        (raw_high)
+  );
+
+  // Store each data word in two slices, first beat then second beat
   for (genvar w = 0; w < WORDS; w++) begin : g_word
     localparam int unsigned Beat = w / WORDS_PER_BEAT;
     localparam int unsigned Index = w % WORDS_PER_BEAT;
 
-    logic [LANES-1:0][WORD_CW_W-1:0] lane_word;
+    logic [1:0][LANES-1:0][HALF_W-1:0] lane_half;
+    logic [1:0][OUTS-1:0][HALF_W-1:0] raw_half;
+    logic [OUTS-1:0][WORD_CW_W-1:0] raw_word;
 
     always_comb begin
-      for (int a = 0; a < LANES; a++) lane_word[a] = in_beat_i[a][Index];
+      for (int a = 0; a < LANES; a++) begin
+        {lane_half[1][a], lane_half[0][a]} = in_beat_i[a][Index];
+      end
+      for (int d = 0; d < OUTS; d++) begin
+        raw_word[d] = {raw_half[1][d], raw_half[0][d]};
+      end
+    end
+
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      msf_om_slice #(
+          .CFG  (CFG),
+          .WIDTH(HALF_W),
+          .LATE (Beat == 1),
+          .ROWS (ROWS)
+      ) u_slice (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .slot_end_i   (slot_end_i),
+          .in_i         (lane_half[h]),
+          .wr_en_i      (wr_en_i),
+          .wr_row_i     (wr_row_i),
+          .wr_lane_i    (wr_lane_i),
+          .rd_en_i      (rd_en_i),
+          .rd_row_i     (rd_row_i),
+          .rd_out_vld_i (rd_out_vld_i),
+          .rd_out_bank_i(rd_out_bank_i),
+          .raw_vld_o    (),
+          .raw_o        (raw_half[h])
+      );
     end
 
     msf_om_word #(
         .CFG (CFG),
-        .LATE(Beat == 1),
-        .ROWS(ROWS)
+        .LATE(Beat == 1)
     ) u_word (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .slot_end_i   (slot_end_i),
-        .in_i         (lane_word),
-        .wr_en_i      (wr_en_i),
-        .wr_row_i     (wr_row_i),
-        .wr_lane_i    (wr_lane_i),
-        .rd_en_i      (rd_en_i),
-        .rd_row_i     (rd_row_i),
-        .rd_out_vld_i (rd_out_vld_i),
-        .rd_out_bank_i(rd_out_bank_i),
-        .word_o       (word[w]),
-        .corr_o       (word_corr[w]),
-        .uncorr_o     (word_uncorr[w])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .slot_end_i(slot_end_i),
+        .raw_vld_i (raw_vld),
+        .raw_i     (raw_word),
+        .word_o    (word[w]),
+        .corr_o    (word_corr[w]),
+        .uncorr_o  (word_uncorr[w])
     );
   end
+  // verilator lint_on PINCONNECTEMPTY
 
   always_comb begin
     for (int d = 0; d < OUTS; d++) begin
@@ -90,21 +179,14 @@ module msf_om_data
 
   msf_om_head #(
       .CFG  (CFG),
-      .ROWS (ROWS),
       .WORDS(WORDS)
   ) u_head (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .om_idx_i      (om_idx_i),
       .slot_end_i    (slot_end_i),
-      .store_hdr_i   (store_hdr_i),
-      .wr_en_i       (wr_en_i),
-      .wr_row_i      (wr_row_i),
-      .wr_lane_i     (wr_lane_i),
-      .rd_en_i       (rd_en_i),
-      .rd_row_i      (rd_row_i),
-      .rd_out_vld_i  (rd_out_vld_i),
-      .rd_out_bank_i (rd_out_bank_i),
+      .raw_vld_i     (raw_vld),
+      .raw_i         (raw_hdr),
       .rd_out_cls_i  (rd_out_cls_i),
       .word_corr_i   (out_corr),
       .word_uncorr_i (out_uncorr),

@@ -1,34 +1,20 @@
-// Output module header slice and read check
+// Output module read check
 
 module msf_om_head
   import msf_pkg::*;
 #(
-    parameter  cfg_t        CFG    = CFG_64,
-    parameter  int unsigned ROWS   = CFG.om_bank_rows > (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
-        (CFG.om_banks - CFG.m + 1) ? CFG.om_bank_rows :
-        (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) / (CFG.om_banks - CFG.m + 1),
-    parameter  int unsigned WORDS  = 2 * WORDS_PER_BEAT,
-    localparam int unsigned LANES  = CFG.m,
-    localparam int unsigned OUTS   = CFG.n,
-    localparam int unsigned BANKS  = CFG.om_banks,
-    localparam int unsigned LANE_W = LANES > 1 ? $clog2(LANES) : 1,
-    localparam int unsigned OUT_W  = OUTS > 1 ? $clog2(OUTS) : 1,
-    localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1,
-    localparam int unsigned ROW_W  = ROWS > 1 ? $clog2(ROWS) : 1
+    parameter  cfg_t        CFG   = CFG_64,
+    parameter  int unsigned WORDS = 2 * WORDS_PER_BEAT,
+    localparam int unsigned OUTS  = CFG.n,
+    localparam int unsigned OUT_W = OUTS > 1 ? $clog2(OUTS) : 1
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic [MOD_W-1:0]                om_idx_i,
     input  logic                            slot_end_i,
-    // Corrected headers, phase 1 of slot A
-    input  hdr_t [LANES-1:0]                store_hdr_i,
-    input  logic [BANKS-1:0]                wr_en_i,
-    input  logic [BANKS-1:0][  ROW_W-1:0]   wr_row_i,
-    input  logic [BANKS-1:0][ LANE_W-1:0]   wr_lane_i,
-    input  logic [BANKS-1:0]                rd_en_i,
-    input  logic [BANKS-1:0][  ROW_W-1:0]   rd_row_i,
-    input  logic [ OUTS-1:0]                rd_out_vld_i,
-    input  logic [ OUTS-1:0][ BANK_W-1:0]   rd_out_bank_i,
+    // Read header per output, from phase 1 of slot R + 1
+    input  logic [ OUTS-1:0]                raw_vld_i,
+    input  hdr_t [ OUTS-1:0]                raw_i,
     input  logic [ OUTS-1:0][  CLS_W-1:0]   rd_out_cls_i,
     // Word checks of the data slices, phase 1 of slot R + 1
     input  logic [ OUTS-1:0][  WORDS-1:0]   word_corr_i,
@@ -47,30 +33,12 @@ module msf_om_head
 
   assign slot_end = slot_end_i;
 
-  logic [OUTS-1:0]             raw_vld;
-  hdr_t [OUTS-1:0]             raw;
-  logic [OUTS-1:0][CLS_W-1:0]  out_cls_q;
+  logic [OUTS-1:0]            raw_vld;
+  hdr_t [OUTS-1:0]            raw;
+  logic [OUTS-1:0][CLS_W-1:0] out_cls_q;
 
-  msf_om_slice #(
-      .CFG  (CFG),
-      .WIDTH(HDR_W),
-      .LATE (1'b1),
-      .ROWS (ROWS)
-  ) u_slice (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .slot_end_i   (slot_end_i),
-      .in_i         (store_hdr_i),
-      .wr_en_i      (wr_en_i),
-      .wr_row_i     (wr_row_i),
-      .wr_lane_i    (wr_lane_i),
-      .rd_en_i      (rd_en_i),
-      .rd_row_i     (rd_row_i),
-      .rd_out_vld_i (rd_out_vld_i),
-      .rd_out_bank_i(rd_out_bank_i),
-      .raw_vld_o    (raw_vld),
-      .raw_o        (raw)
-  );
+  assign raw_vld = raw_vld_i;
+  assign raw     = raw_i;
 
   // Keep each read's queue class for the check
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -15,14 +15,14 @@ module msf_om_resv
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  tb_t                                  tb_i,
-    // Plans of slot A looked up in phase 0 of slot A + 1
-    input  logic [    LANES-1:0][    PLAN_W-1:0] look_plan_i,
+    // Plans of slot A, valid in its phase 1 and looked up in phase 0 of slot A + 1
+    input  logic [    LANES-1:0][    PLAN_W-1:0] plan_i,
     // Picks, valid in phase 1 of slot A + 2 and recorded at its end
     input  logic [    LANES-1:0]                 pick_vld_i,
     input  logic [    LANES-1:0][     BANKS-1:0] pick_sel_i,
     input  logic [    LANES-1:0]                 pick_second_i,
     input  logic [    LANES-1:0][    PLAN_W-1:0] pick_plan_i,
-    // Lookup results, registered at the end of phase 0
+    // Lookup results in phase 0 of slot A + 1
     output logic [    LANES-1:0][ NUM_BANKS-1:0] busy_o,
     output logic [NUM_BANKS-1:0]                 write_busy_o
 );
@@ -33,36 +33,34 @@ module msf_om_resv
   // Column c of a bank's row stands for the read slot now + c
   row_t [NUM_BANKS-1:0] resv_q;
 
-  logic phase0;
   logic slot_end;
   plan_t slot_now;
 
-  assign phase0   = !tb_i.ph;
   assign slot_end = tb_i.ph;
   assign slot_now = tb_i.slot[PLAN_W-1:0];
 
-  // Look up each lane's plan and the write slot
-  logic [LANES-1:0][NUM_BANKS-1:0] busy_d;
+  // Keep each plan as its distance from the next slot
+  plan_t [LANES-1:0] rel_q;
 
-  always_comb begin
-    for (int a = 0; a < LANES; a++) begin
-      plan_t rel;
-      rel = look_plan_i[a] - slot_now;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        busy_d[a][b] = (32'(rel) < WINDOW) ? resv_q[b][rel] : 1'b0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_q <= '0;
+    end else if (slot_end) begin
+      for (int a = 0; a < LANES; a++) begin
+        rel_q[a] <= plan_i[a] - slot_now - plan_t'(1);
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_o       <= '0;
-      write_busy_o <= '0;
-    end else if (phase0) begin
-      busy_o <= busy_d;
+  // Look up each lane's plan and the write slot
+  always_comb begin
+    for (int a = 0; a < LANES; a++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        write_busy_o[b] <= resv_q[b][WRITE_REL];
+        busy_o[a][b] = (32'(rel_q[a]) < WINDOW) ? resv_q[b][rel_q[a]] : 1'b0;
       end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      write_busy_o[b] = resv_q[b][WRITE_REL];
     end
   end
 

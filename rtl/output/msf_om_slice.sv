@@ -4,7 +4,7 @@ module msf_om_slice
   import msf_pkg::*;
 #(
     parameter  cfg_t        CFG    = CFG_64,
-    parameter  int unsigned WIDTH  = WORD_CW_W,
+    parameter  int unsigned WIDTH  = WORD_CW_W / 2,
     parameter  bit          LATE   = 1'b0,
     parameter  int unsigned ROWS   = CFG.om_bank_rows > (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
         (CFG.om_banks - CFG.m + 1) ? CFG.om_bank_rows :

@@ -3,59 +3,28 @@
 module msf_om_word
   import msf_pkg::*;
 #(
-    parameter  cfg_t        CFG    = CFG_64,
-    parameter  bit          LATE   = 1'b0,
-    parameter  int unsigned ROWS   = CFG.om_bank_rows > (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
-        (CFG.om_banks - CFG.m + 1) ? CFG.om_bank_rows :
-        (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) / (CFG.om_banks - CFG.m + 1),
-    localparam int unsigned LANES  = CFG.m,
-    localparam int unsigned OUTS   = CFG.n,
-    localparam int unsigned BANKS  = CFG.om_banks,
-    localparam int unsigned LANE_W = LANES > 1 ? $clog2(LANES) : 1,
-    localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1,
-    localparam int unsigned ROW_W  = ROWS > 1 ? $clog2(ROWS) : 1
+    parameter  cfg_t        CFG  = CFG_64,
+    parameter  bit          LATE = 1'b0,
+    localparam int unsigned OUTS = CFG.n
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                slot_end_i,
-    input  logic [LANES-1:0][WORD_CW_W-1:0]     in_i,
-    input  logic [BANKS-1:0]                    wr_en_i,
-    input  logic [BANKS-1:0][    ROW_W-1:0]     wr_row_i,
-    input  logic [BANKS-1:0][   LANE_W-1:0]     wr_lane_i,
-    input  logic [BANKS-1:0]                    rd_en_i,
-    input  logic [BANKS-1:0][    ROW_W-1:0]     rd_row_i,
-    input  logic [ OUTS-1:0]                    rd_out_vld_i,
-    input  logic [ OUTS-1:0][   BANK_W-1:0]     rd_out_bank_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            slot_end_i,
+    // Read word per output, from phase 1 of slot R + 1
+    input  logic [OUTS-1:0]                 raw_vld_i,
+    input  logic [OUTS-1:0][WORD_CW_W-1:0]  raw_i,
     // Corrected word per output in its beat's cycle of slot R + 2, else zero
-    output logic [ OUTS-1:0][WORD_CW_W-1:0]     word_o,
+    output logic [OUTS-1:0][WORD_CW_W-1:0]  word_o,
     // Check results in phase 1 of slot R + 1
-    output logic [ OUTS-1:0]                    corr_o,
-    output logic [ OUTS-1:0]                    uncorr_o
+    output logic [OUTS-1:0]                 corr_o,
+    output logic [OUTS-1:0]                 uncorr_o
 );
 
   logic [OUTS-1:0]                raw_vld;
   logic [OUTS-1:0][WORD_CW_W-1:0] raw;
 
-  msf_om_slice #(
-      .CFG  (CFG),
-      .WIDTH(WORD_CW_W),
-      .LATE (LATE),
-      .ROWS (ROWS)
-  ) u_slice (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .slot_end_i   (slot_end_i),
-      .in_i         (in_i),
-      .wr_en_i      (wr_en_i),
-      .wr_row_i     (wr_row_i),
-      .wr_lane_i    (wr_lane_i),
-      .rd_en_i      (rd_en_i),
-      .rd_row_i     (rd_row_i),
-      .rd_out_vld_i (rd_out_vld_i),
-      .rd_out_bank_i(rd_out_bank_i),
-      .raw_vld_o    (raw_vld),
-      .raw_o        (raw)
-  );
+  assign raw_vld = raw_vld_i;
+  assign raw     = raw_i;
 
   // Correct each output's word in phase 1 of slot R + 1
   for (genvar d = 0; d < OUTS; d++) begin : g_out

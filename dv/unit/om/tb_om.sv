@@ -40,6 +40,7 @@ module tb_om;
     int arrival;
     int plan;
     int due;  // delivery slot when the output keeps its plan, else NO_SLOT
+    bit untimed;  // sent under hostile traffic, delivery slot not checked
     bit err;
   } cell_t;
 
@@ -283,6 +284,7 @@ module tb_om;
           item.arrival = slot;
           item.plan = slot + EARLIEST + ahead[arr.out] + count[arr.out];
           item.due = NO_SLOT;
+          item.untimed = (test_mode == M_HOSTILE);
           item.err = 1'b0;
           count[arr.out]++;
           case (arr.inject)
@@ -380,10 +382,12 @@ module tb_om;
     end
 
     // Planned reads of this slot
+    // Hostile traffic can make the module take an output off its plan for a
+    // shared read bank, so delivery slots are not checked there.
     for (int d = 0; d < OUTS; d++) begin
-      if (planned[d]) begin
+      if (planned[d] && test_mode != M_HOSTILE) begin
         foreach (mq[d][i]) begin
-          if (mq[d][i].plan == slot && mq[d][i].due == NO_SLOT) begin
+          if (mq[d][i].plan == slot && mq[d][i].due == NO_SLOT && !mq[d][i].untimed) begin
             if (eg_rdy[d]) begin
               mq[d][i].due = slot + READ_TO_EGRESS;
             end else begin
@@ -477,6 +481,16 @@ module tb_om;
   localparam int M_LOAD = 3;
   localparam int M_RANDOM = 4;
   localparam int M_ERRORS = 5;
+  localparam int M_HOSTILE = 6;
+
+  // Hostile traffic: arrival pattern, stall schedule and allocator watch
+  int hostile_pattern;
+  int hostile_left;
+  int hostile_next_out;
+  int stall_left[OUTS];
+  longint clashes;
+  longint no_bank;
+  longint peak_held;
 
   real load;
 
@@ -519,9 +533,96 @@ module tb_om;
           add_cell($urandom_range(OUTS - 1), E_NONE, K_VOID);
         end
       end
+      M_HOSTILE: hostile_arrivals();
       default: ;
     endcase
   endtask
+
+  // Add up to count cells for one output, as far as its credits go
+  task automatic add_cells(int out, int count);
+    for (int i = 0; i < count && slot_arrivals.size() < LANES; i++) begin
+      if (take_token(out)) add_cell(out);
+    end
+  endtask
+
+  // Switch stalls on and off, and change the arrival pattern now and then
+  localparam int P_BURST = 0;
+  localparam int P_SPREAD = 1;
+  localparam int P_PAIRS = 2;
+  localparam int P_HOT = 3;
+  localparam int P_RANDOM = 4;
+  localparam int P_HOARD = 5;
+  localparam int P_FLOOD = 6;
+
+  task automatic hostile_schedule();
+    if (hostile_left == 0) begin
+      // Collect credits, then flood with every egress stalled, between the other patterns
+      if (hostile_pattern == P_HOARD) begin
+        hostile_pattern = P_FLOOD;
+        hostile_left = $urandom_range(150, 250);
+        for (int d = 0; d < OUTS; d++) stall_left[d] = hostile_left + $urandom_range(40);
+      end else if (hostile_pattern != P_FLOOD && $urandom_range(2) == 0) begin
+        hostile_pattern = P_HOARD;
+        hostile_left = $urandom_range(130, 200);
+      end else begin
+        hostile_pattern = $urandom_range(P_RANDOM);
+        hostile_left = $urandom_range(40, 160);
+      end
+      drain_prob = 0.7 + 0.3 * real'($urandom_range(100)) / 100.0;
+    end
+    hostile_left--;
+    for (int d = 0; d < OUTS; d++) begin
+      if (stall_left[d] > 0) begin
+        stall_left[d]--;
+        stall[d] = (stall_left[d] != 0);
+      end else if (hostile_pattern != P_HOARD && $urandom_range(299) == 0) begin
+        stall_left[d] = $urandom_range(20, 300);
+        stall[d] = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic hostile_arrivals();
+    hostile_schedule();
+    case (hostile_pattern)
+      // Eight cells of one output, outputs in turn, so plans run far ahead
+      P_BURST: begin
+        add_cells(hostile_next_out, LANES);
+        hostile_next_out = (hostile_next_out + 1) % OUTS;
+      end
+      P_SPREAD: for (int d = 0; d < OUTS; d++) add_cells(d, 1);
+      P_PAIRS: begin
+        int first;
+        first = $urandom_range(OUTS - 1);
+        add_cells(first, LANES / 2);
+        add_cells((first + 1 + $urandom_range(OUTS - 2)) % OUTS, LANES / 2);
+      end
+      P_HOT: begin
+        int hot[3];
+        foreach (hot[i]) hot[i] = $urandom_range(OUTS - 1);
+        for (int i = 0; i < LANES; i++) add_cells(hot[$urandom_range(2)], 1);
+      end
+      P_HOARD: ;
+      // Spend every credit, bursts of one output at a time
+      P_FLOOD: begin
+        for (int i = 0; i < OUTS && slot_arrivals.size() < LANES; i++) begin
+          add_cells(hostile_next_out, 1 + $urandom_range(LANES - 1));
+          hostile_next_out = (hostile_next_out + 1) % OUTS;
+        end
+      end
+      default: for (int i = 0; i < LANES; i++) add_cells($urandom_range(OUTS - 1), 1);
+    endcase
+  endtask
+
+  // Count the allocator's picks that share a read slot or find no bank
+  always @(negedge clk) begin
+    if (rst_n && tb.ph) begin
+      for (int a = 0; a < LANES; a++) begin
+        if (u_dut.pick_wr[a] && !u_dut.pick_ok[a]) no_bank++;
+        if (u_dut.pick_wr[a] && u_dut.pick_ok[a] && u_dut.pick_clash[a]) clashes++;
+      end
+    end
+  end
 
   // Sample the egress links of the current cycle
   task automatic check_phase0();
@@ -695,6 +796,11 @@ module tb_om;
     drain_prob = 1.0;
     credit_on = 1'b1;
     load = 0.0;
+    clashes = 0;
+    no_bank = 0;
+    hostile_next_out = 0;
+    hostile_pattern = 0;
+    hostile_left = 0;
     foreach (planned[d]) begin
       planned[d] = 1'b1;
       outstanding[d] = 0;
@@ -837,6 +943,60 @@ module tb_om;
       drain($sformatf("random %0d", seed));
     end
 
+    // Hostile traffic at the credit cap on several seeds
+    for (int run = 0; run < 4; run++) begin
+      seed = 2000 + run;
+      void'($urandom(seed));
+      $display("hostile: seed %0d, every output at its credit cap", seed);
+      test_mode = M_HOSTILE;
+      // Start with a full buffer, then mix the patterns
+      hostile_pattern = P_HOARD;
+      hostile_left = 140;
+      peak_held = 0;
+      foreach (stall_left[d]) stall_left[d] = 0;
+      for (int i = 0; i < 4000; i++) begin
+        run_slots(1);
+        if (cells_held() > peak_held) peak_held = cells_held();
+      end
+      foreach (stall[d]) stall[d] = 1'b0;
+      drain_prob = 1.0;
+      drain($sformatf("hostile %0d", seed));
+      $display("hostile %0d: most cells held %0d, shared read slots %0d, writes with no bank %0d",
+               seed, peak_held, clashes, no_bank);
+      if (no_bank != 0) fail($sformatf("hostile %0d: %0d writes found no bank", seed, no_bank));
+      if (peak_held < OUTS * CAP - LANES) begin
+        fail($sformatf("hostile %0d: buffer never came near its credits (%0d cells)", seed,
+                       peak_held));
+      end
+    end
+
+    // Every plan's banks reported reserved for a few slots, so writes share read slots
+    $display("clash: reservations forced full for 12 slots under random traffic");
+    test_mode = M_HOSTILE;
+    hostile_pattern = P_RANDOM;
+    hostile_left = 1000;
+    drain_prob = 1.0;
+    foreach (stall_left[d]) stall_left[d] = 0;
+    foreach (stop_ever[d]) stop_ever[d] = 1'b0;
+    begin
+      longint clashes_before;
+      int stopped;
+      run_slots(100);
+      clashes_before = clashes;
+      force u_dut.busy = '1;
+      run_slots(12);
+      release u_dut.busy;
+      run_slots(100);
+      foreach (stall[d]) stall[d] = 1'b0;
+      drain("clash");
+      stopped = 0;
+      foreach (stop_ever[d]) stopped += int'(stop_ever[d]);
+      $display("clash: %0d writes shared a read slot, %0d outputs left their plan",
+               clashes - clashes_before, stopped);
+      if (clashes == clashes_before) fail("clash: no write shared a read slot");
+      if (stopped == 0) fail("clash: no output left its plan");
+    end
+
     run_slots(4);
     check_events("traffic");
 
@@ -872,7 +1032,7 @@ module tb_om;
 
   // Stop a hung run, which would otherwise spin until the mutant time limit
   initial begin
-    #200us;
+    #600us;
     $fatal(1, "tb_om: timeout");
   end
 
