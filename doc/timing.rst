@@ -142,22 +142,70 @@ register-to-register paths alone.
      - 512
      - ``cnt_i[4997]`` to ``g_slice[4].u_slice.g_port[7].u_port.many_flows_q_reg``, 22 cells
      - ``make synth-block BLOCK=msf_slot_alloc``
-   * - ``msf_om_alloc``
-     - 124,705
-     - 5,208
-     - 13,407
-     - -100 (in2reg)
-     - 493
-     - ``free_i[94]`` to ``c1_second_q[3]_reg``, 29 cells
-     - ``make synth-block BLOCK=msf_om_alloc``
    * - ``msf_om_ctrl``
-     - 180,380
-     - 7,406
-     - 19,620
-     - 21 (reg2reg)
-     - 21
-     - address-queue RAM of lane 7 to ``ev_o[21]_reg``, 34 cells
+     - 31,173
+     - 1,343
+     - 3,540
+     - 245 (in2reg)
+     - 691
+     - ``row_corr_i[1]`` to ``ev_o[22]_reg``, 25 cells
      - ``make synth-block BLOCK=msf_om_ctrl``
+   * - ``msf_om_alloc``
+     - 18,821
+     - 1,350
+     - 2,208
+     - 119 (reg2reg)
+     - 119
+     - ``lk_xeq_q[2]_reg`` to ``c1_sel_q[63]_reg``, 37 cells
+     - ``make synth-block BLOCK=msf_om_alloc``
+   * - ``msf_om_resv``
+     - 28,084
+     - 1,240
+     - 2,889
+     - 605 (in2reg)
+     - 1,510
+     - ``pick_second_i[0]`` to ``resv_q[438]_reg``, 18 cells
+     - ``make synth-block BLOCK=msf_om_resv``
+   * - ``msf_om_rows``
+     - 352
+     - 36
+     - 44
+     - 776 (reg2out)
+     - 1,506
+     - free-row RAM to ``row_o[2]``, 9 cells
+     - ``make synth-block BLOCK=msf_om_rows``
+   * - ``msf_om_aq``
+     - 3,570
+     - 41
+     - 357
+     - 434 (reg2out)
+     - 1,013
+     - lane RAM 5 to ``fatal_o``, 17 cells
+     - ``make synth-block BLOCK=msf_om_aq``
+   * - ``msf_om_slice``
+     - 23,799
+     - 1,200
+     - 2,453
+     - 845 (reg2out)
+     - 1,580
+     - bank RAM 5 to ``raw_o[93]``, 9 cells
+     - ``make synth-block BLOCK=msf_om_slice``
+   * - ``msf_om_word``
+     - 12,642
+     - 1,152
+     - 1,614
+     - 304 (reg2out)
+     - 682
+     - ``raw[495]_reg`` to ``uncorr_o[6]``, 20 cells
+     - ``make synth-block BLOCK=msf_om_word``
+   * - ``msf_om_head``
+     - 10,690
+     - 960
+     - 1,318
+     - 829 (in2reg)
+     - 854
+     - ``word_uncorr_i[25]`` to ``eg_hdr_o[206]_reg``, 13 cells
+     - ``make synth-block BLOCK=msf_om_head``
    * - ``msf_isched_elig``
      - 82,341
      - 6,418
@@ -231,18 +279,20 @@ register-to-register paths alone.
      - beat RAM to ``m_axis_tuser_o[8]``, 20 cells
      - ``make synth-block BLOCK=msf_egress``
 
-Every block meets the clock except ``msf_om_alloc`` on its own. Its worst
-path starts at the free-row counts (``free_i``) under the 30 percent input
-budget. In the fabric those counts now leave a flop in ``msf_om_rows``, and
-``msf_om_ctrl``, which contains the allocator with its row lists, meets the
-clock. The 21 ps of ``msf_om_ctrl`` is thin: repeated runs with small
-changes gave 212, 88 and 21 ps on the same event-count path. Counting the
-address-queue and row corrections one cycle later would give it margin, at
-the cost of moving their ``ecc_corr`` count by one slot.
+Every block meets the clock. The output module is laid out from the eight
+blocks above, each synthesized alone at its ``CFG_64`` defaults:
+``msf_om_slice`` at 36 bits (the widest of its 18 instances, two per data
+word and two of 33 and 34 bits for the header) and ``msf_om_resv`` with the
+8 banks of one of its two instances. The thinnest margin of the output
+module is the allocation chain inside ``msf_om_alloc`` (119 ps,
+register to register), four lane picks in series in one cycle. The RAMs of
+the slices hold 113 rows because of the row bound in the unit chapter.
 
-The changes that closed the earlier misses were a registered free-row count
-in ``msf_om_rows``, population counts and pairwise lane ranks in
-``msf_om_ctrl`` in place of lane-by-lane chains, a find-first tree in
+The changes that closed the earlier misses were, in the output module,
+free-row counts kept inside ``msf_om_alloc`` and compared one phase ahead,
+registered reservation lookups, registered write enables, write lanes and
+row pops, and population counts and pairwise lane ranks in ``msf_om_ctrl``
+in place of lane-by-lane chains, and elsewhere a find-first tree in
 ``msf_rr_arb`` in place of a priority scan, a per-VOQ count step in
 ``msf_isched_elig`` in place of a 256-way read, and the egress cell store in
 ``msf_ram_1r1w`` in place of a 4,176-bit flop array.
@@ -267,9 +317,10 @@ What was not run
 * No hold analysis and no fast corner.
 * The RAM black boxes carry the typical-corner timing of the platform's
   fake macros, not characterized SRAMs.
-* ``msf_credit_sched``, ``msf_credit_lane``, ``msf_vomq_bank``,
-  ``msf_om_data``, ``msf_om_aq``, the Clos core, the registers, the
-  statistics and the top level were not synthesized.
+* ``msf_credit_sched``, ``msf_credit_lane``, ``msf_vomq_bank``, the Clos
+  core, the registers, the statistics and the top level were not
+  synthesized. ``msf_om`` and ``msf_om_data`` were not synthesized whole,
+  only their leaves.
 * ``msf_alloc_port``, ``msf_alloc_slice`` and ``msf_slot_alloc`` were
   timed before the last change of the arbiter, which they do not use, and
   ``msf_isched_ctr``, ``msf_isched_launch`` and ``msf_ingress_rx`` before

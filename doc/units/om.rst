@@ -8,8 +8,9 @@ its inputs. The credit invariant (at most ``credit_cap_max`` cells
 outstanding for each of the n outputs) is what keeps the buffer from
 overflowing.
 
-The module is split into a control block and a bank-side block, so that
-each can be laid out alone.
+The module is built from leaves that can each be laid out alone at
+``CFG_64``. The shared buffer is bit-sliced, so that each slice holds a part
+of every bank and steers it for every lane and output.
 
 .. list-table:: Submodules
    :header-rows: 1
@@ -22,8 +23,11 @@ each can be laid out alone.
      - header intake, classification, planned slots, write pipeline, read
        scheduler, status and events
    * - ``msf_om_alloc``
-     - 1, in the control block
-     - reservation bitmap, bank ranking, allocation chain
+     - 1
+     - free-row counts, bank ranking, allocation chain
+   * - ``msf_om_resv``
+     - 2, one per group of 8 banks
+     - read reservations of the next 148 slots
    * - ``msf_om_rows``
      - one per bank
      - free rows of the bank under SECDED
@@ -32,8 +36,17 @@ each can be laid out alone.
      - arrival-order address queue under SECDED
    * - ``msf_om_data``
      - 1
-     - cell delay line, banks, write and read steering, read-side SECDED
-       correction and header check, egress links
+     - wrapper of the buffer slices and read checks, egress links
+   * - ``msf_om_slice``
+     - 18 (two header slices, two per data word)
+     - write delay line, the slice of every bank, write and read steering
+   * - ``msf_om_word``
+     - 8, one per data word
+     - SECDED correction of the word for every output
+   * - ``msf_om_head``
+     - 1
+     - header decode, destination and class check, error mark, egress
+       start and header
 
 Ports
 -----
@@ -91,9 +104,9 @@ Slot timing
 -----------
 
 A slot is phase 0 followed by phase 1. Each bank is a single-port RAM one
-cell wide (header and both beats, 643 bits). In every slot a bank gives
-phase 0 to a write and phase 1 to a read. A bank with no planned read in a
-slot can take a second write in phase 1.
+cell wide (header and both beats, 643 bits), built from one RAM per slice.
+In every slot a bank gives phase 0 to a write and phase 1 to a read. A bank
+with no planned read in a slot can take a second write in phase 1.
 
 The table lists the pipeline for a cell that arrives in slot A and is read
 in slot R.
@@ -111,7 +124,7 @@ in slot R.
        planned slot computed, header re-encoded, second beats captured
    * - A + 1, 0
      - reservation lookups for each plan and for the write slot A + 3,
-       bank ranking from the free-row counts
+       bank ranking and row checks from the free-row counts
    * - A + 1, 1
      - allocation chain, first half of the lanes
    * - A + 2, 0
@@ -127,9 +140,9 @@ in slot R.
    * - R, 1
      - bank read, row returned to its free list
    * - R + 1, 0
-     - read data steered to its output
+     - read data steered to its output in every slice
    * - R + 1, 1
-     - SECDED correction of header and beats, destination and class check
+     - SECDED correction of header and words, destination and class check
    * - R + 2
      - ``eg_o`` first beat and header in phase 0, second beat in phase 1
 
@@ -198,108 +211,156 @@ For every write of a slot the allocator picks a bank by these rules.
 
 1. No two writes of the slot share a bank, except that a bank with no
    planned read in the write slot can take a second write.
-2. The bank holds no other cell planned to leave in the cell's planned slot.
-3. The bank has a free row, or two for a second write.
-4. Among the banks left, the emptiest wins, ranked by the free-row counts
-   of the previous slot, ties to the lower bank number.
+2. The bank has a free row, or two for a second write.
+3. Among the banks left, those that hold no other cell planned to leave in
+   the cell's planned slot come first.
+4. Within that preference the emptiest bank wins, ranked by the free-row
+   counts, ties to the lower bank number.
 
-Rule 2 is kept in a reservation bitmap of one bank mask per planned slot.
-A pick sets its bank in the column of its plan, and a column is cleared in
-its own slot. The picks of the slot before, which are not yet in the
-bitmap at lookup time, are added by comparing plans. Rule 3 uses the exact
-free-row count of every bank, less the previous slot's picks whose rows
-are not popped yet. Rule 4 is precomputed as a bank-over-bank precedence
-matrix, so each pick is one masked AND-OR over 16 banks.
+Rules 1 and 2 always hold. Rule 3 is a preference, so a write always finds
+a bank (see the argument below). A write that can only be placed in a bank
+already reserved for its planned slot takes that bank and is marked as a
+clash. Its output then leaves the plan when the cell comes due (see Reads).
 
-The lookups and the ranking take phase 0 of slot A + 1. The chain of lane
-picks runs over the next two cycles, lanes 0 to 3 in phase 1 and lanes 4 to
-7 in phase 0 of slot A + 2. The critical path is one half of that chain:
-the candidate mask of a lane (reservations, banks already written, free
-rows), the ranked pick through the precedence matrix, and the update of the
-written-bank masks that feed the next lane, four times in series. Each step
-is a 16-wide AND, a 16-input OR and a mask update, a few gate levels
-deep. No ASAP7 synthesis or timing run has been made, so this path has no
-measured slack.
+The allocator keeps its own free-row count per bank. The picks of a slot are
+subtracted and the rows freed by the slot's reads are added at the end of
+the slot, so the count is exact for every pick already made. Rule 2 also
+subtracts the previous slot's picks, which the count holds only from the
+end of their slot. Each lane's row check is a lookup into comparisons of the
+counts with 1 to 4, made in phase 0. Rule 4 is precomputed as a
+bank-over-bank precedence matrix, so each pick is one masked AND-OR over
+16 banks.
 
-The reservation bitmap is the size problem of this block. It holds 256
-columns of 16 bits in flops, with nine read ports (eight plans and the
-write slot) and eight set ports per slot. A generic Yosys ``synth`` of
-``msf_om_alloc`` alone at ``CFG_64``, run by hand and not by a make target,
-gives about 171,000 gates, far above the 40,000-cell budget of a leaf
-block. The allocator must be restructured (for example with the
-reservations held in RAM per output) before it can be laid out.
+Rule 3 and the second-write test of rule 1 use the read reservations. They
+are kept in ``msf_om_resv`` as one row of bits per bank, where column c
+stands for the read slot c slots ahead. A pick sets its bank's bit in the
+column of its plan, and every row shifts by one column at the end of each
+slot, which retires the current slot. The window holds 148 columns
+(``credit_cap_max`` + 2 m + 4), because a plan never runs more than
+``credit_cap_max`` + m slots past its earliest read slot. Two blocks of 8
+banks hold 2,368 flops in all. The rows are flops because every slot needs
+eight lookups at unrelated plans and up to sixteen bit sets, which a
+single- or two-port RAM cannot serve. Each lookup is registered by the
+allocator at the end of phase 0. ``msf_om_ctrl`` hands over the plans as
+their lead over the earliest read slot (``ahead`` plus the lane's rank), so
+the lookups do not depend on the slot number. The picks of the slot before,
+which are not yet in the window at lookup time, are added by comparing
+plans.
+
+The chain of lane picks runs over two cycles, lanes 0 to 3 in phase 1 of
+slot A + 1 and lanes 4 to 7 in phase 0 of slot A + 2. Lane 3 finishes its
+second-write and clash flags, and its mark on later lanes with the same
+plan, at the start of the second cycle. The critical path is one half of
+that chain: the candidate mask of a lane (banks already written and free
+rows), the two ranked picks with and without reserved banks, the choice
+between them, and the update of the written-bank masks that feed the next
+lane, four times in series (37 cells, 119 ps of slack, see
+:doc:`../timing`).
 
 Argument
 ~~~~~~~~
 
-Take a write of output d planned for slot P. Rule 2 excludes at most the
-banks of the other n - 1 outputs' cells planned for P, because each output
-has at most one cell per planned slot. Rule 1 excludes at most the m - 1
-banks taken by the other writes of the slot. With 16 banks, n = m = 8 that
-leaves at least two candidates before rule 3.
+Take a write of a slot. Rule 1 excludes at most the m - 1 banks written by
+the other writes of the slot, and each of them holds at least that write's
+cell. A write therefore finds no bank only if every other bank is full,
+which needs at least (B - m + 1) R + (m - 1) other cells in the buffer, for
+B banks of R rows. The credit invariant leaves at most n x cap - 1 other
+cells when a credited cell is written, so every write finds a bank when
 
-Rule 3 is where the row count matters. Let K be the candidates left by
-rules 1 and 2 (at least B - (n - 1) - (m - 1) banks). A write fails only
-if every bank in K is full. The buffer holds at most n x cap - 1 other
-cells when a credited cell arrives, so every bank in K can be full only if
-|K| x rows is at most n x cap - 1. Rows per bank of at least
-(n x cap) / (B - n - m + 2) are therefore always enough, whatever the
-ranking does. That is 8 rows in ``CFG_PROOF`` (16 cells, 2 candidates) and
-512 rows in ``CFG_64``. The argument cannot show 64 rows sufficient at full
-size. The emptiest-first ranking keeps the banks level in every test run
-(the fill test puts 1,024 cells into exactly 1,024 rows), but this is not a
-proof.
+   (B - m + 1) R  >=  n x cap - m + 1.
+
+With n = m = 8, B = 16 and a cap of 128 that is R >= 1,017 / 9, so 113 rows
+per bank. ``msf_om`` computes the row count from the configuration as the
+larger of ``om_bank_rows`` and this bound. The buffer therefore holds
+16 x 113 = 1,808 rows, of which at most 1,024 are ever in use, since the
+1,024-cell accounting and the credit cap are unchanged. The argument uses
+neither the ranking nor the reservations, so it holds whatever traffic,
+stalls and plans do. It does not hold with 64 rows, where a write can find
+every bank it may use full.
+
+Reserved banks are only preferred, because with rule 3 as a hard rule a
+write could be left with two candidate banks (m - 1 excluded by rule 1,
+n - 1 by the reservations), and the same count then needs 512 rows per bank.
+
+.. list-table:: Rows per bank for each build
+   :header-rows: 1
+
+   * - Build
+     - n x cap
+     - Banks
+     - ``om_bank_rows``
+     - Rows used
+   * - ``CFG_64``
+     - 1,024
+     - 16
+     - 64
+     - 113
+   * - ``CFG_16``
+     - 512
+     - 8
+     - 64
+     - 102
+   * - ``CFG_PROOF``
+     - 16
+     - 4
+     - 4
+     - 5
 
 Proof
 ~~~~~
 
 ``dv/formal/om_bank`` holds a harness (``fv_om_bank``) around
-``msf_om_alloc`` alone. The environment gives each output one new credit
-per slot at most, never more than ``cap`` outstanding, lets any credited
-cell arrive on any lane, plans it by the rule above, and reads any held
-cell at any time (one read per output and per bank in a slot), so it
-over-approximates the real read scheduler. A picked cell becomes readable one
-slot after its pick, a read frees its row at once and its credit two slots
-later, which is far shorter than the real credit loop.
-The assertion is that every write gets a bank.
+``msf_om_resv`` and ``msf_om_alloc``. The environment gives each output one
+new credit per slot at most, never more than ``cap`` outstanding, lets any
+credited cell arrive on any lane, plans it by the rule above, and reads any
+held cell at any time (one read per output and per bank in a slot), so it
+over-approximates the real read scheduler. A picked cell becomes readable
+one slot after its pick, a read frees its row at once and its credit two
+slots later, which is far shorter than the real credit loop. The assertion
+is that every write gets a bank.
 
-The harness runs on a cut of the allocator with n = m = 2, 4 banks, a cap
-of 4 cells per output (8 cells in all) and a plan window of 16 slots. That
-cut has the same ratio of rows to credits as ``CFG_64`` when it has 2 rows
-per bank. ``make formal`` is not wired to it yet, so you run it with
-``dv/formal/om_bank/run.sh <build dir>``, which runs two tasks of
-``om_bank.sby`` and fails unless both give their expected result.
+The harness runs on a cut of the allocator with n = m = 2, 4 banks, a cap of
+4 cells per output (8 cells in all) and a plan window of 16 slots. The bound
+above gives 3 rows per bank for that cut. You run it with
+``dv/formal/om_bank/run.sh <build dir>``, which runs the two tasks marked
+below and fails unless each gives its expected result. The other tasks run
+by hand with ``sby``.
 
-.. list-table:: Proof runs (``dv/formal/om_bank/run.sh``)
+.. list-table:: Proof runs (``om_bank.sby``)
    :header-rows: 1
 
    * - Task
      - Rows per bank
      - Engine, depth
      - Result
-   * - ``exact_fit``
-     - 2 (8 rows for 8 cells)
-     - abc bmc3, 24 cycles
-     - counterexample at step 19, as expected: the last free row sits in a
-       bank that another output has reserved for the same planned slot
-   * - ``headroom``
-     - 3 (12 rows for 8 cells)
+   * - ``undersized`` (in ``run.sh``)
+     - 1 (4 rows for 8 cells)
+     - abc bmc3, 20 cycles, failure expected
+     - counterexample at step 15, as expected, which shows that the
+       harness can see a write with no bank
+   * - ``headroom`` (in ``run.sh``)
+     - 3 (the bound)
      - abc bmc3, 26 cycles
-     - no failure within 26 cycles (11 slots after reset), 35 s
+     - no failure within 26 cycles (about 11 slots after reset), 27 s of
+       process time
+   * - ``tight``
+     - 2 (8 rows for 8 cells)
+     - abc bmc3, 40 cycles, failure expected
+     - undecided: no failure within 24 cycles after 30 minutes
    * - ``headroom_prove``
      - 3
      - abc pdr, unbounded
-     - undecided after 15 minutes, not part of ``run.sh``
+     - undecided after 15 minutes
+   * - ``clash_cover``
+     - 3
+     - smtbmc yices, cover of a clash, 30 cycles
+     - undecided: not reached within 29 cycles after 20 minutes
 
-So a buffer that holds exactly the credited cells is not enough, and one
-row of headroom per two rows was enough within the bounded depth of the
-cut. The bounded run does not show that the same relative headroom is
-enough at full size, and no depth beyond 26 cycles finished in 5 minutes.
-At full size the counting argument above is the only proof, and it needs
-512 rows per bank. The shipped ``CFG_64`` keeps 64 rows, so a write can in
-principle find no bank there. The design then raises ``fatal`` and frees
-the credit, and the fill test shows that a full buffer of 1,024 cells is
-reached without any failure under that stimulus.
+So at the proof size the bounded run agrees with the bound, and a buffer
+with too few rows fails. Neither run reaches a clash, which needs an almost
+full buffer, so the clash path is covered only by the unit test, which
+forces it. The proof does not extend the argument to full size; the
+argument itself does.
 
 Memories
 --------
@@ -314,18 +375,18 @@ Memories
      - Accesses per slot
    * - cell banks
      - ``msf_ram_sp``
-     - 16 x 64 rows x 643 bits
+     - 16 x 113 rows x 643 bits, as 18 slices of 33 to 36 bits
      - header code and SECDED per 64-bit word, as received
      - one write and one read, or two writes
    * - free rows
      - ``msf_ram_1r1w``
-     - 16 x 64 x 11 bits
-     - SECDED(11,6)
+     - 16 x 113 x 12 bits
+     - SECDED(12,7)
      - two pops, one push
    * - address queues
      - ``msf_ram_1r1w``
-     - 8 outputs x 8 lanes x 16 x 27 bits
-     - SECDED(27,21)
+     - 8 outputs x 8 lanes x 16 x 29 bits
+     - SECDED(29,23)
      - up to 8 pushes (one per lane RAM), one read
 
 A free-row list hands out never-used rows from a counter before it reuses
@@ -335,8 +396,8 @@ allocator's bank ranking and row checks start from a flop. An address queue is
 spread over m lane RAMs, so that m cells of one output in one slot each go
 to their own RAM. The entry behind the head is read in phase 0 of every
 slot, so a pop at the end of the slot always has its successor ready. An
-entry holds bank, row, class, planned slot and a flag for a cell that found
-no bank.
+entry holds bank, row, class, planned slot, a flag for a clash and a flag
+for a cell that found no bank.
 
 Reads
 -----
@@ -345,8 +406,10 @@ In phase 0 of each slot the read scheduler looks at the head of every
 output's queue.
 
 * An output on its plan whose head is planned for this slot is read if
-  ``eg_rdy_i`` is high. If it is low, the output leaves the plan and the
-  cell stays at the head.
+  ``eg_rdy_i`` is high and the head is not marked as a clash. Otherwise the
+  output leaves the plan and the cell stays at the head. The cell that holds
+  the reservation is read on its plan, so two planned reads never meet in
+  one bank.
 * An output off its plan is read when ``eg_rdy_i`` is high and its head's
   bank has a spare read cycle in this slot, that is no planned read and no
   second write. Outputs off the plan are served from a start that rotates
@@ -376,10 +439,11 @@ Corrected single-bit errors are counted once per cell as ``ecc_corr``.
 An uncorrectable error in a free-row or address-queue entry raises
 ``ev_o.fatal``.
 
-A write that finds no bank is not written. Its credit is freed, its queue
-entry is marked, ``ev_o.fatal`` is raised and an assertion fires in
-simulation. An output whose head entry is marked leaves its plan and drops
-the entry.
+A write that finds no bank cannot happen while the credit invariant holds
+(see the argument above), and an assertion checks it in simulation. Should
+the invariant be broken elsewhere, the cell is not written, its credit is
+freed, its queue entry is marked, ``ev_o.fatal`` is raised, and an output
+whose head entry is marked leaves its plan and drops the entry.
 
 Verification
 ------------
@@ -393,7 +457,10 @@ model knows the output to be on its plan it checks the exact delivery slot,
 so a planned output that is backlogged must deliver one cell per slot. It
 also checks order per output, exactly-once delivery, data and header
 contents, the error mark, egress overflow, the ``freed`` totals, the
-``stop`` flag and the event totals.
+``stop`` flag and the event totals. In the hostile and clash phases the
+module may take an output off its plan for a shared read slot, which the
+model cannot foresee, so delivery slots are not checked there and
+everything else is.
 
 .. list-table:: Unit test phases
    :header-rows: 1
@@ -404,15 +471,12 @@ contents, the error mark, egress overflow, the ``freed`` totals, the
      - eight cells for output 5 in one slot
    * - fill
      - 128 credits per output collected, every egress stalled, 1,024 cells
-       sent, every output leaves the plan, the buffer is checked full, then
-       released
+       sent, every output leaves the plan, the allocator's free rows are
+       checked against 16 x 113 - 1,024, then released
    * - crowd
-     - every egress stalled and 1,008 cells sent, one per output and slot,
-       which must leave exactly one free row in every bank; then two cells
-       for each of outputs 0 to 3 in one slot and two for each of outputs 4
-       to 7 in the next, so that cells with different plans compete for
-       banks that have room for one write only; the buffer is checked full,
-       then released
+     - every egress stalled and 1,008 cells sent, then two cells for each of
+       outputs 0 to 3 in one slot and two for each of outputs 4 to 7 in the
+       next; the free rows are checked as in fill, then released
    * - stall
      - 0.9 load on every output, output 3 stalled for 20 slots; output 3
        must report ``stop`` and return to the plan, the others keep their
@@ -423,6 +487,19 @@ contents, the error mark, egress overflow, the ``freed`` totals, the
        copies bad and one cell for another OM
    * - random
      - three fixed seeds, 0.6 to 0.9 load, random egress drain
+   * - hostile
+     - four fixed seeds of 4,000 slots with every output at its credit cap:
+       credits collected and spent with every egress stalled so that the
+       buffer holds 1,024 cells, bursts of eight cells of one output in
+       turn so that plans run far ahead and every planned slot holds up to
+       eight reserved banks, cells of two or three outputs only, random
+       egress stalls of 20 to 300 slots and random egress drain; each seed
+       must reach at least 1,016 cells held and no write may find no bank
+   * - clash
+     - random traffic in which the testbench forces every bank to look
+       reserved for 12 slots, so that writes share read slots; at least one
+       write must be marked and at least one output must leave its plan,
+       and every cell must still be delivered once and in order
    * - reset
      - reset asserted under 0.8 load, eight cells sent in the first cycle
        after it ends, then 200 slots of random traffic
@@ -433,7 +510,8 @@ random header, which the module must ignore.
 The test injects bit errors only on the input links, so errors reach the
 banks with the cells. It does not flip bits inside the free-row or
 address-queue RAMs, so the ``fatal`` path of those memories and the
-``q_mismatch`` drop are not exercised.
+``q_mismatch`` drop are not exercised. The marked entry of a write that
+found no bank is never exercised either, since no run reaches it.
 
 Measured results
 ----------------
@@ -441,8 +519,9 @@ Measured results
 All figures come from ``make unit-om``, which builds ``tb_om`` at
 ``CFG_64`` and runs it with the fixed seeds of the test. The testbench
 file list turns C++ optimization off, because the generated model is large
-and the run takes only seconds. Build and run then take about 95 seconds
-on two cores.
+and the run is short. On the shared machine the last run took 309 s to build
+with two jobs and 56 s of CPU time to run, of which the hostile phase is
+about three quarters.
 
 .. list-table::
    :header-rows: 1
@@ -450,15 +529,23 @@ on two cores.
    * - Figure
      - Value
    * - cells delivered and checked
-     - 16,541
+     - 48,446
    * - of which delivered in exactly their planned slot
-     - 14,339
+     - 14,441
    * - zero-load latency, first beat in to first beat out, checked on every
        cell of the burst phase
      - 12 cycles (6 slots)
    * - fill test, cells held with every egress stalled
-     - 1,024, with no free row left and no write refused
+     - 1,024, with 784 rows free and no write refused
    * - stalled output back on its plan after release
-     - 56 slots (0.9 load, 20-slot stall)
+     - 58 slots as seen by the model (0.9 load, 20-slot stall)
+   * - hostile phase, most cells held on each of the four seeds
+     - 1,024
+   * - hostile phase, writes that found no bank
+     - 0
+   * - hostile phase, writes that shared a read slot
+     - 0
+   * - clash phase, writes that shared a read slot
+     - 75, with all 8 outputs leaving their plan and every cell delivered
    * - corrected, uncorrectable and header-drop events checked
-     - 152, 86 and 84
+     - 152, 85 and 76

@@ -40,7 +40,7 @@ module msf_om
   beat_t [LANES-1:0]                          in_beat;
   hdr_t  [LANES-1:0]                          store_hdr;
 
-  logic  [LANES-1:0][ PLAN_W-1:0]             next_plan;
+  logic  [LANES-1:0][ PLAN_W-1:0]             next_lead;
   logic  [LANES-1:0]                          arr_wr;
   logic  [LANES-1:0][ PLAN_W-1:0]             arr_plan;
   logic  [BANKS-1:0]                          read_free;
@@ -110,7 +110,7 @@ module msf_om
       .in_sop_i          (in_sop),
       .in_hdr_i          (in_hdr),
       .store_hdr_o       (store_hdr),
-      .next_plan_o       (next_plan),
+      .next_lead_o       (next_lead),
       .arr_wr_o          (arr_wr),
       .arr_plan_o        (arr_plan),
       .read_free_o       (read_free),
@@ -122,7 +122,6 @@ module msf_om
       .pick_plan_i       (pick_plan),
       .pick_first_mask_i (pick_first_mask),
       .pick_second_mask_i(pick_second_mask),
-      .row_pop_o         (row_pop),
       .row_i             (row),
       .row_corr_i        (row_corr),
       .row_fatal_i       (row_fatal),
@@ -165,7 +164,7 @@ module msf_om
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .tb_i         (tb_i),
-        .plan_i       (next_plan),
+        .lead_i       (next_lead),
         .pick_vld_i   (pick_wr & pick_ok),
         .pick_sel_i   (pick_sel),
         .pick_second_i(pick_second),
@@ -200,7 +199,8 @@ module msf_om
       .pick_clash_o      (pick_clash),
       .pick_plan_o       (pick_plan),
       .pick_first_mask_o (pick_first_mask),
-      .pick_second_mask_o(pick_second_mask)
+      .pick_second_mask_o(pick_second_mask),
+      .row_pop_o         (row_pop)
   );
 
   for (genvar b = 0; b < BANKS; b++) begin : g_rows

@@ -34,7 +34,10 @@ module msf_om_alloc
     output logic [LANES-1:0]             pick_clash_o,
     output logic [LANES-1:0][PLAN_W-1:0] pick_plan_o,
     output logic [BANKS-1:0]             pick_first_mask_o,
-    output logic [BANKS-1:0]             pick_second_mask_o
+    output logic [BANKS-1:0]             pick_second_mask_o,
+    // Rows to pop, first writes in phase 1 of slot A + 2, second writes in
+    // phase 0 of slot A + 3
+    output logic [BANKS-1:0]             row_pop_o
 );
 
   typedef logic [BANKS-1:0] mask_t;
@@ -68,6 +71,7 @@ module msf_om_alloc
   mask_t [LANES-1:0]            c1_sel_q;
   mask_t [LANES-1:0]            c1_busy_q;
   mask_t                        c1_w1_q;
+  mask_t                        c1_w1_last_q;
   mask_t                        c1_w2_q;
   mask_t                        c1_has1_q;
   mask_t                        c1_has2_q;
@@ -186,6 +190,7 @@ module msf_om_alloc
   logic [LANES-1:0] c1_second_d;
   logic [LANES-1:0] c1_clash_d;
   mask_t c1_w1_d;
+  mask_t c1_w1_last_d;
   mask_t c1_w2_d;
   mask_t c1_has1_d;
   mask_t c1_has2_d;
@@ -219,6 +224,7 @@ module msf_om_alloc
 
     w1 = '0;
     w2 = '0;
+    c1_w1_last_d = '0;
     c1_sel_d = '0;
     c1_ok_d = '0;
     c1_second_d = '0;
@@ -227,12 +233,17 @@ module msf_om_alloc
       cand = lk_wr_q[a] ? ~blocked(w1, w2, c1_has1_d, c1_has2_d, ws) : '0;
       c1_sel_d[a] = choose(cand, busy[a], precede_q);
       c1_ok_d[a] = |cand;
-      c1_clash_d[a] = |(c1_sel_d[a] & busy[a]);
-      c1_second_d[a] = |(c1_sel_d[a] & w1);
-      w2 |= c1_sel_d[a] & w1;
+      // The half's last lane leaves its flags and its mark on the second half to
+      // the next cycle, which shortens the first half of the chain
+      if (a < HALF - 1) begin
+        c1_clash_d[a] = |(c1_sel_d[a] & busy[a]);
+        c1_second_d[a] = |(c1_sel_d[a] & w1);
+        w2 |= c1_sel_d[a] & w1;
+      end
+      c1_w1_last_d = w1;
       w1 |= c1_sel_d[a];
       for (int o = a + 1; o < LANES; o++) begin
-        if (lk_eq_q[o][a]) busy[o] |= c1_sel_d[a];
+        if (lk_eq_q[o][a] && (a < HALF - 1 || o < HALF)) busy[o] |= c1_sel_d[a];
       end
     end
     c1_w1_d   = w1;
@@ -249,6 +260,7 @@ module msf_om_alloc
       c1_sel_q <= '0;
       c1_busy_q <= '0;
       c1_w1_q <= '0;
+      c1_w1_last_q <= '0;
       c1_w2_q <= '0;
       c1_has1_q <= '0;
       c1_has2_q <= '0;
@@ -263,6 +275,7 @@ module msf_om_alloc
       c1_sel_q <= c1_sel_d;
       c1_busy_q <= c1_busy_d;
       c1_w1_q <= c1_w1_d;
+      c1_w1_last_q <= c1_w1_last_d;
       c1_w2_q <= c1_w2_d;
       c1_has1_q <= c1_has1_d;
       c1_has2_q <= c1_has2_d;
@@ -287,12 +300,20 @@ module msf_om_alloc
     mask_t [LANES-1:0] busy;
 
     w1          = c1_w1_q;
-    w2          = c1_w2_q;
+    w2          = c1_w2_q | (c1_sel_q[HALF-1] & c1_w1_last_q);
     busy        = c1_busy_q;
+    for (int o = HALF; o < LANES; o++) begin
+      if (c1_eq_q[o][HALF-1]) busy[o] |= c1_sel_q[HALF-1];
+    end
     pk_sel_d    = c1_sel_q;
     pk_ok_d     = c1_ok_q;
     pk_second_d = c1_second_q;
     pk_clash_d  = c1_clash_q;
+
+    // Finish the flags of the first half's last lane
+    pk_second_d[HALF-1] = |(c1_sel_q[HALF-1] & c1_w1_last_q);
+    pk_clash_d[HALF-1]  = |(c1_sel_q[HALF-1] & c1_busy_q[HALF-1]);
+
     for (int a = HALF; a < LANES; a++) begin
       cand = c1_wr_q[a] ? ~blocked(w1, w2, c1_has1_q, c1_has2_q, c1_ws_q) : '0;
       pk_sel_d[a] = choose(cand, busy[a], precede_q);
@@ -328,6 +349,17 @@ module msf_om_alloc
       pk_w1_q     <= pk_w1_d;
       pk_w2_q     <= pk_w2_d;
       pk_plan_q   <= c1_plan_q;
+    end
+  end
+
+  // Pop the rows of first writes, then those of second writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_pop_o <= '0;
+    end else if (phase0) begin
+      row_pop_o <= pk_w1_d;
+    end else begin
+      row_pop_o <= pk_w2_q;
     end
   end
 

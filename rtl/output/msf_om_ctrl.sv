@@ -31,8 +31,9 @@ module msf_om_ctrl
     input  hdr_t           [ LANES-1:0]             in_hdr_i,
     // Corrected headers to store, phase 1 of slot A
     output hdr_t           [ LANES-1:0]             store_hdr_o,
-    // Plans of slot A in its phase 1, and its writes held through slot A + 1
-    output logic           [ LANES-1:0][PLAN_W-1:0] next_plan_o,
+    // Lead of each plan of slot A over its earliest read slot, in phase 1
+    output logic           [ LANES-1:0][PLAN_W-1:0] next_lead_o,
+    // Writes of slot A, held through slot A + 1
     output logic           [ LANES-1:0]             arr_wr_o,
     output logic           [ LANES-1:0][PLAN_W-1:0] arr_plan_o,
     output logic           [ BANKS-1:0]             read_free_o,
@@ -46,7 +47,6 @@ module msf_om_ctrl
     input  logic           [ BANKS-1:0]             pick_first_mask_i,
     input  logic           [ BANKS-1:0]             pick_second_mask_i,
     // Free-row lists
-    output logic           [ BANKS-1:0]             row_pop_o,
     input  logic           [ BANKS-1:0][ ROW_W-1:0] row_i,
     input  logic           [ BANKS-1:0]             row_corr_i,
     input  logic           [ BANKS-1:0]             row_fatal_i,
@@ -285,7 +285,6 @@ module msf_om_ctrl
   logic [LANES-1:0] wb_clash_q;
   logic [LANES-1:0][BANK_W-1:0] wb_bank_q;
   logic [LANES-1:0] wb_second_q;
-  logic [BANKS-1:0] wb_first_mask_q;
   logic [BANKS-1:0] wb_second_mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,7 +297,6 @@ module msf_om_ctrl
       wb_clash_q       <= '0;
       wb_bank_q        <= '0;
       wb_second_q      <= '0;
-      wb_first_mask_q  <= '0;
       wb_second_mask_q <= '0;
     end else if (slot_end) begin
       ahead_q          <= ahead_d;
@@ -309,7 +307,6 @@ module msf_om_ctrl
       wb_clash_q       <= pick_clash_i;
       wb_bank_q        <= pick_bank_i;
       wb_second_q      <= pick_second_i;
-      wb_first_mask_q  <= pick_first_mask_i;
       wb_second_mask_q <= pick_second_mask_i;
     end
   end
@@ -322,7 +319,7 @@ module msf_om_ctrl
 
   always_comb begin
     for (int a = 0; a < LANES; a++) begin
-      next_plan_o[a] = cl_lane[a].plan;
+      next_lead_o[a] = ahead_q[arr_out[a]] + plan_t'(cl_lane[a].rank);
       arr_wr_o[a]   = s1_q[a].wr;
       arr_plan_o[a] = s1_q[a].plan;
       s2_wr[a]      = s2_q[a].wr;
@@ -335,8 +332,6 @@ module msf_om_ctrl
 
   logic [BANKS-1:0][ROW_W-1:0] first_row_q;
 
-  assign row_pop_o = slot_end ? pick_first_mask_i : wb_second_mask_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_row_q <= '0;
@@ -345,20 +340,38 @@ module msf_om_ctrl
     end
   end
 
-  // Steer the writes of slot A + 3, first writes in phase 0
-  always_comb begin
-    wr_en_o   = phase0 ? wb_first_mask_q : wb_second_mask_q;
-    wr_row_o  = row_i;
-    wr_lane_o = '0;
+  // Steer a write's lane to its bank, first writes or second writes
+  function automatic logic [BANKS-1:0][LANE_W-1:0] write_lanes(
+      input lane_t [LANES-1:0] lanes, input logic [LANES-1:0] ok,
+      input logic [LANES-1:0][BANK_W-1:0] bank, input logic [LANES-1:0] second,
+      input logic want_second);
+    logic [BANKS-1:0][LANE_W-1:0] sel;
+    sel = '0;
     for (int b = 0; b < BANKS; b++) begin
       for (int a = 0; a < LANES; a++) begin
-        if (wb_q[a].wr && wb_ok_q[a] && (wb_second_q[a] == !phase0) &&
-            (wb_bank_q[a] == BANK_W'(b))) begin
-          wr_lane_o[b] |= LANE_W'(a);
+        if (lanes[a].wr && ok[a] && (second[a] == want_second) && (bank[a] == BANK_W'(b))) begin
+          sel[b] |= LANE_W'(a);
         end
       end
     end
+    return sel;
+  endfunction
+
+  // Register the writes of slot A + 3, first writes for phase 0 and second ones for phase 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_o   <= '0;
+      wr_lane_o <= '0;
+    end else if (slot_end) begin
+      wr_en_o   <= pick_first_mask_i;
+      wr_lane_o <= write_lanes(s2_q, pick_ok_i, pick_bank_i, pick_second_i, 1'b0);
+    end else begin
+      wr_en_o   <= wb_second_mask_q;
+      wr_lane_o <= write_lanes(wb_q, wb_ok_q, wb_bank_q, wb_second_q, 1'b1);
+    end
   end
+
+  assign wr_row_o = row_i;
 
   // ---------------------------------------------------------------------------
   // Address queues, pushed at the end of slot A + 3

@@ -12,7 +12,7 @@ module msf_om_head
     input  logic                            rst_ni,
     input  logic [MOD_W-1:0]                om_idx_i,
     input  logic                            slot_end_i,
-    // Read header per output, from phase 1 of slot R + 1
+    // Read header per output in phase 0 of slot R + 1, valid flags from its phase 1
     input  logic [ OUTS-1:0]                raw_vld_i,
     input  hdr_t [ OUTS-1:0]                raw_i,
     input  logic [ OUTS-1:0][  CLS_W-1:0]   rd_out_cls_i,
@@ -38,7 +38,13 @@ module msf_om_head
   logic [OUTS-1:0][CLS_W-1:0] out_cls_q;
 
   assign raw_vld = raw_vld_i;
-  assign raw     = raw_i;
+
+  // Register the read header at the end of phase 0
+  always_ff @(posedge clk_i) begin
+    if (!slot_end) begin
+      raw <= raw_i;
+    end
+  end
 
   // Keep each read's queue class for the check
   always_ff @(posedge clk_i or negedge rst_ni) begin

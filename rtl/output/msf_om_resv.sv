@@ -10,13 +10,15 @@ module msf_om_resv
     localparam int unsigned LANES      = CFG.m,
     localparam int unsigned BANKS      = CFG.om_banks,
     localparam int unsigned WINDOW     = CFG.credit_cap_max + 2 * LANES + 4,
-    localparam int unsigned WRITE_REL  = 2
+    localparam int unsigned WRITE_REL  = 2,
+    localparam int unsigned EARLIEST   = 4
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  tb_t                                  tb_i,
-    // Plans of slot A, valid in its phase 1 and looked up in phase 0 of slot A + 1
-    input  logic [    LANES-1:0][    PLAN_W-1:0] plan_i,
+    // Lead of each plan of slot A over its earliest read slot A + 4, valid in
+    // phase 1 of slot A and looked up in phase 0 of slot A + 1
+    input  logic [    LANES-1:0][    PLAN_W-1:0] lead_i,
     // Picks, valid in phase 1 of slot A + 2 and recorded at its end
     input  logic [    LANES-1:0]                 pick_vld_i,
     input  logic [    LANES-1:0][     BANKS-1:0] pick_sel_i,
@@ -47,7 +49,7 @@ module msf_om_resv
       rel_q <= '0;
     end else if (slot_end) begin
       for (int a = 0; a < LANES; a++) begin
-        rel_q[a] <= plan_i[a] - slot_now - plan_t'(1);
+        rel_q[a] <= lead_i[a] + plan_t'(EARLIEST - 1);
       end
     end
   end

@@ -28,7 +28,8 @@ module msf_om_slice
     input  logic [BANKS-1:0][ ROW_W-1:0]        rd_row_i,
     input  logic [ OUTS-1:0]                    rd_out_vld_i,
     input  logic [ OUTS-1:0][BANK_W-1:0]        rd_out_bank_i,
-    // Read bits per output, from phase 1 of slot R + 1
+    // Read bits per output in phase 0 of slot R + 1, and their valid flags
+    // from phase 1 of slot R + 1
     output logic [ OUTS-1:0]                    raw_vld_o,
     output logic [ OUTS-1:0][ WIDTH-1:0]        raw_o
 );
@@ -90,11 +91,9 @@ module msf_om_slice
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (phase0) begin
-      for (int d = 0; d < OUTS; d++) begin
-        raw_o[d] <= bank_rdata[out_bank_q[d]];
-      end
+  always_comb begin
+    for (int d = 0; d < OUTS; d++) begin
+      raw_o[d] = bank_rdata[out_bank_q[d]];
     end
   end
 

@@ -10,7 +10,7 @@ module msf_om_word
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            slot_end_i,
-    // Read word per output, from phase 1 of slot R + 1
+    // Read word per output in phase 0 of slot R + 1, valid flags from its phase 1
     input  logic [OUTS-1:0]                 raw_vld_i,
     input  logic [OUTS-1:0][WORD_CW_W-1:0]  raw_i,
     // Corrected word per output in its beat's cycle of slot R + 2, else zero
@@ -24,7 +24,13 @@ module msf_om_word
   logic [OUTS-1:0][WORD_CW_W-1:0] raw;
 
   assign raw_vld = raw_vld_i;
-  assign raw     = raw_i;
+
+  // Register the read word at the end of phase 0
+  always_ff @(posedge clk_i) begin
+    if (!slot_end_i) begin
+      raw <= raw_i;
+    end
+  end
 
   // Correct each output's word in phase 1 of slot R + 1
   for (genvar d = 0; d < OUTS; d++) begin : g_out

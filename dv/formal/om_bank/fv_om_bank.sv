@@ -31,7 +31,6 @@ module fv_om_bank
   localparam int unsigned LANES = CFG.m;
   localparam int unsigned OUTS = CFG.n;
   localparam int unsigned BANKS = CFG.om_banks;
-  localparam int unsigned FREE_W = $clog2(ROWS + 1);
   localparam int unsigned CNT_W = 5;
   localparam int unsigned EARLIEST = 4;
   localparam int unsigned RETURN_SLOTS = 2;
@@ -98,34 +97,63 @@ module fv_om_bank
   logic [LANES-1:0] pick_wr;
   logic [LANES-1:0] pick_ok;
   logic [LANES-1:0][1:0] pick_bank;
+  logic [LANES-1:0][BANKS-1:0] pick_sel;
   logic [LANES-1:0] pick_second;
+  logic [LANES-1:0] pick_clash;
   plan_t [LANES-1:0] pick_plan;
   logic [BANKS-1:0] pick_first_mask;
   logic [BANKS-1:0] pick_second_mask;
   logic [BANKS-1:0] second_mask_q;
-  logic [BANKS-1:0][FREE_W-1:0] free;
+  logic [LANES-1:0][BANKS-1:0] busy;
+  logic [BANKS-1:0] write_busy;
+  logic [BANKS-1:0] read_free;
+  plan_t [LANES-1:0] lead;
 
   always_comb begin
-    for (int b = 0; b < BANKS; b++) free[b] = FREE_W'(ROWS - used_q[b]);
+    for (int a = 0; a < LANES; a++) lead[a] = ahead_q[arr_out_i[a]] + plan_t'(rank[a]);
   end
+
+  msf_om_resv #(
+      .CFG       (CFG),
+      .PLAN_W    (PLAN_W),
+      .FIRST_BANK(0),
+      .NUM_BANKS (BANKS)
+  ) u_resv (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .tb_i         (tb),
+      .lead_i       (lead),
+      .pick_vld_i   (pick_wr & pick_ok),
+      .pick_sel_i   (pick_sel),
+      .pick_second_i(pick_second),
+      .pick_plan_i  (pick_plan),
+      .busy_o       (busy),
+      .write_busy_o (write_busy)
+  );
 
   msf_om_alloc #(
       .CFG   (CFG),
-      .PLAN_W(PLAN_W)
+      .PLAN_W(PLAN_W),
+      .ROWS  (ROWS)
   ) u_alloc (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .tb_i              (tb),
       .arr_wr_i          (s1_wr_q),
       .arr_plan_i        (s1_plan_q),
-      .free_i            (free),
+      .busy_i            (busy),
+      .write_busy_i      (write_busy),
+      .read_free_i       (read_free),
       .pick_wr_o         (pick_wr),
       .pick_ok_o         (pick_ok),
       .pick_bank_o       (pick_bank),
+      .pick_sel_o        (pick_sel),
       .pick_second_o     (pick_second),
+      .pick_clash_o      (pick_clash),
       .pick_plan_o       (pick_plan),
       .pick_first_mask_o (pick_first_mask),
-      .pick_second_mask_o(pick_second_mask)
+      .pick_second_mask_o(pick_second_mask),
+      .row_pop_o         ()
   );
 
   // Reads: any held cell, at most one per output and one per bank in a slot
@@ -135,6 +163,10 @@ module fv_om_bank
     rd[0] = read_i[0] && held_q[0][read_bank_i[0]] != '0;
     rd[1] = read_i[1] && held_q[1][read_bank_i[1]] != '0 &&
         !(rd[0] && read_bank_i[0] == read_bank_i[1]);
+    read_free = '0;
+    for (int d = 0; d < OUTS; d++) begin
+      if (slot_end && rd[d]) read_free[read_bank_i[d]] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -227,6 +259,11 @@ module fv_om_bank
         if (pick_wr[a]) assert (pick_ok[a]);
       end
     end
+  end
+
+  // A write can be left only a bank that another read of its slot holds
+  always_ff @(posedge clk_i) begin
+    if (slot_end) cover (pick_wr[0] && pick_ok[0] && pick_clash[0]);
   end
 
   // The environment keeps the credit invariant and never overfills a bank

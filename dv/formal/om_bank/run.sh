@@ -5,7 +5,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 out=$(realpath -m "${1:-build/formal}")/om_bank
 mkdir -p "$out"
 cd "$here" || exit 1
-for task in exact_fit headroom; do
+for task in undersized headroom; do
   echo "om_bank: $task"
   sby -f -d "$out/$task" om_bank.sby "$task" > "$out/$task.log" 2>&1
   rc=$?
