@@ -176,10 +176,10 @@ module msf_om_alloc
   endfunction
 
   // Prefer banks with no read in the plan's slot, else take any writable bank
-  function automatic mask_t choose(input mask_t open_banks, input mask_t busy,
+  function automatic mask_t choose(input mask_t open_banks, input mask_t reserved,
                                    input logic [BANKS-1:0][BANKS-1:0] precede);
     mask_t clear;
-    clear = open_banks & ~busy;
+    clear = open_banks & ~reserved;
     return (clear != '0) ? first_ranked(clear, precede) : first_ranked(open_banks, precede);
   endfunction
 
