@@ -3,25 +3,25 @@
 module msf_om
   import msf_pkg::*;
 #(
-    parameter  cfg_t        CFG             = CFG_64,
-    parameter  type         link_t          = msf_pkg::link_t,
-    parameter  type         om_out_status_t = msf_pkg::om_out_status_t,
-    parameter  type         om_ev_t         = msf_pkg::om_ev_t,
-    localparam int unsigned LANES           = CFG.m,
-    localparam int unsigned OUTS            = CFG.n,
-    localparam int unsigned BANKS           = CFG.om_banks,
+    parameter cfg_t CFG = CFG_64,
+    parameter type link_t = msf_pkg::link_t,
+    parameter type om_out_status_t = msf_pkg::om_out_status_t,
+    parameter type om_ev_t = msf_pkg::om_ev_t,
+    localparam int unsigned LANES = CFG.m,
+    localparam int unsigned OUTS = CFG.n,
+    localparam int unsigned BANKS = CFG.om_banks,
     // Least rows per bank for which a write always finds a bank
     localparam int unsigned SAFE_ROWS       = (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
         (CFG.om_banks - CFG.m + 1),
-    localparam int unsigned ROWS            = CFG.om_bank_rows > SAFE_ROWS ? CFG.om_bank_rows : SAFE_ROWS,
-    localparam int unsigned PLAN_W          = $clog2(CFG.credit_cap_max + CFG.m + 16),
-    localparam int unsigned LANE_W          = LANES > 1 ? $clog2(LANES) : 1,
-    localparam int unsigned BANK_W          = BANKS > 1 ? $clog2(BANKS) : 1,
-    localparam int unsigned ROW_W           = ROWS > 1 ? $clog2(ROWS) : 1,
-    localparam int unsigned PUSH_W          = $clog2(LANES + 1),
-    localparam int unsigned ENTRY_W         = 2 + BANK_W + ROW_W + CLS_W + PLAN_W,
-    localparam int unsigned RESV_GROUPS     = 2,
-    localparam int unsigned GROUP_BANKS     = BANKS / RESV_GROUPS
+    localparam int unsigned ROWS = CFG.om_bank_rows > SAFE_ROWS ? CFG.om_bank_rows : SAFE_ROWS,
+    localparam int unsigned PLAN_W = $clog2(CFG.credit_cap_max + CFG.m + 16),
+    localparam int unsigned LANE_W = LANES > 1 ? $clog2(LANES) : 1,
+    localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1,
+    localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1,
+    localparam int unsigned PUSH_W = $clog2(LANES + 1),
+    localparam int unsigned ENTRY_W = 2 + BANK_W + ROW_W + CLS_W + PLAN_W,
+    localparam int unsigned RESV_GROUPS = 2,
+    localparam int unsigned GROUP_BANKS = BANKS / RESV_GROUPS
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -34,55 +34,55 @@ module msf_om
     output om_ev_t                     ev_o
 );
 
-  logic  [LANES-1:0]                          in_vld;
-  logic  [LANES-1:0]                          in_sop;
-  hdr_t  [LANES-1:0]                          in_hdr;
-  beat_t [LANES-1:0]                          in_beat;
-  hdr_t  [LANES-1:0]                          store_hdr;
+  logic  [LANES-1:0]                           in_vld;
+  logic  [LANES-1:0]                           in_sop;
+  hdr_t  [LANES-1:0]                           in_hdr;
+  beat_t [LANES-1:0]                           in_beat;
+  hdr_t  [LANES-1:0]                           store_hdr;
 
-  logic  [LANES-1:0][ PLAN_W-1:0]             next_lead;
-  logic  [LANES-1:0]                          arr_wr;
-  logic  [LANES-1:0][ PLAN_W-1:0]             arr_plan;
-  logic  [BANKS-1:0]                          read_free;
-  logic  [LANES-1:0][  BANKS-1:0]             busy;
-  logic  [BANKS-1:0]                          write_busy;
-  logic  [LANES-1:0]                          pick_wr;
-  logic  [LANES-1:0]                          pick_ok;
-  logic  [LANES-1:0][ BANK_W-1:0]             pick_bank;
-  logic  [LANES-1:0][  BANKS-1:0]             pick_sel;
-  logic  [LANES-1:0]                          pick_second;
-  logic  [LANES-1:0]                          pick_clash;
-  logic  [LANES-1:0][ PLAN_W-1:0]             pick_plan;
-  logic  [BANKS-1:0]                          pick_first_mask;
-  logic  [BANKS-1:0]                          pick_second_mask;
+  logic  [LANES-1:0][ PLAN_W-1:0]              next_lead;
+  logic  [LANES-1:0]                           arr_wr;
+  logic  [LANES-1:0][ PLAN_W-1:0]              arr_plan;
+  logic  [BANKS-1:0]                           read_free;
+  logic  [LANES-1:0][  BANKS-1:0]              busy;
+  logic  [BANKS-1:0]                           write_busy;
+  logic  [LANES-1:0]                           pick_wr;
+  logic  [LANES-1:0]                           pick_ok;
+  logic  [LANES-1:0][ BANK_W-1:0]              pick_bank;
+  logic  [LANES-1:0][  BANKS-1:0]              pick_sel;
+  logic  [LANES-1:0]                           pick_second;
+  logic  [LANES-1:0]                           pick_clash;
+  logic  [LANES-1:0][ PLAN_W-1:0]              pick_plan;
+  logic  [BANKS-1:0]                           pick_first_mask;
+  logic  [BANKS-1:0]                           pick_second_mask;
 
-  logic  [BANKS-1:0]                          row_pop;
-  logic  [BANKS-1:0][  ROW_W-1:0]             row;
-  logic  [BANKS-1:0]                          row_corr;
-  logic  [BANKS-1:0]                          row_fatal;
-  logic  [BANKS-1:0]                          row_push;
-  logic  [BANKS-1:0][  ROW_W-1:0]             row_push_row;
+  logic  [BANKS-1:0]                           row_pop;
+  logic  [BANKS-1:0][  ROW_W-1:0]              row;
+  logic  [BANKS-1:0]                           row_corr;
+  logic  [BANKS-1:0]                           row_fatal;
+  logic  [BANKS-1:0]                           row_push;
+  logic  [BANKS-1:0][  ROW_W-1:0]              row_push_row;
 
-  logic  [ OUTS-1:0][ PUSH_W-1:0]             aq_push_cnt;
+  logic  [ OUTS-1:0][ PUSH_W-1:0]              aq_push_cnt;
   logic  [ OUTS-1:0][  LANES-1:0][ENTRY_W-1:0] aq_push_entry;
-  logic  [ OUTS-1:0]                          aq_pop;
-  logic  [ OUTS-1:0][ENTRY_W-1:0]             aq_head;
-  logic  [ OUTS-1:0]                          aq_head_vld;
-  logic  [ OUTS-1:0]                          aq_corr;
-  logic  [ OUTS-1:0]                          aq_fatal;
+  logic  [ OUTS-1:0]                           aq_pop;
+  logic  [ OUTS-1:0][ENTRY_W-1:0]              aq_head;
+  logic  [ OUTS-1:0]                           aq_head_vld;
+  logic  [ OUTS-1:0]                           aq_corr;
+  logic  [ OUTS-1:0]                           aq_fatal;
 
-  logic  [BANKS-1:0]                          wr_en;
-  logic  [BANKS-1:0][  ROW_W-1:0]             wr_row;
-  logic  [BANKS-1:0][ LANE_W-1:0]             wr_lane;
-  logic  [BANKS-1:0]                          rd_en;
-  logic  [BANKS-1:0][  ROW_W-1:0]             rd_row;
-  logic  [ OUTS-1:0]                          rd_out_vld;
-  logic  [ OUTS-1:0][ BANK_W-1:0]             rd_out_bank;
-  logic  [ OUTS-1:0][  CLS_W-1:0]             rd_out_cls;
-  logic  [ OUTS-1:0]                          chk_corr;
-  logic  [ OUTS-1:0]                          chk_uncorr;
-  logic  [ OUTS-1:0]                          chk_hdr_drop;
-  logic  [ OUTS-1:0]                          chk_mismatch;
+  logic  [BANKS-1:0]                           wr_en;
+  logic  [BANKS-1:0][  ROW_W-1:0]              wr_row;
+  logic  [BANKS-1:0][ LANE_W-1:0]              wr_lane;
+  logic  [BANKS-1:0]                           rd_en;
+  logic  [BANKS-1:0][  ROW_W-1:0]              rd_row;
+  logic  [ OUTS-1:0]                           rd_out_vld;
+  logic  [ OUTS-1:0][ BANK_W-1:0]              rd_out_bank;
+  logic  [ OUTS-1:0][  CLS_W-1:0]              rd_out_cls;
+  logic  [ OUTS-1:0]                           chk_corr;
+  logic  [ OUTS-1:0]                           chk_uncorr;
+  logic  [ OUTS-1:0]                           chk_hdr_drop;
+  logic  [ OUTS-1:0]                           chk_mismatch;
 
   // Split the links into header and beat
   always_comb begin

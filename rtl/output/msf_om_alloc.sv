@@ -3,16 +3,16 @@
 module msf_om_alloc
   import msf_pkg::*;
 #(
-    parameter  cfg_t        CFG    = CFG_64,
-    parameter  int unsigned PLAN_W = 8,
+    parameter cfg_t CFG = CFG_64,
+    parameter int unsigned PLAN_W = 8,
     parameter  int unsigned ROWS   = CFG.om_bank_rows > (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
         (CFG.om_banks - CFG.m + 1) ? CFG.om_bank_rows :
         (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) / (CFG.om_banks - CFG.m + 1),
-    localparam int unsigned LANES  = CFG.m,
-    localparam int unsigned BANKS  = CFG.om_banks,
+    localparam int unsigned LANES = CFG.m,
+    localparam int unsigned BANKS = CFG.om_banks,
     localparam int unsigned BANK_W = $clog2(BANKS),
     localparam int unsigned FREE_W = $clog2(ROWS + 1),
-    localparam int unsigned HALF   = (LANES + 1) / 2
+    localparam int unsigned HALF = (LANES + 1) / 2
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -56,7 +56,7 @@ module msf_om_alloc
   logic  [LANES-1:0]            lk_wr_q;
   mask_t [LANES-1:0]            lk_busy_q;
   mask_t                        lk_ws_q;
-  mask_t [3:0]                  lk_room_q;
+  mask_t [      3:0]            lk_room_q;
   logic  [LANES-1:0][LANES-1:0] lk_eq_q;
   logic  [LANES-1:0][LANES-1:0] lk_xeq_q;
   logic  [LANES-1:0]            lk_xws_q;
@@ -236,7 +236,7 @@ module msf_om_alloc
       // The half's last lane leaves its flags and its mark on the second half to
       // the next cycle, which shortens the first half of the chain
       if (a < HALF - 1) begin
-        c1_clash_d[a] = |(c1_sel_d[a] & busy[a]);
+        c1_clash_d[a]  = |(c1_sel_d[a] & busy[a]);
         c1_second_d[a] = |(c1_sel_d[a] & w1);
         w2 |= c1_sel_d[a] & w1;
       end
@@ -299,16 +299,16 @@ module msf_om_alloc
     mask_t w2;
     mask_t [LANES-1:0] busy;
 
-    w1          = c1_w1_q;
-    w2          = c1_w2_q | (c1_sel_q[HALF-1] & c1_w1_last_q);
-    busy        = c1_busy_q;
+    w1   = c1_w1_q;
+    w2   = c1_w2_q | (c1_sel_q[HALF-1] & c1_w1_last_q);
+    busy = c1_busy_q;
     for (int o = HALF; o < LANES; o++) begin
       if (c1_eq_q[o][HALF-1]) busy[o] |= c1_sel_q[HALF-1];
     end
-    pk_sel_d    = c1_sel_q;
-    pk_ok_d     = c1_ok_q;
-    pk_second_d = c1_second_q;
-    pk_clash_d  = c1_clash_q;
+    pk_sel_d            = c1_sel_q;
+    pk_ok_d             = c1_ok_q;
+    pk_second_d         = c1_second_q;
+    pk_clash_d          = c1_clash_q;
 
     // Finish the flags of the first half's last lane
     pk_second_d[HALF-1] = |(c1_sel_q[HALF-1] & c1_w1_last_q);

@@ -3,81 +3,81 @@
 module msf_om_ctrl
   import msf_pkg::*;
 #(
-    parameter  cfg_t        CFG             = CFG_64,
-    parameter  type         om_out_status_t = msf_pkg::om_out_status_t,
-    parameter  type         om_ev_t         = msf_pkg::om_ev_t,
+    parameter cfg_t CFG = CFG_64,
+    parameter type om_out_status_t = msf_pkg::om_out_status_t,
+    parameter type om_ev_t = msf_pkg::om_ev_t,
     parameter  int unsigned ROWS            = CFG.om_bank_rows > (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
         (CFG.om_banks - CFG.m + 1) ? CFG.om_bank_rows :
         (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) / (CFG.om_banks - CFG.m + 1),
-    parameter  int unsigned PLAN_W          = $clog2(CFG.credit_cap_max + CFG.m + 16),
-    parameter  int unsigned ENTRY_W         = 2 + $clog2(CFG.om_banks) + $clog2(ROWS) + CLS_W + PLAN_W,
-    localparam int unsigned LANES           = CFG.m,
-    localparam int unsigned OUTS            = CFG.n,
-    localparam int unsigned BANKS           = CFG.om_banks,
-    localparam int unsigned LANE_W          = LANES > 1 ? $clog2(LANES) : 1,
-    localparam int unsigned OUT_W           = OUTS > 1 ? $clog2(OUTS) : 1,
-    localparam int unsigned BANK_W          = BANKS > 1 ? $clog2(BANKS) : 1,
-    localparam int unsigned ROW_W           = ROWS > 1 ? $clog2(ROWS) : 1
+    parameter int unsigned PLAN_W = $clog2(CFG.credit_cap_max + CFG.m + 16),
+    parameter int unsigned ENTRY_W = 2 + $clog2(CFG.om_banks) + $clog2(ROWS) + CLS_W + PLAN_W,
+    localparam int unsigned LANES = CFG.m,
+    localparam int unsigned OUTS = CFG.n,
+    localparam int unsigned BANKS = CFG.om_banks,
+    localparam int unsigned LANE_W = LANES > 1 ? $clog2(LANES) : 1,
+    localparam int unsigned OUT_W = OUTS > 1 ? $clog2(OUTS) : 1,
+    localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1,
+    localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1
 ) (
-    input  logic                                    clk_i,
+    input  logic                                                         clk_i,
     // verilator lint_off SYNCASYNCNET
-    input  logic                                    rst_ni,
+    input  logic                                                         rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic           [ MOD_W-1:0]             om_idx_i,
-    input  tb_t                                     tb_i,
+    input  logic           [MOD_W-1:0]                                   om_idx_i,
+    input  tb_t                                                          tb_i,
     // Arriving headers, phase 0 of slot A
-    input  logic           [ LANES-1:0]             in_vld_i,
-    input  logic           [ LANES-1:0]             in_sop_i,
-    input  hdr_t           [ LANES-1:0]             in_hdr_i,
+    input  logic           [LANES-1:0]                                   in_vld_i,
+    input  logic           [LANES-1:0]                                   in_sop_i,
+    input  hdr_t           [LANES-1:0]                                   in_hdr_i,
     // Corrected headers to store, phase 1 of slot A
-    output hdr_t           [ LANES-1:0]             store_hdr_o,
+    output hdr_t           [LANES-1:0]                                   store_hdr_o,
     // Lead of each plan of slot A over its earliest read slot, in phase 1
-    output logic           [ LANES-1:0][PLAN_W-1:0] next_lead_o,
+    output logic           [LANES-1:0][         PLAN_W-1:0]              next_lead_o,
     // Writes of slot A, held through slot A + 1
-    output logic           [ LANES-1:0]             arr_wr_o,
-    output logic           [ LANES-1:0][PLAN_W-1:0] arr_plan_o,
-    output logic           [ BANKS-1:0]             read_free_o,
+    output logic           [LANES-1:0]                                   arr_wr_o,
+    output logic           [LANES-1:0][         PLAN_W-1:0]              arr_plan_o,
+    output logic           [BANKS-1:0]                                   read_free_o,
     // Picks of the allocator
-    input  logic           [ LANES-1:0]             pick_wr_i,
-    input  logic           [ LANES-1:0]             pick_ok_i,
-    input  logic           [ LANES-1:0][BANK_W-1:0] pick_bank_i,
-    input  logic           [ LANES-1:0]             pick_second_i,
-    input  logic           [ LANES-1:0]             pick_clash_i,
-    input  logic           [ LANES-1:0][PLAN_W-1:0] pick_plan_i,
-    input  logic           [ BANKS-1:0]             pick_first_mask_i,
-    input  logic           [ BANKS-1:0]             pick_second_mask_i,
+    input  logic           [LANES-1:0]                                   pick_wr_i,
+    input  logic           [LANES-1:0]                                   pick_ok_i,
+    input  logic           [LANES-1:0][         BANK_W-1:0]              pick_bank_i,
+    input  logic           [LANES-1:0]                                   pick_second_i,
+    input  logic           [LANES-1:0]                                   pick_clash_i,
+    input  logic           [LANES-1:0][         PLAN_W-1:0]              pick_plan_i,
+    input  logic           [BANKS-1:0]                                   pick_first_mask_i,
+    input  logic           [BANKS-1:0]                                   pick_second_mask_i,
     // Free-row lists
-    input  logic           [ BANKS-1:0][ ROW_W-1:0] row_i,
-    input  logic           [ BANKS-1:0]             row_corr_i,
-    input  logic           [ BANKS-1:0]             row_fatal_i,
-    output logic           [ BANKS-1:0]             row_push_o,
-    output logic           [ BANKS-1:0][ ROW_W-1:0] row_push_row_o,
+    input  logic           [BANKS-1:0][          ROW_W-1:0]              row_i,
+    input  logic           [BANKS-1:0]                                   row_corr_i,
+    input  logic           [BANKS-1:0]                                   row_fatal_i,
+    output logic           [BANKS-1:0]                                   row_push_o,
+    output logic           [BANKS-1:0][          ROW_W-1:0]              row_push_row_o,
     // Address queues
-    output logic           [  OUTS-1:0][$clog2(LANES+1)-1:0] aq_push_cnt_o,
-    output logic           [  OUTS-1:0][ LANES-1:0][ENTRY_W-1:0] aq_push_entry_o,
-    output logic           [  OUTS-1:0]             aq_pop_o,
-    input  logic           [  OUTS-1:0][ENTRY_W-1:0] aq_head_i,
-    input  logic           [  OUTS-1:0]             aq_head_vld_i,
-    input  logic           [  OUTS-1:0]             aq_corr_i,
-    input  logic           [  OUTS-1:0]             aq_fatal_i,
+    output logic           [ OUTS-1:0][$clog2(LANES+1)-1:0]              aq_push_cnt_o,
+    output logic           [ OUTS-1:0][          LANES-1:0][ENTRY_W-1:0] aq_push_entry_o,
+    output logic           [ OUTS-1:0]                                   aq_pop_o,
+    input  logic           [ OUTS-1:0][        ENTRY_W-1:0]              aq_head_i,
+    input  logic           [ OUTS-1:0]                                   aq_head_vld_i,
+    input  logic           [ OUTS-1:0]                                   aq_corr_i,
+    input  logic           [ OUTS-1:0]                                   aq_fatal_i,
     // Bank writes in slot A + 3
-    output logic           [ BANKS-1:0]             wr_en_o,
-    output logic           [ BANKS-1:0][ ROW_W-1:0] wr_row_o,
-    output logic           [ BANKS-1:0][LANE_W-1:0] wr_lane_o,
+    output logic           [BANKS-1:0]                                   wr_en_o,
+    output logic           [BANKS-1:0][          ROW_W-1:0]              wr_row_o,
+    output logic           [BANKS-1:0][         LANE_W-1:0]              wr_lane_o,
     // Bank reads, phase 1 of slot R
-    output logic           [ BANKS-1:0]             rd_en_o,
-    output logic           [ BANKS-1:0][ ROW_W-1:0] rd_row_o,
-    output logic           [  OUTS-1:0]             rd_out_vld_o,
-    output logic           [  OUTS-1:0][BANK_W-1:0] rd_out_bank_o,
-    output logic           [  OUTS-1:0][ CLS_W-1:0] rd_out_cls_o,
+    output logic           [BANKS-1:0]                                   rd_en_o,
+    output logic           [BANKS-1:0][          ROW_W-1:0]              rd_row_o,
+    output logic           [ OUTS-1:0]                                   rd_out_vld_o,
+    output logic           [ OUTS-1:0][         BANK_W-1:0]              rd_out_bank_o,
+    output logic           [ OUTS-1:0][          CLS_W-1:0]              rd_out_cls_o,
     // Read checks from the bank side, one cycle each
-    input  logic           [  OUTS-1:0]             chk_corr_i,
-    input  logic           [  OUTS-1:0]             chk_uncorr_i,
-    input  logic           [  OUTS-1:0]             chk_hdr_drop_i,
-    input  logic           [  OUTS-1:0]             chk_mismatch_i,
-    input  logic           [  OUTS-1:0]             eg_rdy_i,
-    output om_out_status_t [  OUTS-1:0]             status_o,
-    output om_ev_t                                  ev_o
+    input  logic           [ OUTS-1:0]                                   chk_corr_i,
+    input  logic           [ OUTS-1:0]                                   chk_uncorr_i,
+    input  logic           [ OUTS-1:0]                                   chk_hdr_drop_i,
+    input  logic           [ OUTS-1:0]                                   chk_mismatch_i,
+    input  logic           [ OUTS-1:0]                                   eg_rdy_i,
+    output om_out_status_t [ OUTS-1:0]                                   status_o,
+    output om_ev_t                                                       ev_o
 );
 
   localparam int unsigned RANK_W = $clog2(LANES + 1);
@@ -99,7 +99,9 @@ module msf_om_ctrl
 
   // Check the entry width handed to the address queues
   if (ENTRY_W != $bits(entry_t)) begin : g_entry_w_check
-    $error("msf_om_ctrl: ENTRY_W %0d does not match the entry of %0d bits", ENTRY_W, $bits(entry_t));
+    $error(
+        "msf_om_ctrl: ENTRY_W %0d does not match the entry of %0d bits", ENTRY_W, $bits(entry_t)
+    );
   end
 
   typedef enum logic [2:0] {
@@ -314,16 +316,16 @@ module msf_om_ctrl
   // ---------------------------------------------------------------------------
   // Bank allocation, slots A + 1 and A + 2
 
-  logic [LANES-1:0] s2_wr;
+  logic  [LANES-1:0] s2_wr;
   plan_t [LANES-1:0] s2_plan;
 
   always_comb begin
     for (int a = 0; a < LANES; a++) begin
       next_lead_o[a] = ahead_q[arr_out[a]] + plan_t'(cl_lane[a].rank);
-      arr_wr_o[a]   = s1_q[a].wr;
-      arr_plan_o[a] = s1_q[a].plan;
-      s2_wr[a]      = s2_q[a].wr;
-      s2_plan[a]    = s2_q[a].plan;
+      arr_wr_o[a]    = s1_q[a].wr;
+      arr_plan_o[a]  = s1_q[a].plan;
+      s2_wr[a]       = s2_q[a].wr;
+      s2_plan[a]     = s2_q[a].plan;
     end
   end
 
@@ -519,14 +521,14 @@ module msf_om_ctrl
 
   // Bank reads in phase 1 of slot R, and the rows go back to their banks
   always_comb begin
-    rd_en_o      = '0;
-    rd_row_o     = '0;
+    rd_en_o        = '0;
+    rd_row_o       = '0;
     row_push_o     = '0;
     row_push_row_o = '0;
     for (int d = 0; d < OUTS; d++) begin
       if (rd_vld_q[d]) begin
-        rd_en_o[rd_bank_q[d]]      = 1'b1;
-        rd_row_o[rd_bank_q[d]]     = rd_row_q[d];
+        rd_en_o[rd_bank_q[d]]        = 1'b1;
+        rd_row_o[rd_bank_q[d]]       = rd_row_q[d];
         row_push_o[rd_bank_q[d]]     = 1'b1;
         row_push_row_o[rd_bank_q[d]] = rd_row_q[d];
       end

@@ -3,18 +3,18 @@
 module msf_om_data
   import msf_pkg::*;
 #(
-    parameter  cfg_t        CFG    = CFG_64,
-    parameter  type         link_t = msf_pkg::link_t,
+    parameter cfg_t CFG = CFG_64,
+    parameter type link_t = msf_pkg::link_t,
     parameter  int unsigned ROWS   = CFG.om_bank_rows > (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
         (CFG.om_banks - CFG.m + 1) ? CFG.om_bank_rows :
         (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) / (CFG.om_banks - CFG.m + 1),
-    localparam int unsigned LANES  = CFG.m,
-    localparam int unsigned OUTS   = CFG.n,
-    localparam int unsigned BANKS  = CFG.om_banks,
+    localparam int unsigned LANES = CFG.m,
+    localparam int unsigned OUTS = CFG.n,
+    localparam int unsigned BANKS = CFG.om_banks,
     localparam int unsigned LANE_W = LANES > 1 ? $clog2(LANES) : 1,
     localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1,
-    localparam int unsigned ROW_W  = ROWS > 1 ? $clog2(ROWS) : 1,
-    localparam int unsigned WORDS  = 2 * WORDS_PER_BEAT
+    localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1,
+    localparam int unsigned WORDS = 2 * WORDS_PER_BEAT
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -41,22 +41,22 @@ module msf_om_data
   localparam int unsigned HDR_LOW_W = HDR_W / 2;
   localparam int unsigned HDR_HIGH_W = HDR_W - HDR_LOW_W;
 
-  logic [WORDS-1:0][OUTS-1:0][WORD_CW_W-1:0] word;
-  logic [WORDS-1:0][OUTS-1:0]                word_corr;
-  logic [WORDS-1:0][OUTS-1:0]                word_uncorr;
-  logic [ OUTS-1:0][WORDS-1:0]               out_corr;
-  logic [ OUTS-1:0][WORDS-1:0]               out_uncorr;
-  logic [ OUTS-1:0]                          raw_vld;
-  hdr_t [ OUTS-1:0]                          raw_hdr;
-  logic [ OUTS-1:0]                          eg_vld;
-  logic [ OUTS-1:0]                          eg_sop;
-  hdr_t [ OUTS-1:0]                          eg_hdr;
+  logic [WORDS-1:0][      OUTS-1:0][WORD_CW_W-1:0] word;
+  logic [WORDS-1:0][      OUTS-1:0]                word_corr;
+  logic [WORDS-1:0][      OUTS-1:0]                word_uncorr;
+  logic [ OUTS-1:0][     WORDS-1:0]                out_corr;
+  logic [ OUTS-1:0][     WORDS-1:0]                out_uncorr;
+  logic [ OUTS-1:0]                                raw_vld;
+  hdr_t [ OUTS-1:0]                                raw_hdr;
+  logic [ OUTS-1:0]                                eg_vld;
+  logic [ OUTS-1:0]                                eg_sop;
+  hdr_t [ OUTS-1:0]                                eg_hdr;
 
   // Store the header in two slices, written with the second beat
-  logic [LANES-1:0][HDR_LOW_W-1:0] hdr_low;
-  logic [LANES-1:0][HDR_HIGH_W-1:0] hdr_high;
-  logic [OUTS-1:0][HDR_LOW_W-1:0] raw_low;
-  logic [OUTS-1:0][HDR_HIGH_W-1:0] raw_high;
+  logic [LANES-1:0][ HDR_LOW_W-1:0]                hdr_low;
+  logic [LANES-1:0][HDR_HIGH_W-1:0]                hdr_high;
+  logic [ OUTS-1:0][ HDR_LOW_W-1:0]                raw_low;
+  logic [ OUTS-1:0][HDR_HIGH_W-1:0]                raw_high;
 
   always_comb begin
     for (int a = 0; a < LANES; a++) begin

@@ -8,25 +8,25 @@ module msf_om_head
     localparam int unsigned OUTS  = CFG.n,
     localparam int unsigned OUT_W = OUTS > 1 ? $clog2(OUTS) : 1
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic [MOD_W-1:0]                om_idx_i,
-    input  logic                            slot_end_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic [MOD_W-1:0]            om_idx_i,
+    input  logic                        slot_end_i,
     // Read header per output in phase 0 of slot R + 1, valid flags from its phase 1
-    input  logic [ OUTS-1:0]                raw_vld_i,
-    input  hdr_t [ OUTS-1:0]                raw_i,
-    input  logic [ OUTS-1:0][  CLS_W-1:0]   rd_out_cls_i,
+    input  logic [ OUTS-1:0]            raw_vld_i,
+    input  hdr_t [ OUTS-1:0]            raw_i,
+    input  logic [ OUTS-1:0][CLS_W-1:0] rd_out_cls_i,
     // Word checks of the data slices, phase 1 of slot R + 1
-    input  logic [ OUTS-1:0][  WORDS-1:0]   word_corr_i,
-    input  logic [ OUTS-1:0][  WORDS-1:0]   word_uncorr_i,
+    input  logic [ OUTS-1:0][WORDS-1:0] word_corr_i,
+    input  logic [ OUTS-1:0][WORDS-1:0] word_uncorr_i,
     // Cell start and header per output, from phase 0 of slot R + 2
-    output logic [ OUTS-1:0]                eg_vld_o,
-    output logic [ OUTS-1:0]                eg_sop_o,
-    output hdr_t [ OUTS-1:0]                eg_hdr_o,
-    output logic [ OUTS-1:0]                chk_corr_o,
-    output logic [ OUTS-1:0]                chk_uncorr_o,
-    output logic [ OUTS-1:0]                chk_hdr_drop_o,
-    output logic [ OUTS-1:0]                chk_mismatch_o
+    output logic [ OUTS-1:0]            eg_vld_o,
+    output logic [ OUTS-1:0]            eg_sop_o,
+    output hdr_t [ OUTS-1:0]            eg_hdr_o,
+    output logic [ OUTS-1:0]            chk_corr_o,
+    output logic [ OUTS-1:0]            chk_uncorr_o,
+    output logic [ OUTS-1:0]            chk_hdr_drop_o,
+    output logic [ OUTS-1:0]            chk_mismatch_o
 );
 
   logic slot_end;
@@ -61,17 +61,17 @@ module msf_om_head
   assign port_base = PORT_W'(om_idx_i) << OUT_W;
 
   for (genvar d = 0; d < OUTS; d++) begin : g_out
-    logic [PORT_W-1:0] dst;
-    route_t            route;
-    meta_t             meta;
-    meta_t             meta_marked;
-    logic              route_ok;
-    logic              meta_ok;
-    logic              hdr_corr;
-    hdr_t              hdr_out;
-    logic              match;
-    logic              deliver;
-    logic              data_uncorr;
+    logic   [PORT_W-1:0] dst;
+    route_t              route;
+    meta_t               meta;
+    meta_t               meta_marked;
+    logic                route_ok;
+    logic                meta_ok;
+    logic                hdr_corr;
+    hdr_t                hdr_out;
+    logic                match;
+    logic                deliver;
+    logic                data_uncorr;
 
     assign dst = port_base | PORT_W'(d);
 

@@ -13,20 +13,20 @@ module msf_om_resv
     localparam int unsigned WRITE_REL  = 2,
     localparam int unsigned EARLIEST   = 4
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  tb_t                                  tb_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  tb_t                                 tb_i,
     // Lead of each plan of slot A over its earliest read slot A + 4, valid in
     // phase 1 of slot A and looked up in phase 0 of slot A + 1
-    input  logic [    LANES-1:0][    PLAN_W-1:0] lead_i,
+    input  logic [    LANES-1:0][   PLAN_W-1:0] lead_i,
     // Picks, valid in phase 1 of slot A + 2 and recorded at its end
-    input  logic [    LANES-1:0]                 pick_vld_i,
-    input  logic [    LANES-1:0][     BANKS-1:0] pick_sel_i,
-    input  logic [    LANES-1:0]                 pick_second_i,
-    input  logic [    LANES-1:0][    PLAN_W-1:0] pick_plan_i,
+    input  logic [    LANES-1:0]                pick_vld_i,
+    input  logic [    LANES-1:0][    BANKS-1:0] pick_sel_i,
+    input  logic [    LANES-1:0]                pick_second_i,
+    input  logic [    LANES-1:0][   PLAN_W-1:0] pick_plan_i,
     // Lookup results in phase 0 of slot A + 1
-    output logic [    LANES-1:0][ NUM_BANKS-1:0] busy_o,
-    output logic [NUM_BANKS-1:0]                 write_busy_o
+    output logic [    LANES-1:0][NUM_BANKS-1:0] busy_o,
+    output logic [NUM_BANKS-1:0]                write_busy_o
 );
 
   typedef logic [PLAN_W-1:0] plan_t;

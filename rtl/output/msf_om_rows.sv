@@ -3,26 +3,26 @@
 module msf_om_rows
   import msf_pkg::*;
 #(
-    parameter  cfg_t        CFG    = CFG_64,
+    parameter cfg_t CFG = CFG_64,
     parameter  int unsigned ROWS   = CFG.om_bank_rows > (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
         (CFG.om_banks - CFG.m + 1) ? CFG.om_bank_rows :
         (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) / (CFG.om_banks - CFG.m + 1),
-    localparam int unsigned ROW_W  = ROWS > 1 ? $clog2(ROWS) : 1,
+    localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1,
     localparam int unsigned FREE_W = $clog2(ROWS + 1),
-    localparam int unsigned CHK_W  = secded_chk_w(ROW_W),
-    localparam int unsigned CW_W   = ROW_W + CHK_W
+    localparam int unsigned CHK_W = secded_chk_w(ROW_W),
+    localparam int unsigned CW_W = ROW_W + CHK_W
 ) (
-    input  logic              clk_i,
+    input  logic             clk_i,
     // verilator lint_off SYNCASYNCNET
-    input  logic              rst_ni,
+    input  logic             rst_ni,
     // verilator lint_on SYNCASYNCNET
     // Row appears on row_o in the cycle after pop_i
-    input  logic              pop_i,
-    output logic [ ROW_W-1:0] row_o,
-    output logic              corr_o,
-    output logic              fatal_o,
-    input  logic              push_i,
-    input  logic [ ROW_W-1:0] push_row_i
+    input  logic             pop_i,
+    output logic [ROW_W-1:0] row_o,
+    output logic             corr_o,
+    output logic             fatal_o,
+    input  logic             push_i,
+    input  logic [ROW_W-1:0] push_row_i
 );
 
   localparam logic [ROW_W-1:0] LastPtr = ROW_W'(ROWS - 1);

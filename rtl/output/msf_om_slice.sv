@@ -3,35 +3,35 @@
 module msf_om_slice
   import msf_pkg::*;
 #(
-    parameter  cfg_t        CFG    = CFG_64,
-    parameter  int unsigned WIDTH  = WORD_CW_W / 2,
-    parameter  bit          LATE   = 1'b0,
+    parameter cfg_t CFG = CFG_64,
+    parameter int unsigned WIDTH = WORD_CW_W / 2,
+    parameter bit LATE = 1'b0,
     parameter  int unsigned ROWS   = CFG.om_bank_rows > (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
         (CFG.om_banks - CFG.m + 1) ? CFG.om_bank_rows :
         (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) / (CFG.om_banks - CFG.m + 1),
-    localparam int unsigned LANES  = CFG.m,
-    localparam int unsigned OUTS   = CFG.n,
-    localparam int unsigned BANKS  = CFG.om_banks,
+    localparam int unsigned LANES = CFG.m,
+    localparam int unsigned OUTS = CFG.n,
+    localparam int unsigned BANKS = CFG.om_banks,
     localparam int unsigned LANE_W = LANES > 1 ? $clog2(LANES) : 1,
     localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1,
-    localparam int unsigned ROW_W  = ROWS > 1 ? $clog2(ROWS) : 1
+    localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                slot_end_i,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         slot_end_i,
     // Lane bits, phase 0 of slot A, or phase 1 when LATE is set
-    input  logic [LANES-1:0][ WIDTH-1:0]        in_i,
-    input  logic [BANKS-1:0]                    wr_en_i,
-    input  logic [BANKS-1:0][ ROW_W-1:0]        wr_row_i,
-    input  logic [BANKS-1:0][LANE_W-1:0]        wr_lane_i,
-    input  logic [BANKS-1:0]                    rd_en_i,
-    input  logic [BANKS-1:0][ ROW_W-1:0]        rd_row_i,
-    input  logic [ OUTS-1:0]                    rd_out_vld_i,
-    input  logic [ OUTS-1:0][BANK_W-1:0]        rd_out_bank_i,
+    input  logic [LANES-1:0][ WIDTH-1:0] in_i,
+    input  logic [BANKS-1:0]             wr_en_i,
+    input  logic [BANKS-1:0][ ROW_W-1:0] wr_row_i,
+    input  logic [BANKS-1:0][LANE_W-1:0] wr_lane_i,
+    input  logic [BANKS-1:0]             rd_en_i,
+    input  logic [BANKS-1:0][ ROW_W-1:0] rd_row_i,
+    input  logic [ OUTS-1:0]             rd_out_vld_i,
+    input  logic [ OUTS-1:0][BANK_W-1:0] rd_out_bank_i,
     // Read bits per output in phase 0 of slot R + 1, and their valid flags
     // from phase 1 of slot R + 1
-    output logic [ OUTS-1:0]                    raw_vld_o,
-    output logic [ OUTS-1:0][ WIDTH-1:0]        raw_o
+    output logic [ OUTS-1:0]             raw_vld_o,
+    output logic [ OUTS-1:0][ WIDTH-1:0] raw_o
 );
 
   localparam int unsigned WRITE_DELAY = 3;

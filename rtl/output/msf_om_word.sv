@@ -7,17 +7,17 @@ module msf_om_word
     parameter  bit          LATE = 1'b0,
     localparam int unsigned OUTS = CFG.n
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            slot_end_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           slot_end_i,
     // Read word per output in phase 0 of slot R + 1, valid flags from its phase 1
-    input  logic [OUTS-1:0]                 raw_vld_i,
-    input  logic [OUTS-1:0][WORD_CW_W-1:0]  raw_i,
+    input  logic [OUTS-1:0]                raw_vld_i,
+    input  logic [OUTS-1:0][WORD_CW_W-1:0] raw_i,
     // Corrected word per output in its beat's cycle of slot R + 2, else zero
-    output logic [OUTS-1:0][WORD_CW_W-1:0]  word_o,
+    output logic [OUTS-1:0][WORD_CW_W-1:0] word_o,
     // Check results in phase 1 of slot R + 1
-    output logic [OUTS-1:0]                 corr_o,
-    output logic [OUTS-1:0]                 uncorr_o
+    output logic [OUTS-1:0]                corr_o,
+    output logic [OUTS-1:0]                uncorr_o
 );
 
   logic [OUTS-1:0]                raw_vld;

@@ -534,7 +534,7 @@ module tb_om;
         end
       end
       M_HOSTILE: hostile_arrivals();
-      default: ;
+      default:   ;
     endcase
   endtask
 
@@ -602,7 +602,7 @@ module tb_om;
         foreach (hot[i]) hot[i] = $urandom_range(OUTS - 1);
         for (int i = 0; i < LANES; i++) add_cells(hot[$urandom_range(2)], 1);
       end
-      P_HOARD: ;
+      P_HOARD:  ;
       // Spend every credit, bursts of one output at a time
       P_FLOOD: begin
         for (int i = 0; i < OUTS && slot_arrivals.size() < LANES; i++) begin
@@ -610,7 +610,7 @@ module tb_om;
           hostile_next_out = (hostile_next_out + 1) % OUTS;
         end
       end
-      default: for (int i = 0; i < LANES; i++) add_cells($urandom_range(OUTS - 1), 1);
+      default:  for (int i = 0; i < LANES; i++) add_cells($urandom_range(OUTS - 1), 1);
     endcase
   endtask
 
@@ -887,8 +887,9 @@ module tb_om;
         free_total += int'(u_dut.u_alloc.free_q[b]);
       end
       if (free_total != CFG.om_banks * ROWS - OUTS * CAP)
-        fail($sformatf("crowd: %0d free rows left, expected %0d", free_total,
-                       CFG.om_banks * ROWS - OUTS * CAP));
+        fail($sformatf(
+             "crowd: %0d free rows left, expected %0d", free_total, CFG.om_banks * ROWS - OUTS * CAP
+             ));
     end
     foreach (stall[d]) stall[d] = 1'b0;
     drain("crowd");
@@ -965,8 +966,8 @@ module tb_om;
                seed, peak_held, clashes, no_bank);
       if (no_bank != 0) fail($sformatf("hostile %0d: %0d writes found no bank", seed, no_bank));
       if (peak_held < OUTS * CAP - LANES) begin
-        fail($sformatf("hostile %0d: buffer never came near its credits (%0d cells)", seed,
-                       peak_held));
+        fail($sformatf(
+             "hostile %0d: buffer never came near its credits (%0d cells)", seed, peak_held));
       end
     end
 
