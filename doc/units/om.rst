@@ -519,9 +519,9 @@ Measured results
 All figures come from ``make unit-om``, which builds ``tb_om`` at
 ``CFG_64`` and runs it with the fixed seeds of the test. The testbench
 file list turns C++ optimization off, because the generated model is large
-and the run is short. On the shared machine the last run took 309 s to build
-with two jobs and 56 s of CPU time to run, of which the hostile phase is
-about three quarters.
+and the run is short. On the shared machine the last run took 151 s to build
+with two jobs and 79 s of CPU time to run. The hostile phase is about three
+quarters of the simulated slots.
 
 .. list-table::
    :header-rows: 1
