@@ -27,19 +27,19 @@ package holds three builds.
      - 8
      - 1,024 cells
      - 32
-     - 16 banks x 64
+     - 16 banks x 113
    * - Cell, 16 ports
      - ``CFG_16``
      - 4
      - 1,024 cells
      - 32
-     - 8 banks x 64
+     - 8 banks x 102
    * - Proof
      - ``CFG_PROOF``
      - 2
      - 16 cells
      - 4
-     - 4 banks x 4
+     - 4 banks x 5
 
 Field widths in the structs are fixed for the largest build (6-bit port ids,
 3-bit module ids), so every build uses the same types.
@@ -431,10 +431,15 @@ output.
 
 Each cell gets a planned departure slot, the later of its earliest read slot
 and one after the previous plan of its output. The write-bank allocator gives
-each arrival of the slot a bank that no other arrival of the slot uses, that
-holds no other cell planned to leave in that slot, and that has a free row. A
-bank with no read in a slot can take a second write. Among the candidates it
-takes the emptiest bank, ranked from the previous slot's counts.
+each arrival of the slot a bank that no other arrival of the slot uses and
+that has a free row. A bank with no read in a slot can take a second write.
+Among those banks it prefers one that holds no other cell planned to leave in
+the cell's slot, then the emptiest. Each bank holds 113 rows at ``CFG_64``,
+the least for which every arrival finds a bank (the OM unit chapter gives the
+argument), while the credits still limit the buffer to 1,024 cells. The bank
+size is the larger of ``om_bank_rows`` and that bound. An arrival that can
+only use a bank already holding a read of its slot takes it, and its output
+leaves the plan when that cell comes due.
 
 The OM reads a planned cell into the egress FIFO of its output only while the
 egress reports room (``rdy``). If a planned read finds no room, the output
