@@ -7,7 +7,7 @@ that feeds it. Both are written for rumur. ``make model`` runs every
 configuration through ``dv/murphi/run.sh``, which generates each verifier
 with two threads, compiles it with ``cc -O2 -mcx16`` and stops it after five
 minutes. The script fails on any error, on a verifier that does not finish,
-on a cover that is not reached and on a missing tool. The three known
+on a cover that is not reached and on a missing tool. The two known
 counterexamples below must reproduce with exactly their error message, so a
 change in behaviour also fails the run. They are searched on one thread,
 because with two threads the first error found can differ between runs.
@@ -16,44 +16,50 @@ because with two threads the first error found can differ between runs.
 Request and credit plane
 ------------------------
 
-``dv/murphi/plane.m`` models one output, its credit scheduler and the
-ingress ports that send to it. Each port has one VOQ per class and an
-ordered request lane to the OM, and the OM has an ordered credit lane back
-to each port. Both ends keep the cumulative counters of the
-microarchitecture (requested, returned, idle used and idle returned at the
-port, granted and parked at the OM) and copies of the far end's counters.
+``dv/murphi/plane.m`` models one OM with ``NOUT`` outputs, its credit
+schedulers and the ingress ports that send to it, with the word format of
+the microarchitecture (section "Request and credit plane"). Each port has
+one VOQ per (output, class) and an ordered request lane to the OM, and the
+OM has an ordered credit lane back to each port. Both ends keep the
+cumulative counters in groups of ``NOUT`` counters (requested, returned, idle
+used and idle returned at the port, granted and parked at the OM), their
+values last sent, and copies of the far end's counters.
+
+A meeting is two words sent together from one snapshot. Word 0 carries two
+increment fields. Word 1 carries two more, or the absolute value of the
+next group in the sender's rotation. Each field takes the first group with
+a pending change by the pick order of the specification (idle used first,
+then requested and returned round-robin at the port, granted and parked
+round-robin at the OM), and carries a delta of at most ``DMAX`` per
+output, so a larger change stays pending. The receiver applies field A
+before B and word 0 before word 1, with the range checks of the
+specification. Every word carries the epoch and the link state.
 
 The model contains the following steps, each as an independent rule:
 
-* a cell is enqueued and either takes the port's idle credit (idle used) or
-  is requested,
-* the OM grants a credit to a (source, class) with pending requests below
+* a cell is enqueued and either takes the port's idle credit for its output
+  (idle used) or is requested,
+* an output grants a credit to a (source, class) with pending requests below
   the cap, or parks an idle credit when no request waits,
 * the port credits its oldest uncredited cells and returns any grant beyond
   them at once,
-* a credited cell launches, and later leaves the OM, which frees its credit,
+* a credited cell launches, reaches the OM, and later leaves it, which frees
+  its credit,
 * a port returns a held idle credit, or returns the granted credits of a VOQ
   and requests them again (the credit-hold return),
-* a VOQ is flushed, dropping its cells and returning their granted credits,
-* a sender sends an increment of one changed counter or the absolute value
-  of the next counter in its rotation, with at least one absolute message in
-  every ``RESYNC`` messages,
-* a message is lost on either lane.
+* a VOQ is flushed, dropping its cells and returning their credits through
+  the returned counter of the class, idle-credited cells included,
+* a sender sends a meeting of increments, or a meeting with an absolute
+  word, with at least one absolute meeting in every ``RESYNC``,
+* a word is lost on either lane,
+* port 0 restarts once: it sends ``STOP``, waits for ``STOPPED`` and for its
+  cells to leave the central stage, drops its cells and returns every credit
+  and idle credit it holds, waits until every group has been sent absolute
+  since its last change, toggles its epoch, restarts its counters at zero,
+  sends ``CLEAR``, and runs again once ``CLEARED`` arrives.
 
-Counters are 3 bits wide and start two steps before the wrap, so every run
-crosses it. Idle used is the exception. It starts at 0 in the passing runs,
-because the OM adds it into the range check of returned credits, and a sum
-of cumulative counters that crosses the wrap is a separate fault (known
-issue 4).
-
-The OM applies a change of the returned counter of (source, class) only up
-to granted (that class) plus idle used less returned (that class). A change
-beyond that is discarded, as in the RTL, and the OM keeps its copy until the
-next absolute value. With ``DISCARD_ERROR`` set (the default) a discarded
-change is an error unless a message has been lost, because without a loss
-the protocol itself produced it. With ``DISCARD_ERROR`` clear the model only
-records the discard and relies on the conservation invariant and the
-liveness check to show that the credit still comes home.
+Counters are 3 bits wide and start two steps before the wrap, idle used
+included, so the returned bound and the counters cross it in every run.
 
 .. list-table:: Plane checks
    :header-rows: 1
@@ -61,123 +67,147 @@ liveness check to show that the credit still comes home.
    * - Check
      - Form
    * - never more than the cap outstanding
-     - the OM's outstanding count is a range 0 to ``CAP``
-   * - no credit leaked for good
-     - invariant: outstanding equals the credits held by cells at the ports,
-       held idle, in the fabric, granted or parked but not yet seen by the
-       port, and returned but not yet seen by the OM
-   * - a lost message only delays
-     - liveness: from every state, a state with no cell left and at most
-       ``IDLE_LIMIT`` credits outstanding can be reached
+     - each output's outstanding count is a range 0 to ``CAP``
+   * - no credit lost or counted twice
+     - invariant, per output: outstanding equals the cells in the central
+       stage and in the OM, the credits held by cells at the ports, the idle
+       credits held, the credits granted or parked but not yet seen by the
+       port, and the returns not yet seen by the OM
+   * - conservation across a restart
+     - the same invariant, in which a port whose epoch differs from the OM's
+       copy counts, against the counters it had at the toggle, the credits
+       it left behind. The OM must find none of those at ``CLEAR``.
+   * - a lost word only delays, and a restart completes
+     - liveness: from every state, a state with every port and the OM in
+       ``RUN``, no cell left and at most ``IDLE_LIMIT`` credits outstanding
+       per output can be reached
    * - no deadlock
      - rumur's stuck-state check, with a no-op rule enabled only in the
        drained state
-   * - unexpected messages
-     - a change of granted above requested at the port, a discarded change
-       of returned with no message lost, a change of idle used or idle
-       returned above the idle credit held at the OM, and a requested count
-       that moves backwards, are errors
+   * - unexpected words
+     - a change outside the range check of its counter with no word lost, a
+       word of a foreign epoch while no restart is open, a link state that
+       the receiver's state does not allow (``RUN`` to a stopped OM,
+       ``STOPPED`` to a running port, ``CLEARED`` before the port cleared),
+       and a ``CLEAR`` in the old epoch are errors
    * - idle credits
-     - invariant: at most one idle credit per port, as each end counts it
+     - invariant: at most one idle credit per port and output, as each end
+       counts it
 
-A change that a receiver does not expect is an error in the model, although
-the RTL discards and counts it. The model loses messages but never corrupts
-them, so such a change can only come from the protocol itself.
+A change that the specification discards and counts is an error in the model
+when no word has been lost, because the model never corrupts a word and such
+a change can then only come from the protocol itself. After a loss the
+model records the discard and relies on the invariant and the liveness
+check.
+
+Two constants select rules that the specification does not yet have. With
+``CLEAR_EPOCH`` set, an OM that has answered ``STOPPED`` takes a ``CLEAR``
+word whose epoch differs from its copy, instead of discarding it. With
+``CLEAR_RECLAIM`` set, the OM counts per (source, output) the credited cells
+that arrive, and at ``CLEAR`` it frees from each output's outstanding count
+the credits it issued to that port that neither came back nor arrived
+(granted plus parked, less returned and idle returned, less arrived). The
+model checks that this figure equals the credits the port left behind.
 
 .. list-table:: Plane configurations (``make model``)
    :header-rows: 1
 
    * - Run
-     - Ports
-     - Classes
-     - Lane depth
+     - Ports, outputs, classes, cap
      - Other limits
      - Result
+   * - ``plane_outputs``
+     - 1, 2, 1, 1
+     - 2 cells, 1 flush, 2 parks, no loss
+     - passes
    * - ``plane_classes``
-     - 1
-     - 2
-     - 1
-     - 2 cells, 1 loss, 1 flush, 1 hold return, 2 parks
-     - passes, 4,112,969 states, 154 s
-   * - ``plane_lane``
-     - 1
-     - 1
-     - 2
-     - as above
-     - passes, 1,365,717 states, 50 s
+     - 1, 1, 2, 2
+     - 2 cells, 1 loss, 1 flush, 1 park
+     - passes
    * - ``plane_sources``
-     - 2
-     - 1
-     - 1
-     - 1 cell per port, 2 parks, no loss, flush or hold return
-     - passes, 1,500,932 states, 60 s
-   * - ``plane_flush_idle``
-     - 1
-     - 2
-     - 1
-     - flush also drops cells riding an idle credit, discards allowed
-       (``DISCARD_ERROR`` 0)
-     - passes, 4,693,783 states, 144 s
+     - 2, 1, 1, 2
+     - 1 cell per port, 1 park per port, no loss or flush
+     - passes
    * - ``plane_return_race``
-     - 1
-     - 2
-     - 1
-     - as ``plane_flush_idle`` with ``DISCARD_ERROR`` 1
-     - known issue 3
+     - 1, 1, 2, 2
+     - 2 cells, 1 flush, 2 parks, no loss
+     - passes
    * - ``plane_bound_wrap``
-     - 1
-     - 2
-     - 1
-     - idle used starts two steps before the wrap (``IUSE_START`` 6)
-     - known issue 4
+     - 1, 1, 1, 2
+     - as ``plane_return_race``
+     - passes
    * - ``plane_port_reset``
-     - 1
-     - 2
-     - 1
-     - port 0 may reset its counters once
-     - known issue 2
+     - 1, 1, 1, 2
+     - one restart by the rules of the specification, no loss
+     - known issue, restart never completes
+   * - ``plane_restart``
+     - 1, 1, 1, 2
+     - one restart with ``CLEAR_EPOCH``, no loss
+     - passes
+   * - ``plane_restart_loss``
+     - 1, 1, 1, 2
+     - one restart with ``CLEAR_EPOCH``, 1 loss
+     - known issue, credit leaked at ``CLEAR``
+   * - ``plane_restart_reclaim``
+     - 1, 1, 1, 2
+     - one restart with ``CLEAR_EPOCH`` and ``CLEAR_RECLAIM``, 1 cell,
+       counters one step before the wrap, 1 park, 1 loss, no flush
+     - passes
 
-The cap is 2, so the idle limit is 1. Every pass reaches each of the covers
-that its configuration allows (output at its cap, a cell on an idle credit,
-an idle credit returned, a lost message, a flush, a credit-hold return, two
-ports holding credits at once, and in ``plane_flush_idle`` a discarded
-returned change). The times are from ``make model`` with two threads on a
-shared machine. Under heavier load the longest run, ``plane_classes``, took
-219 s, so the margin to the five-minute limit is small.
+Every run except ``plane_outputs`` has one output, so ``NOUT`` is 1 there.
+Every pass reaches each cover that its configuration allows (an output at
+its cap, both outputs holding credits, a cell on an idle credit, an idle
+credit returned, a lost word, a flush, a counter past the wrap, a change
+held back by the delta limit, two ports holding credits at once, a restart
+completed, a word of a closed epoch discarded, and a discard after a loss).
+The states and times of the last ``make model`` run are in the results
+table below.
 
 Decisions made for the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The starved bit and the two timers are not modelled. A port may return its
-  idle credit, or hold-return its granted credits, at any time, which covers
-  every setting of ``idle_ret_time`` and ``credit_hold_time``.
-* The class policy and the round-robin are replaced by a free choice among
-  the eligible (source, class) pairs.
-* A flush drops the uncredited cells and returns the granted credits of the
-  VOQ. Requests already sent stay with the OM, and the credits later granted
-  for them are returned at once on arrival.
-* An absolute message is sent whenever the rotation allows it, not only
-  every ``RESYNC`` messages. Absolute messages to a receiver whose copies
-  already match are left out, because such a message cannot change anything.
-* The OM checks idle used, idle returned and requested changes in addition
-  to the returned check of the microarchitecture. You may want the RTL to do
-  the same, because each of these catches a restarted counter.
+* The starved bit and the timers are not modelled. A port may return its
+  idle credit, or hold-return its granted credits, at any time, which
+  covers every setting of ``idle_ret_time`` and ``credit_hold_time``.
+* The class policy and the round-robin over sources are replaced by a free
+  choice among the eligible (source, class, output).
+* Deltas saturate at ``DMAX`` of 1 in place of 15, so a change of two
+  already needs a second field. The counters are 3 bits wide in place of
+  12, and the requested check allows a new copy up to half the modulus
+  above granted.
+* Meetings are sent at any time rather than one per frame, and a meeting
+  that would carry nothing new (no pending change, no out-of-step copy at
+  the far end, no link state to report) is left out, because it cannot
+  change the receiver. Idle words are therefore never sent, and the
+  all-zero codeword is not modelled.
+* A lane holds one meeting (two words). An absolute word may go in any
+  meeting, so every ``resync_interval`` is covered.
+* The wait of 1 + 32 k slots after the last launch is modelled as a wait
+  for the port's cells to leave the central stage. The wait for one full
+  absolute rotation is modelled per group: a group counts once it has been
+  sent absolute since its last change, or when the OM's copy already equals
+  it, since its absolute could then change nothing.
+* A port in restart launches nothing, and its dropped cells return their
+  credits through the returned counter of their class, as for a flush.
+* Outputs and sources share one OM, so the handshake to several OMs is
+  modelled with one. The sequence numbers are not modelled.
 
 What the plane model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The full size of two ports with two classes each runs past five minutes, so
-it is split into the runs above. No single run has two ports, two classes
-and message loss together, and the two-port run has no loss, flush or
-credit-hold return. A lane with two messages in flight (an absolute behind
-an increment) is only checked with one class. The model has one output, so
-the sharing of the OM buffer by the outputs of an OM is not covered, nor is
-the output stop while it is off the plan. Corruption of a message is
-modelled as its loss, which is what the SECDED check turns it into.
-The passing runs start idle used at 0, so none of them crosses the wrap of
-the returned bound (``plane_bound_wrap`` does, and fails). Every discarded
-returned change is a plain error in every run except ``plane_flush_idle``, so
-only that run shows that the next absolute value repairs a discard.
+Two outputs with two classes, two ports with loss, and a restart with two
+cells and ``CLEAR_RECLAIM`` each run past five minutes, so the model is
+split into the runs above. No single run has two outputs and message loss,
+or two ports and a flush, a loss or a restart. ``CLEAR_RECLAIM`` is shown
+with one cell and one park only. A run that loses words only on the request
+lane during a restart (``LOSS_LANE`` 1) did not finish in five minutes and
+is not in ``make model``, so a lost absolute return during the rotation
+wait is argued below, not shown. The faulty port of the returned bound
+(the bound is the output's outstanding count) is not modelled. The model
+has one OM, so the restart handshake across k OMs, the sharing of the OM
+buffer by its outputs and the output stop while it is off the plan are not
+covered. Corruption of a word is modelled as its loss, which is what the
+SECDED check turns it into. The egress sequence restart is not modelled.
 
 Allocator and port pipeline
 ---------------------------
@@ -275,6 +305,12 @@ their weights, credits, the OM and the egress are not modelled. The slot
 counter is 4 bits wide, so the longest hold of the RTL (249 slots against
 1,024) is not reproduced, only the wrap itself.
 
+The model checks the release rule T + 1 + k q and not its refinement (a
+held flow entering a VOMQ of 1 to ``HOLD_DEPTH`` cells when T' + k q' > L),
+which the microarchitecture (section "Hold-down and its refinement") asks
+the order check to cover at k = 2 with ``HOLD_DEPTH`` of 2. The model is
+unchanged, so that proof is still open.
+
 Findings
 --------
 
@@ -286,86 +322,89 @@ and a flow from IM 1, whose cells arrive between services. Directed order
 tests must build that occupancy, or a fault in the release slot goes
 unseen.
 
-A flushed cell that rides an idle credit returns its credit through the
-returned counter of its class. The OM now accepts a returned change up to
-granted plus idle used less returned, so the credit comes home.
-``plane_flush_idle`` shows it with every discard allowed: conservation holds,
-and from every state the credits drain to the idle level. Under the earlier
-rule (granted less returned) the same run left the credit outstanding for
-good, which was counterexample 1.
+The vector words keep the plane exact in normal operation. With idle used,
+returned and every other counter starting two steps before the wrap, loss
+on either lane, deltas that saturate, flushes of idle-credited cells and
+credit-hold returns, every credit is owned exactly once and comes home in
+``plane_outputs``, ``plane_classes`` and ``plane_sources``.
 
-The rule has two faults of its own. The first is known issue 3
-(``plane_return_race``). A port sends its pending counters in round-robin
-order, so the returned change of a flushed idle-credited cell can reach the
-OM before the idle used change that makes room for it. The OM discards the
-change and counts a plane error although no message was lost. The next
-absolute value of returned repairs the copy once idle used has arrived, so
-the credit is only delayed, but the plane error count of a fault-free fabric
-is no longer zero. The shortest case is:
+The two former counterexamples no longer occur. ``plane_return_race`` has
+a flushed idle-credited cell return its credit through the returned counter
+of its class, and the OM now bounds a returned change by the output's
+outstanding count, so the order of idle used and returned no longer
+matters (idle used is also sent first). ``plane_bound_wrap`` runs with idle
+used two steps before the wrap, and the bound no longer adds cumulative
+counters, so it cannot wrap. Both runs pass with every discard an error.
 
-* state: one port, no cells, nothing outstanding,
-* messages: the OM parks an idle credit and the port sees it, a class-0 cell
-  takes it (idle used plus 1), the VOQ is flushed (returned(0) plus 1), and
-  the port sends the returned increment before the idle used increment,
-* expected: the OM applies the return, whatever the order of the two
-  counters,
-* observed: the change exceeds granted(0) plus idle used less returned(0),
-  which is 0 as the OM sees it, so it is discarded and counted.
+The port restart of the specification has two faults.
 
-Either a port sends a pending idle used of an output before any returned
-counter of that output, or the OM bounds the change by counters it owns
-(granted plus parked less returned), which do not wait for a message. A
-bound made of cumulative counters still wraps, as the next case shows.
+The first is ``plane_port_reset``. The receive rule discards a word whose
+epoch differs from the receiver's copy while a restart is open, and the
+``CLEAR`` word is exactly such a word, so the OM never clears and the port
+waits for ``CLEARED`` for good. The liveness check fails. The case is:
 
-The second is known issue 4 (``plane_bound_wrap``). Granted, idle used and
-returned are cumulative 12-bit counters, so the bound is their sum modulo
-4,096. Granted less returned grows by one for every cell that launches on a
-granted credit, and idle used by one for every cell that launches on an idle
-credit. Once that sum for one (source, output, class) passes a multiple of
-4,096 the bound falls to a few credits, and a legitimate return larger than
-that is discarded. If no later grant of that class raises the bound, as after
-a flush, the credit stays outstanding for good. The shortest case, with 3-bit
-counters and idle used starting at 6, is:
+#. The port sends ``STOP``, and the OM answers ``STOPPED``.
+#. The port's cells have left the central stage, so it drops its cells,
+   returns its credits and waits for the absolute rotation.
+#. The port toggles its epoch to 1, restarts its counters and sends
+   ``CLEAR`` with epoch 1.
+#. The OM, in ``STOPPED`` with epoch 0, discards every ``CLEAR`` word
+   without a count, and keeps answering ``STOPPED`` with epoch 0, which
+   the port discards in turn.
 
-* state: one port, no cells, granted(0), returned(0) and idle used at 6, so
-  the bound is 6,
-* messages: a class-0 cell is requested and flushed, the OM parks an idle
-  credit, a new class-0 cell takes it (idle used 7, seen by the OM), the OM
-  grants the earlier request (granted(0) 7), and the port, which has no
-  uncredited cell, returns the grant at once (returned(0) plus 1),
-* expected: the OM applies the return,
-* observed: the bound is 7 plus 7 less 6, which wraps to 0, so the return is
-  discarded and the credit stays outstanding.
+The expected outcome is ``CLEARED`` with epoch 1 within a meeting of the
+``CLEAR`` word. ``CLEAR_EPOCH`` takes a ``CLEAR`` word of the other epoch at
+an OM in ``STOPPED``, and with it ``plane_restart`` passes without loss.
 
-The granted less returned term of the earlier rule has the same exposure,
-found by reasoning, after about 4,096 cells of one (source, output, class)
-launch on granted credits. Adding idle used only makes the sum wrap sooner. A
-bound that does not grow with traffic is needed, for example the credits
-the OM counts as held by that source for that output.
+The second is ``plane_restart_loss``. A credit word lost just before the
+restart leaks a credit for good, because its repair comes too late. The
+case found is:
 
-A port that resets its counters alone breaks the plane. This is known issue
-2 (``plane_port_reset``). The first case found is:
+#. The port sends ``STOP``. Before the OM takes it, the OM parks an idle
+   credit at the port (outstanding 1).
+#. The OM takes ``STOP`` and sends a meeting whose word 0 carries the
+   parked increment and whose word 1 carries ``STOPPED``.
+#. Word 0 is lost. The port takes ``STOPPED`` and does not know of the idle
+   credit.
+#. The port drops its cells and returns what it holds, which is nothing,
+   and every counter is already in step at the OM, so it toggles its epoch
+   and sends ``CLEAR``.
+#. The OM clears its counters for the port with the idle credit still in
+   the outstanding count. No counter of either end now records it.
 
-* state: one port with a cell enqueued in each class, the class-0 VOQ
-  flushed,
-* messages: the port sends requested(0) plus 1, resets, and then sends the
-  absolute requested(0) of its restarted counter,
-* expected: the OM's copy follows the port without inventing requests,
-* observed: the absolute value lies below the OM's copy, which the OM reads
-  as a backward move (with 12-bit counters, as about 4,095 new requests).
+The expected outcome is an outstanding count of zero after ``CLEARED``. The
+OM's absolute parked value, which would repair the loss, either arrives
+after the toggle and is discarded as a word of the old epoch, or arrives
+during the rotation wait, after the port returned its credits, and the port
+then drops the idle credit at the toggle. A lost grant leaks the same way.
+By the same reasoning, an absolute returned word lost during the rotation
+wait leaks the credits it carried, because the port restarts its counter
+before any later absolute value. The model did not finish that case in
+five minutes.
 
-In the same run the port also reads the OM's granted counter as beyond its
-restarted requested counter and discards every later grant, and every credit
-that the port held at the reset stays outstanding at the OM. The fabric has
-no per-port reset handshake yet. One is needed that clears, or rebases, the
-OM's copies and counters for that port and gives back its outstanding
-credits.
+``CLEAR_RECLAIM`` closes both, because the OM then frees at ``CLEAR``
+whatever it issued to the port that neither came back nor arrived with a
+cell, and needs no word from the port to know it. ``plane_restart_reclaim``
+passes with a loss, and the freed count equals the credits the port left
+behind in every state in which the OM clears. That run is small (one cell,
+one park), so a larger one is still needed before the RTL relies on it.
+
+The receive rule also treats an all-zero word as idle, and it is a valid
+codeword. The model does not send idle words, so it neither shows nor
+refutes a fault there. By reasoning, an all-zero word reads as an increment
+word of port 0 in epoch 0 and ``RUN`` with no fields, which changes
+nothing, but a lane stuck at zero (a dead port, or a port held in reset)
+then looks quiet rather than faulty, and an OM waiting for ``STOP`` or
+``CLEAR`` from that port waits without a plane error.
+
+The returned bound is the output's outstanding count, which is loose. A
+port that returns a credit it does not hold is believed while the output
+has that many outstanding, and the output then issues beyond its cap. The
+model has no faulty port, so this rests on the specification's own
+statement.
 
 Known issues
 ~~~~~~~~~~~~
-
-Counterexample 1 (the idle credit of a flushed cell leaks) no longer occurs
-with the returned rule above. Its run, ``plane_flush_idle``, now passes.
 
 .. list-table::
    :header-rows: 1
@@ -373,14 +412,32 @@ with the returned rule above. Its run, ``plane_flush_idle``, now passes.
    * - Issue
      - Run
      - Reason
-   * - 2. port reset corrupts the plane
+   * - port restart never completes
      - ``plane_port_reset``
-     - no reset handshake, so restarted counters are read as huge changes
-   * - 3. returned change ahead of its idle used
-     - ``plane_return_race``
-     - the range check of returned reads the OM's copy of idle used, which
-       can lag behind the port's returned counter
-   * - 4. returned bound wraps
-     - ``plane_bound_wrap``
-     - the bound is a sum of cumulative modular counters, so it can fall
-       below a legitimate return
+     - the ``CLEAR`` word carries the new epoch, which the OM discards while
+       the restart is open
+   * - credit lost at a port restart
+     - ``plane_restart_loss``
+     - a grant or park lost before ``STOPPED`` is repaired only by an
+       absolute value that the port discards or drops, and the OM clears
+       its counters with the credit still outstanding
+
+Directed RTL tests
+~~~~~~~~~~~~~~~~~~
+
+* Restart handshake: with one port quiet, start its restart, wait for
+  ``STOPPED`` from every OM, then require ``CLEARED`` with the new epoch
+  from every OM within a frame of the first ``CLEAR`` word, and every
+  output's outstanding count back at its idle level.
+* Lost park at restart: with the OM due to park an idle credit at a port,
+  start the port's restart, drop the credit word that carries the parked
+  increment and deliver the next word (``STOPPED``), let the handshake run
+  to ``RUN``, then require the output's outstanding count to return to its
+  idle level and no later park to be refused.
+* Lost grant at restart: the same with one cell requested, the grant's
+  credit word dropped after the OM has taken ``STOP``.
+* Lost absolute return at restart: with two granted cells at the port,
+  start the restart, and during the rotation wait drop the absolute word
+  that carries returned, then require the outstanding count back at its
+  idle level after ``CLEARED``.
+

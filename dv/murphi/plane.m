@@ -1,92 +1,134 @@
--- Request and credit plane of one output
+-- Request and credit plane of one OM
 
 const
-  NSRC: 2;            -- ingress ports sending to the output
-  NCLS: 2;            -- classes
-  CAP: 2;             -- credit_cap
-  IDLE_LIMIT: 1;      -- half of the cap
+  NSRC: 1;            -- ingress ports sending to the OM
+  NOUT: 2;            -- outputs of the OM, so a group holds NOUT counters
+  NCLS: 1;            -- classes
+  CAP: 1;             -- credit_cap per output
+  IDLE_LIMIT: 1;      -- parked idle credits per output
   MODV: 8;            -- counter modulus
-  START: 6;           -- every counter but idle used starts two steps before the wrap
-  IUSE_START: 0;      -- idle used, which also enters the returned range check
+  START: 6;           -- counters start two steps before the wrap
+  IUSE_START: 6;      -- idle used
   PARK_START: (IUSE_START + START) % MODV;  -- no idle credit is held at the start
+  DMAX: 1;            -- largest delta of an increment field
   QMAX: 2;            -- cells waiting at one port
   CELL_BUDGET: 2;     -- cells enqueued at port 0
-  HOLD_BUDGET: 1;     -- credit-hold returns at port 0
-  OTHER_CELLS: 1;     -- cells enqueued at every other port, which never holds a credit back
+  OTHER_CELLS: 1;     -- cells enqueued at every other port
+  HOLD_BUDGET: 0;     -- credit-hold returns at port 0
   PARK_BUDGET: 2;     -- idle credits parked per port
   FLUSH_BUDGET: 1;    -- VOQ flushes in the whole run
-  LOSS_BUDGET: 1;     -- messages lost in the whole run
-  LANE_CAP: 2;        -- messages in flight per lane
-  RESYNC: 2;          -- one absolute message in this many
-  FLUSH_IDLE: 0;      -- 1: a flush also drops cells riding an idle credit
-  PORT_RESET: 0;      -- 1: port 0 may be reset once
-  DISCARD_ERROR: 1;   -- 1: a discarded returned change with no message lost is an error
+  LOSS_BUDGET: 1;     -- words lost in the whole run
+  LOSS_LANE: 0;       -- lane that may lose a word: 0 either, 1 request, 2 credit
+  LANE_CAP: 2;        -- words in flight per lane, one meeting
+  RESYNC: 2;          -- at least one absolute meeting in this many
+  DISCARD_ERROR: 1;   -- 1: a discarded change with no word lost is an error
+  PORT_RESET: 0;      -- 1: port 0 may restart once through the handshake
+  CLEAR_EPOCH: 0;     -- 1: a stopped OM takes a CLEAR word of the toggled epoch
+  CLEAR_RECLAIM: 0;   -- 1: the OM frees at CLEAR the credits the port no longer holds
 
-  -- port counters, as the OM copies them
-  P_REQ: 0;           -- P_REQ + class
-  P_RET: NCLS;        -- P_RET + class
-  P_IUSE: 2 * NCLS;
-  P_IRET: 2 * NCLS + 1;
-  NPCTR: 2 * NCLS + 2;
+  -- port groups as the OM copies them, 0 is none
+  G_REQ: 1;           -- G_REQ + class
+  G_RET: 1 + NCLS;    -- G_RET + class
+  G_IUSE: 1 + 2 * NCLS;
+  G_IRET: 2 + 2 * NCLS;
+  NPG: 2 + 2 * NCLS;
 
-  -- OM counters, as the port copies them
-  C_GRANT: 0;         -- C_GRANT + class
-  C_PARK: NCLS;
-  NCCTR: NCLS + 1;
+  -- OM groups as the port copies them
+  G_GRANT: 1;         -- G_GRANT + class
+  G_PARK: 1 + NCLS;
+  NCG: 1 + NCLS;
+
+  -- link states
+  L_RUN: 0;
+  L_STOP: 1;          -- STOP from the port, STOPPED from the OM
+  L_CLEAR: 2;         -- CLEAR from the port, CLEARED from the OM
 
 type
   src_t: 0..NSRC-1;
+  out_t: 0..NOUT-1;
   cls_t: 0..NCLS-1;
   ctr_t: 0..MODV-1;
   cells_t: 0..QMAX;
-  pidx_t: 0..NPCTR-1;
-  cidx_t: 0..NCCTR-1;
+  grp_t: 0..NPG;
+  pg_t: 1..NPG;
+  cg_t: 1..NCG;
+  field_idx_t: 0..1;
+  link_t: 0..2;
+  epoch_t: 0..1;
   lane_idx_t: 0..LANE_CAP-1;
+  phase_t: enum { P_RUN, P_STOP, P_DRAIN, P_CLEAR };
+  discard_t: enum { D_REQ, D_RET, D_IUSE, D_IRET, D_GRANT, D_PARK };
 
-  msg_t: record
+  -- One lane word: two increment fields, or one absolute field in field 0
+  word_t: record
     absolute: boolean;
-    idx: pidx_t;      -- an index into the sender's counters
-    val: ctr_t;
+    epoch: epoch_t;
+    state: link_t;
+    grp: array [field_idx_t] of grp_t;
+    val: array [field_idx_t] of array [out_t] of ctr_t;
   end;
 
   lane_t: record
     count: 0..LANE_CAP;
-    slot: array [lane_idx_t] of msg_t;
+    slot: array [lane_idx_t] of word_t;
   end;
 
+  group_ctr_t: array [out_t] of ctr_t;
+
   port_t: record
-    uncredited: array [cls_t] of cells_t;
-    granted_cells: array [cls_t] of cells_t;
-    idle_cells: array [cls_t] of cells_t;
-    ctr: array [pidx_t] of ctr_t;
-    sent: array [pidx_t] of ctr_t;
-    seen: array [cidx_t] of ctr_t;
+    phase: phase_t;
+    epoch: epoch_t;
+    om_state: link_t;                       -- link state in the last good credit word
+    uncredited: array [cls_t] of array [out_t] of cells_t;
+    granted_cells: array [cls_t] of array [out_t] of cells_t;
+    idle_cells: array [cls_t] of array [out_t] of cells_t;
+    ctr: array [pg_t] of group_ctr_t;
+    sent: array [pg_t] of group_ctr_t;
+    seen: array [cg_t] of group_ctr_t;
     since_abs: 0..RESYNC-1;
-    abs_ptr: pidx_t;
+    abs_ptr: pg_t;
+    rr_req: cls_t;
+    rr_ret: 0..NCLS;                        -- RET classes, then IRET
+    rotated: array [pg_t] of boolean;       -- absolute sent since the last change, while draining
     cells_left: 0..CELL_BUDGET;
     holds_left: 0..HOLD_BUDGET;
   end;
 
   om_src_t: record
-    ctr: array [cidx_t] of ctr_t;
-    sent: array [cidx_t] of ctr_t;
-    seen: array [pidx_t] of ctr_t;
+    state: link_t;
+    epoch: epoch_t;
+    ctr: array [cg_t] of group_ctr_t;
+    sent: array [cg_t] of group_ctr_t;
+    seen: array [pg_t] of group_ctr_t;
+    arrived: group_ctr_t;                   -- credited cells of this port arrived, for the reclaim
     since_abs: 0..RESYNC-1;
-    abs_ptr: cidx_t;
+    abs_ptr: cg_t;
+    rr_grant: 0..NCLS;                      -- GRANT classes, then PARK
     parks_left: 0..PARK_BUDGET;
+  end;
+
+  -- Port counters frozen at the epoch toggle, for the conservation check
+  frozen_t: record
+    ret: array [cls_t] of group_ctr_t;
+    iret: group_ctr_t;
+    grant: array [cls_t] of group_ctr_t;
+    park: group_ctr_t;
   end;
 
 var
   port: array [src_t] of port_t;
   om: array [src_t] of om_src_t;
+  frozen: array [src_t] of frozen_t;
   req_lane: array [src_t] of lane_t;
   crd_lane: array [src_t] of lane_t;
-  outstanding: 0..CAP;
-  in_fabric: 0..CAP;
+  outstanding: array [out_t] of 0..CAP;
+  in_central: array [src_t] of array [out_t] of 0..CAP;
+  in_om: array [out_t] of 0..CAP;
   flushes_left: 0..FLUSH_BUDGET;
   losses_left: 0..LOSS_BUDGET;
   resets_left: 0..1;
   discarded: boolean;
+  epoch_discards: boolean;
 
 -- Modular counter arithmetic
 function add(a: ctr_t; b: ctr_t): ctr_t;
@@ -99,68 +141,94 @@ begin
   return (a + MODV - b) % MODV;
 end;
 
--- Idle credit held at the port, by its own counters
-function port_idle(s: src_t): ctr_t;
+function min(a: ctr_t; b: ctr_t): ctr_t;
 begin
-  return diff(diff(port[s].seen[C_PARK], port[s].ctr[P_IUSE]), port[s].ctr[P_IRET]);
+  if a < b then return a; else return b; endif;
+end;
+
+-- Idle credit held at the port, by its own counters
+function port_idle(s: src_t; d: out_t): ctr_t;
+begin
+  return diff(diff(port[s].seen[G_PARK][d], port[s].ctr[G_IUSE][d]), port[s].ctr[G_IRET][d]);
 end;
 
 -- Idle credit held at the port, as the OM sees it
-function om_idle(s: src_t): ctr_t;
+function om_idle(s: src_t; d: out_t): ctr_t;
 begin
-  return diff(diff(om[s].ctr[C_PARK], om[s].seen[P_IUSE]), om[s].seen[P_IRET]);
+  return diff(diff(om[s].ctr[G_PARK][d], om[s].seen[G_IUSE][d]), om[s].seen[G_IRET][d]);
 end;
 
-function pending(s: src_t; c: cls_t): ctr_t;
+function pending(s: src_t; c: cls_t; d: out_t): ctr_t;
 begin
-  return diff(om[s].seen[P_REQ + c], om[s].ctr[C_GRANT + c]);
+  return diff(om[s].seen[G_REQ + c][d], om[s].ctr[G_GRANT + c][d]);
 end;
 
-function port_cells(s: src_t): 0..NCLS * 3 * QMAX;
-var n: 0..NCLS * 3 * QMAX;
+function port_cells(s: src_t): 0..255;
+var n: 0..255;
 begin
   n := 0;
   for c: cls_t do
-    n := n + port[s].uncredited[c] + port[s].granted_cells[c] + port[s].idle_cells[c];
+    for d: out_t do
+      n := n + port[s].uncredited[c][d] + port[s].granted_cells[c][d] + port[s].idle_cells[c][d];
+    endfor;
   endfor;
   return n;
 end;
 
-function parked_total(): 0..NSRC * MODV;
-var n: 0..NSRC * MODV;
+function parked_total(d: out_t): 0..255;
+var n: 0..255;
 begin
   n := 0;
   for s: src_t do
-    n := n + om_idle(s);
+    n := n + om_idle(s, d);
   endfor;
   return n;
 end;
 
--- Credits that exist between issue and release, counted where they are
-function credits_in_system(): 0..255;
+-- Credits the port owns but the OM no longer has in step, while the epochs differ
+function orphaned(s: src_t; d: out_t): 0..255;
 var n: 0..255;
 begin
-  n := in_fabric;
+  n := 0;
+  for c: cls_t do
+    n := n + diff(om[s].ctr[G_GRANT + c][d], frozen[s].grant[c][d]);
+    n := n + diff(frozen[s].ret[c][d], om[s].seen[G_RET + c][d]);
+  endfor;
+  n := n + diff(om[s].ctr[G_PARK][d], frozen[s].park[d]);
+  n := n + diff(frozen[s].iret[d], om[s].seen[G_IRET][d]);
+  return n;
+end;
+
+-- Credits of one output counted where they are
+function credits_held(d: out_t): 0..255;
+var n: 0..255;
+begin
+  n := in_om[d];
   for s: src_t do
+    n := n + in_central[s][d];
     for c: cls_t do
-      n := n + port[s].granted_cells[c] + port[s].idle_cells[c];
-      n := n + diff(om[s].ctr[C_GRANT + c], port[s].seen[C_GRANT + c]);
-      n := n + diff(port[s].ctr[P_RET + c], om[s].seen[P_RET + c]);
+      n := n + port[s].granted_cells[c][d] + port[s].idle_cells[c][d];
     endfor;
-    n := n + port_idle(s);
-    n := n + diff(om[s].ctr[C_PARK], port[s].seen[C_PARK]);
-    n := n + diff(port[s].ctr[P_IRET], om[s].seen[P_IRET]);
+    if om[s].epoch = port[s].epoch then
+      n := n + port_idle(s, d);
+      for c: cls_t do
+        n := n + diff(om[s].ctr[G_GRANT + c][d], port[s].seen[G_GRANT + c][d]);
+        n := n + diff(port[s].ctr[G_RET + c][d], om[s].seen[G_RET + c][d]);
+      endfor;
+      n := n + diff(om[s].ctr[G_PARK][d], port[s].seen[G_PARK][d]);
+      n := n + diff(port[s].ctr[G_IRET][d], om[s].seen[G_IRET][d]);
+    else
+      n := n + orphaned(s, d);
+    endif;
   endfor;
   return n;
 end;
 
 -- Lane operations
-procedure lane_push(var l: lane_t; absolute: boolean; idx: pidx_t; val: ctr_t);
+procedure lane_push(var l: lane_t; w: word_t);
 begin
   assert l.count < LANE_CAP "push into a full lane";
-  l.slot[l.count].absolute := absolute;
-  l.slot[l.count].idx := idx;
-  l.slot[l.count].val := val;
+  l.slot[l.count] := w;
   l.count := l.count + 1;
 end;
 
@@ -175,127 +243,556 @@ begin
   undefine l.slot[l.count];
 end;
 
--- Received value and the change it makes
-function received(m: msg_t; copy: ctr_t): ctr_t;
+-- Record a discarded change, an error unless a word was lost
+procedure discard(why: discard_t);
 begin
-  if m.absolute then
-    return m.val;
-  else
-    return add(copy, m.val);
+  if DISCARD_ERROR = 1 & losses_left = LOSS_BUDGET then
+    switch why
+    case D_REQ: error "OM: requested count below the allowance";
+    case D_RET: error "OM: returned change beyond outstanding";
+    case D_IUSE: error "OM: idle credit used but not held";
+    case D_IRET: error "OM: idle credit returned but not held";
+    case D_GRANT: error "port: granted credits beyond requested";
+    case D_PARK: error "port: more than one idle credit held";
+    endswitch;
+  endif;
+  discarded := true;
+end;
+
+-- Link state the port puts in its words
+function port_link(s: src_t): link_t;
+begin
+  switch port[s].phase
+  case P_RUN: return L_RUN;
+  case P_STOP, P_DRAIN: return L_STOP;
+  else return L_CLEAR;
+  endswitch;
+end;
+
+-- Port counter changes
+procedure port_count(s: src_t; g: pg_t; d: out_t; v: ctr_t);
+begin
+  port[s].ctr[g][d] := add(port[s].ctr[g][d], v);
+  if port[s].phase = P_DRAIN & v > 0 then
+    port[s].rotated[g] := false;
   endif;
 end;
 
--- OM applies one request-lane message
-procedure om_receive(s: src_t; m: msg_t);
+-- OM clears what it keeps for a restarted port
+procedure om_clear(s: src_t; new_epoch: epoch_t);
+var n: 0..255;
+var reclaim: ctr_t;
+begin
+  for d: out_t do
+    if in_central[s][d] > 0 then
+      error "OM: port cleared with its cells in the central stage";
+    endif;
+
+    n := orphaned(s, d);
+    if CLEAR_RECLAIM = 1 then
+      -- Free issued credits that neither came back nor arrived with a cell
+      reclaim := diff(diff(diff(add(om[s].ctr[G_PARK][d], om[s].ctr[G_GRANT][d]),
+                                om[s].seen[G_RET][d]), om[s].seen[G_IRET][d]),
+                      om[s].arrived[d]);
+      for c: cls_t do
+        if c > 0 then
+          reclaim := diff(add(reclaim, om[s].ctr[G_GRANT + c][d]), om[s].seen[G_RET + c][d]);
+        endif;
+      endfor;
+      if reclaim != n then
+        error "OM: reclaimed credits differ from those the port left";
+      endif;
+      if reclaim > outstanding[d] then
+        error "OM: reclaim beyond outstanding";
+      endif;
+      outstanding[d] := outstanding[d] - reclaim;
+    elsif n > 0 then
+      error "OM: restarted port leaves credits outstanding";
+    endif;
+  endfor;
+
+  for g: cg_t do
+    for d: out_t do
+      om[s].ctr[g][d] := 0;
+      om[s].sent[g][d] := 0;
+    endfor;
+  endfor;
+  for g: pg_t do
+    for d: out_t do
+      om[s].seen[g][d] := 0;
+    endfor;
+  endfor;
+  for d: out_t do
+    om[s].arrived[d] := 0;
+  endfor;
+  om[s].since_abs := 0;
+  om[s].abs_ptr := 1;
+  om[s].rr_grant := 0;
+  om[s].epoch := new_epoch;
+  om[s].state := L_CLEAR;
+  undefine frozen[s];
+end;
+
+-- OM applies one counter of a good field
+procedure om_apply(s: src_t; g: pg_t; d: out_t; absolute: boolean; v: ctr_t);
 var new_val: ctr_t;
 var change: ctr_t;
 var c: cls_t;
 begin
-  new_val := received(m, om[s].seen[m.idx]);
-  change := diff(new_val, om[s].seen[m.idx]);
+  if absolute then
+    new_val := v;
+  else
+    new_val := add(om[s].seen[g][d], v);
+  endif;
+  change := diff(new_val, om[s].seen[g][d]);
+  if change = 0 then
+    return;
+  endif;
 
-  if m.idx >= P_RET & m.idx < P_RET + NCLS then
-    c := m.idx - P_RET;
-
-    -- Check the change against granted plus idle used less returned
-    if change > diff(add(om[s].ctr[C_GRANT + c], om[s].seen[P_IUSE]), om[s].seen[m.idx]) then
-      if DISCARD_ERROR = 1 & losses_left = LOSS_BUDGET then
-        if om[s].seen[P_IUSE] != port[s].ctr[P_IUSE] then
-          error "OM: returned change ahead of its idle used";
-        else
-          error "OM: returned credits beyond granted and idle used";
-        endif;
-      endif;
-
-      -- Discard it like the RTL and leave the copy for the next absolute value
-      discarded := true;
-      new_val := om[s].seen[m.idx];
-      change := 0;
+  if g >= G_REQ & g < G_REQ + NCLS then
+    c := g - G_REQ;
+    if diff(new_val, om[s].ctr[G_GRANT + c][d]) > MODV / 2 then
+      discard(D_REQ);
+      return;
     endif;
-
-    if change > outstanding then
-      error "OM: returned credits beyond outstanding";
+  elsif g >= G_RET & g < G_RET + NCLS then
+    if change > outstanding[d] then
+      discard(D_RET);
+      return;
     endif;
-    outstanding := outstanding - change;
-  elsif m.idx = P_IRET then
-    if change > om_idle(s) then
-      error "OM: idle credit returned but not held";
+    outstanding[d] := outstanding[d] - change;
+  elsif g = G_IUSE then
+    if change > om_idle(s, d) then
+      discard(D_IUSE);
+      return;
     endif;
-    if change > outstanding then
+  else
+    if change > om_idle(s, d) then
+      discard(D_IRET);
+      return;
+    endif;
+    if change > outstanding[d] then
       error "OM: idle return beyond outstanding";
     endif;
-    outstanding := outstanding - change;
-  elsif m.idx = P_IUSE then
-    if change > om_idle(s) then
-      error "OM: idle credit used but not held";
-    endif;
-  else
-    if change > MODV / 2 then
-      error "OM: requested count moved backwards";
+    outstanding[d] := outstanding[d] - change;
+  endif;
+  om[s].seen[g][d] := new_val;
+end;
+
+-- OM takes one request word
+procedure om_receive(s: src_t; w: word_t);
+begin
+  -- Check the epoch
+  if w.epoch != om[s].epoch then
+    if CLEAR_EPOCH = 1 & om[s].state = L_STOP & w.state = L_CLEAR then
+      om_clear(s, w.epoch);
+    elsif om[s].state != L_RUN then
+      epoch_discards := true;
+      return;
+    else
+      error "OM: word of a foreign epoch from a running port";
     endif;
   endif;
 
-  om[s].seen[m.idx] := new_val;
+  -- Follow the link state
+  switch w.state
+  case L_RUN:
+    if om[s].state = L_STOP then
+      error "OM: RUN from a stopped port";
+    endif;
+    om[s].state := L_RUN;
+  case L_STOP:
+    if om[s].state = L_CLEAR then
+      error "OM: STOP from a cleared port";
+    endif;
+    om[s].state := L_STOP;
+  case L_CLEAR:
+    if om[s].state != L_CLEAR then
+      error "OM: CLEAR in the epoch it ends";
+    endif;
+  endswitch;
+
+  -- Apply the fields in order
+  if w.absolute then
+    for d: out_t do
+      om_apply(s, w.grp[0], d, true, w.val[0][d]);
+    endfor;
+  else
+    for f: field_idx_t do
+      if w.grp[f] != 0 then
+        for d: out_t do
+          om_apply(s, w.grp[f], d, false, w.val[f][d]);
+        endfor;
+      endif;
+    endfor;
+  endif;
 end;
 
--- Port applies one credit-lane message
-procedure port_receive(s: src_t; m: msg_t);
+-- Port applies one counter of a good field
+procedure port_apply(s: src_t; g: cg_t; d: out_t; absolute: boolean; v: ctr_t);
 var new_val: ctr_t;
 var change: ctr_t;
+var take: ctr_t;
 var c: cls_t;
-var take: 0..MODV;
 begin
-  new_val := received(m, port[s].seen[m.idx]);
-  change := diff(new_val, port[s].seen[m.idx]);
-
-  if m.idx = C_PARK then
-    port[s].seen[C_PARK] := new_val;
-    if port_idle(s) > 1 then
-      error "port: more than one idle credit held";
-    endif;
+  if absolute then
+    new_val := v;
   else
-    c := m.idx - C_GRANT;
-    if change > diff(port[s].ctr[P_REQ + c], port[s].seen[m.idx]) then
-      error "port: granted credits beyond requested";
+    new_val := add(port[s].seen[g][d], v);
+  endif;
+  change := diff(new_val, port[s].seen[g][d]);
+  if change = 0 then
+    return;
+  endif;
+
+  if g = G_PARK then
+    if change + port_idle(s, d) > 1 then
+      discard(D_PARK);
+      return;
     endif;
-    port[s].seen[m.idx] := new_val;
+    port[s].seen[g][d] := new_val;
+  else
+    c := g - G_GRANT;
+    if change > diff(port[s].ctr[G_REQ + c][d], port[s].seen[g][d]) then
+      discard(D_GRANT);
+      return;
+    endif;
+    port[s].seen[g][d] := new_val;
 
     -- Credit the oldest waiting cells and return the rest at once
-    take := change;
-    if take > port[s].uncredited[c] then
-      take := port[s].uncredited[c];
-    endif;
-    port[s].uncredited[c] := port[s].uncredited[c] - take;
-    port[s].granted_cells[c] := port[s].granted_cells[c] + take;
-    port[s].ctr[P_RET + c] := add(port[s].ctr[P_RET + c], change - take);
+    take := min(change, port[s].uncredited[c][d]);
+    port[s].uncredited[c][d] := port[s].uncredited[c][d] - take;
+    port[s].granted_cells[c][d] := port[s].granted_cells[c][d] + take;
+    port_count(s, G_RET + c, d, change - take);
   endif;
 end;
 
-procedure reset_port(s: src_t);
+-- Port takes one credit word
+procedure port_receive(s: src_t; w: word_t);
+begin
+  -- Check the epoch
+  if w.epoch != port[s].epoch then
+    if port[s].phase != P_RUN then
+      epoch_discards := true;
+      return;
+    else
+      error "port: credit word of a foreign epoch while running";
+    endif;
+  endif;
+
+  -- Follow the link state
+  switch w.state
+  case L_RUN:
+    if port[s].phase = P_DRAIN | port[s].phase = P_CLEAR then
+      error "port: RUN from an OM that had stopped";
+    endif;
+  case L_STOP:
+    if port[s].phase = P_RUN | port[s].phase = P_CLEAR then
+      error "port: STOPPED that the port did not ask for";
+    endif;
+  case L_CLEAR:
+    if port[s].phase = P_STOP | port[s].phase = P_DRAIN then
+      error "port: CLEARED before the port cleared";
+    endif;
+  endswitch;
+  port[s].om_state := w.state;
+
+  -- Apply the fields in order
+  if w.absolute then
+    for d: out_t do
+      port_apply(s, w.grp[0], d, true, w.val[0][d]);
+    endfor;
+  else
+    for f: field_idx_t do
+      if w.grp[f] != 0 then
+        for d: out_t do
+          port_apply(s, w.grp[f], d, false, w.val[f][d]);
+        endfor;
+      endif;
+    endfor;
+  endif;
+end;
+
+-- Pending change of a port group
+function port_pending(s: src_t; g: pg_t): boolean;
+begin
+  return exists d: out_t do port[s].ctr[g][d] != port[s].sent[g][d] endexists;
+end;
+
+function om_pending(s: src_t; g: cg_t): boolean;
+begin
+  return exists d: out_t do om[s].ctr[g][d] != om[s].sent[g][d] endexists;
+end;
+
+-- Next pending REQ class round-robin, 0 if none
+function next_req(s: src_t): grp_t;
+var c: cls_t;
+begin
+  for i: cls_t do
+    c := (port[s].rr_req + i) % NCLS;
+    if port_pending(s, G_REQ + c) then
+      return G_REQ + c;
+    endif;
+  endfor;
+  return 0;
+end;
+
+-- Next pending RET class or IRET round-robin, 0 if none
+function next_ret(s: src_t): grp_t;
+var k: 0..NCLS;
+begin
+  for i: 0..NCLS do
+    k := (port[s].rr_ret + i) % (NCLS + 1);
+    if k < NCLS then
+      if port_pending(s, G_RET + k) then
+        return G_RET + k;
+      endif;
+    elsif port_pending(s, G_IRET) then
+      return G_IRET;
+    endif;
+  endfor;
+  return 0;
+end;
+
+-- Fill one increment field from the pending changes
+procedure port_field(s: src_t; var w: word_t; f: field_idx_t; last: boolean);
+var g: grp_t;
+var v: ctr_t;
+begin
+  if port_pending(s, G_IUSE) then
+    g := G_IUSE;
+  elsif last then
+    g := next_ret(s);
+    if g = 0 then g := next_req(s); endif;
+  else
+    g := next_req(s);
+    if g = 0 then g := next_ret(s); endif;
+  endif;
+
+  w.grp[f] := g;
+  if g = 0 then
+    for d: out_t do w.val[f][d] := 0; endfor;
+    return;
+  endif;
+
+  for d: out_t do
+    v := min(diff(port[s].ctr[g][d], port[s].sent[g][d]), DMAX);
+    w.val[f][d] := v;
+    port[s].sent[g][d] := add(port[s].sent[g][d], v);
+  endfor;
+
+  -- Move the round-robin past the group sent
+  if g >= G_REQ & g < G_REQ + NCLS then
+    port[s].rr_req := (g - G_REQ + 1) % NCLS;
+  elsif g >= G_RET & g < G_RET + NCLS then
+    port[s].rr_ret := (g - G_RET + 1) % (NCLS + 1);
+  elsif g = G_IRET then
+    port[s].rr_ret := 0;
+  endif;
+end;
+
+procedure om_field(s: src_t; var w: word_t; f: field_idx_t);
+var g: grp_t;
+var k: 0..NCLS;
+var v: ctr_t;
+begin
+  g := 0;
+  for i: 0..NCLS do
+    k := (om[s].rr_grant + i) % (NCLS + 1);
+    if g = 0 & om_pending(s, G_GRANT + k) then
+      g := G_GRANT + k;
+    endif;
+  endfor;
+
+  w.grp[f] := g;
+  if g = 0 then
+    for d: out_t do w.val[f][d] := 0; endfor;
+    return;
+  endif;
+
+  for d: out_t do
+    v := min(diff(om[s].ctr[g][d], om[s].sent[g][d]), DMAX);
+    w.val[f][d] := v;
+    om[s].sent[g][d] := add(om[s].sent[g][d], v);
+  endfor;
+  om[s].rr_grant := (g - G_GRANT + 1) % (NCLS + 1);
+end;
+
+-- The OM needs the port's link state or epoch
+function port_news(s: src_t): boolean;
+begin
+  return om[s].epoch != port[s].epoch | om[s].state != port_link(s);
+end;
+
+function om_news(s: src_t): boolean;
+begin
+  return port[s].epoch != om[s].epoch | port[s].om_state != om[s].state;
+end;
+
+-- A group whose far copy is not in step with its value
+function port_behind(s: src_t): boolean;
+begin
+  return exists g: pg_t do exists d: out_t do
+           port[s].ctr[g][d] != port[s].sent[g][d] | om[s].seen[g][d] != port[s].sent[g][d]
+         endexists endexists;
+end;
+
+function om_behind(s: src_t): boolean;
+begin
+  return exists g: cg_t do exists d: out_t do
+           om[s].ctr[g][d] != om[s].sent[g][d] | port[s].seen[g][d] != om[s].sent[g][d]
+         endexists endexists;
+end;
+
+function port_has_pending(s: src_t): boolean;
+begin
+  return exists g: pg_t do port_pending(s, g) endexists;
+end;
+
+function om_has_pending(s: src_t): boolean;
+begin
+  return exists g: cg_t do om_pending(s, g) endexists;
+end;
+
+-- Build and send one meeting from the port
+procedure port_meeting(s: src_t; absolute: boolean);
+var w: word_t;
+var g: pg_t;
+begin
+  w.absolute := false;
+  w.epoch := port[s].epoch;
+  w.state := port_link(s);
+  port_field(s, w, 0, false);
+  port_field(s, w, 1, false);
+  lane_push(req_lane[s], w);
+
+  if absolute then
+    g := port[s].abs_ptr;
+    w.absolute := true;
+    w.grp[0] := g;
+    for d: out_t do
+      w.val[0][d] := port[s].ctr[g][d];
+      port[s].sent[g][d] := port[s].ctr[g][d];
+    endfor;
+    undefine w.grp[1];
+    undefine w.val[1];
+    if port[s].phase = P_DRAIN then
+      port[s].rotated[g] := true;
+    endif;
+    port[s].abs_ptr := g % NPG + 1;
+    port[s].since_abs := 0;
+  else
+    port_field(s, w, 0, false);
+    port_field(s, w, 1, true);
+    port[s].since_abs := port[s].since_abs + 1;
+  endif;
+  lane_push(req_lane[s], w);
+end;
+
+procedure om_meeting(s: src_t; absolute: boolean);
+var w: word_t;
+var g: cg_t;
+begin
+  w.absolute := false;
+  w.epoch := om[s].epoch;
+  w.state := om[s].state;
+  om_field(s, w, 0);
+  om_field(s, w, 1);
+  lane_push(crd_lane[s], w);
+
+  if absolute then
+    g := om[s].abs_ptr;
+    w.absolute := true;
+    w.grp[0] := g;
+    for d: out_t do
+      w.val[0][d] := om[s].ctr[g][d];
+      om[s].sent[g][d] := om[s].ctr[g][d];
+    endfor;
+    undefine w.grp[1];
+    undefine w.val[1];
+    om[s].abs_ptr := g % NCG + 1;
+    om[s].since_abs := 0;
+  else
+    om_field(s, w, 0);
+    om_field(s, w, 1);
+    om[s].since_abs := om[s].since_abs + 1;
+  endif;
+  lane_push(crd_lane[s], w);
+end;
+
+-- Restart the port's counters in the toggled epoch
+procedure port_restart(s: src_t);
 begin
   for c: cls_t do
-    port[s].uncredited[c] := 0;
-    port[s].granted_cells[c] := 0;
-    port[s].idle_cells[c] := 0;
+    frozen[s].ret[c] := port[s].ctr[G_RET + c];
+    frozen[s].grant[c] := port[s].seen[G_GRANT + c];
   endfor;
-  for i: pidx_t do
-    port[s].ctr[i] := START;
-    port[s].sent[i] := START;
+  frozen[s].iret := port[s].ctr[G_IRET];
+  -- Count an idle credit still held as one the port leaves behind
+  for d: out_t do
+    frozen[s].park[d] := diff(port[s].seen[G_PARK][d], port_idle(s, d));
   endfor;
-  port[s].ctr[P_IUSE] := IUSE_START;
-  port[s].sent[P_IUSE] := IUSE_START;
-  for i: cidx_t do
-    port[s].seen[i] := START;
+
+  for g: pg_t do
+    for d: out_t do
+      port[s].ctr[g][d] := 0;
+      port[s].sent[g][d] := 0;
+    endfor;
   endfor;
-  port[s].seen[C_PARK] := PARK_START;
+  for g: cg_t do
+    for d: out_t do
+      port[s].seen[g][d] := 0;
+    endfor;
+  endfor;
   port[s].since_abs := 0;
-  port[s].abs_ptr := 0;
+  port[s].abs_ptr := 1;
+  port[s].rr_req := 0;
+  port[s].rr_ret := 0;
+  port[s].epoch := 1 - port[s].epoch;
+  port[s].phase := P_CLEAR;
+  undefine port[s].rotated;
 end;
 
 startstate
 begin
   for s: src_t do
-    reset_port(s);
+    port[s].phase := P_RUN;
+    port[s].epoch := 0;
+    port[s].om_state := L_RUN;
+    for c: cls_t do
+      for d: out_t do
+        port[s].uncredited[c][d] := 0;
+        port[s].granted_cells[c][d] := 0;
+        port[s].idle_cells[c][d] := 0;
+      endfor;
+    endfor;
+    for g: pg_t do
+      for d: out_t do
+        if g = G_IUSE then
+          port[s].ctr[g][d] := IUSE_START;
+        else
+          port[s].ctr[g][d] := START;
+        endif;
+        port[s].sent[g][d] := port[s].ctr[g][d];
+        om[s].seen[g][d] := port[s].ctr[g][d];
+      endfor;
+    endfor;
+    for g: cg_t do
+      for d: out_t do
+        if g = G_PARK then
+          om[s].ctr[g][d] := PARK_START;
+        else
+          om[s].ctr[g][d] := START;
+        endif;
+        om[s].sent[g][d] := om[s].ctr[g][d];
+        port[s].seen[g][d] := om[s].ctr[g][d];
+      endfor;
+    endfor;
+    port[s].since_abs := 0;
+    port[s].abs_ptr := 1;
+    port[s].rr_req := 0;
+    port[s].rr_ret := 0;
+    undefine port[s].rotated;
     if s = 0 then
       port[s].cells_left := CELL_BUDGET;
       port[s].holds_left := HOLD_BUDGET;
@@ -303,149 +800,195 @@ begin
       port[s].cells_left := OTHER_CELLS;
       port[s].holds_left := 0;
     endif;
-    for i: cidx_t do
-      om[s].ctr[i] := START;
-      om[s].sent[i] := START;
+
+    om[s].state := L_RUN;
+    om[s].epoch := 0;
+    -- Start the arrivals as if every idle use so far had arrived, in step with the other counters
+    for d: out_t do
+      om[s].arrived[d] := IUSE_START * CLEAR_RECLAIM;
+      in_central[s][d] := 0;
     endfor;
-    om[s].ctr[C_PARK] := PARK_START;
-    om[s].sent[C_PARK] := PARK_START;
-    for i: pidx_t do
-      om[s].seen[i] := START;
-    endfor;
-    om[s].seen[P_IUSE] := IUSE_START;
     om[s].since_abs := 0;
-    om[s].abs_ptr := 0;
+    om[s].abs_ptr := 1;
+    om[s].rr_grant := 0;
     om[s].parks_left := PARK_BUDGET;
+
+    undefine frozen[s];
     req_lane[s].count := 0;
     crd_lane[s].count := 0;
     undefine req_lane[s].slot;
     undefine crd_lane[s].slot;
   endfor;
-  outstanding := 0;
-  in_fabric := 0;
+  for d: out_t do
+    outstanding[d] := 0;
+    in_om[d] := 0;
+  endfor;
   flushes_left := FLUSH_BUDGET;
   losses_left := LOSS_BUDGET;
   resets_left := PORT_RESET;
   discarded := false;
+  epoch_discards := false;
 end;
 
 ruleset s: src_t do
 
   -- Port: traffic
-  ruleset c: cls_t do
+  ruleset c: cls_t; d: out_t do
     rule "enqueue"
-      port[s].cells_left > 0 & port_cells(s) < QMAX
+      port[s].phase = P_RUN & port[s].cells_left > 0 & port_cells(s) < QMAX
     ==>
     begin
       port[s].cells_left := port[s].cells_left - 1;
-      if port[s].uncredited[c] = 0 & port_idle(s) = 1 then
-        port[s].ctr[P_IUSE] := add(port[s].ctr[P_IUSE], 1);
-        port[s].idle_cells[c] := port[s].idle_cells[c] + 1;
+      if port[s].uncredited[c][d] = 0 & port_idle(s, d) = 1 then
+        port_count(s, G_IUSE, d, 1);
+        port[s].idle_cells[c][d] := port[s].idle_cells[c][d] + 1;
       else
-        port[s].ctr[P_REQ + c] := add(port[s].ctr[P_REQ + c], 1);
-        port[s].uncredited[c] := port[s].uncredited[c] + 1;
+        port_count(s, G_REQ + c, d, 1);
+        port[s].uncredited[c][d] := port[s].uncredited[c][d] + 1;
       endif;
     end;
 
     rule "launch on granted credit"
-      port[s].granted_cells[c] > 0
+      port[s].phase = P_RUN & port[s].granted_cells[c][d] > 0
     ==>
     begin
-      port[s].granted_cells[c] := port[s].granted_cells[c] - 1;
-      in_fabric := in_fabric + 1;
+      port[s].granted_cells[c][d] := port[s].granted_cells[c][d] - 1;
+      in_central[s][d] := in_central[s][d] + 1;
     end;
 
     rule "launch on idle credit"
-      port[s].idle_cells[c] > 0
+      port[s].phase = P_RUN & port[s].idle_cells[c][d] > 0
     ==>
     begin
-      port[s].idle_cells[c] := port[s].idle_cells[c] - 1;
-      in_fabric := in_fabric + 1;
+      port[s].idle_cells[c][d] := port[s].idle_cells[c][d] - 1;
+      in_central[s][d] := in_central[s][d] + 1;
     end;
 
     rule "credit-hold return and re-request"
-      port[s].granted_cells[c] > 0 & port[s].holds_left > 0
+      port[s].phase = P_RUN & port[s].granted_cells[c][d] > 0 & port[s].holds_left > 0
     ==>
     var n: cells_t;
     begin
-      n := port[s].granted_cells[c];
+      n := port[s].granted_cells[c][d];
       port[s].holds_left := port[s].holds_left - 1;
-      port[s].ctr[P_RET + c] := add(port[s].ctr[P_RET + c], n);
-      port[s].ctr[P_REQ + c] := add(port[s].ctr[P_REQ + c], n);
-      port[s].uncredited[c] := port[s].uncredited[c] + n;
-      port[s].granted_cells[c] := 0;
+      port_count(s, G_RET + c, d, n);
+      port_count(s, G_REQ + c, d, n);
+      port[s].uncredited[c][d] := port[s].uncredited[c][d] + n;
+      port[s].granted_cells[c][d] := 0;
     end;
 
     rule "flush VOQ"
-      flushes_left > 0 & (FLUSH_IDLE = 1 | port[s].idle_cells[c] = 0)
-      & port_cells(s) > 0
+      port[s].phase = P_RUN & flushes_left > 0
+      & port[s].uncredited[c][d] + port[s].granted_cells[c][d] + port[s].idle_cells[c][d] > 0
     ==>
     begin
       flushes_left := flushes_left - 1;
-      port[s].uncredited[c] := 0;
-      port[s].ctr[P_RET + c] := add(port[s].ctr[P_RET + c],
-                                    port[s].granted_cells[c] + port[s].idle_cells[c]);
-      port[s].granted_cells[c] := 0;
-      port[s].idle_cells[c] := 0;
+      port[s].uncredited[c][d] := 0;
+      port_count(s, G_RET + c, d, port[s].granted_cells[c][d] + port[s].idle_cells[c][d]);
+      port[s].granted_cells[c][d] := 0;
+      port[s].idle_cells[c][d] := 0;
     end;
   endruleset;
 
-  rule "return idle credit"
-    port_idle(s) = 1
-  ==>
-  begin
-    port[s].ctr[P_IRET] := add(port[s].ctr[P_IRET], 1);
-  end;
+  ruleset d: out_t do
+    rule "return idle credit"
+      port[s].phase = P_RUN & port_idle(s, d) = 1
+    ==>
+    begin
+      port_count(s, G_IRET, d, 1);
+    end;
 
-  rule "port reset"
-    resets_left > 0 & s = 0
+    -- The OM's stop lets no further cell launch, so the central stage only empties
+    rule "cell reaches the OM"
+      in_central[s][d] > 0
+    ==>
+    begin
+      in_central[s][d] := in_central[s][d] - 1;
+      in_om[d] := in_om[d] + 1;
+      if CLEAR_RECLAIM = 1 then
+        om[s].arrived[d] := add(om[s].arrived[d], 1);
+      endif;
+    end;
+  endruleset;
+
+  -- Port: restart handshake
+  rule "port stops"
+    resets_left > 0 & s = 0 & port[s].phase = P_RUN
   ==>
   begin
     resets_left := 0;
-    reset_port(s);
+    port[s].phase := P_STOP;
+  end;
+
+  rule "port drops its cells and returns its credits"
+    port[s].phase = P_STOP & port[s].om_state = L_STOP
+    & forall d: out_t do in_central[s][d] = 0 endforall
+  ==>
+  begin
+    port[s].phase := P_DRAIN;
+    for g: pg_t do
+      port[s].rotated[g] := false;
+    endfor;
+    for d: out_t do
+      for c: cls_t do
+        port_count(s, G_RET + c, d, port[s].granted_cells[c][d] + port[s].idle_cells[c][d]);
+        port[s].uncredited[c][d] := 0;
+        port[s].granted_cells[c][d] := 0;
+        port[s].idle_cells[c][d] := 0;
+      endfor;
+      port_count(s, G_IRET, d, port_idle(s, d));
+    endfor;
+  end;
+
+  -- A group already in step at the OM is as good as rotated, since its absolute changes nothing
+  rule "port toggles its epoch"
+    port[s].phase = P_DRAIN
+    & forall g: pg_t do
+        port[s].rotated[g]
+        | forall d: out_t do
+            port[s].ctr[g][d] = port[s].sent[g][d] & om[s].seen[g][d] = port[s].ctr[g][d]
+          endforall
+      endforall
+  ==>
+  begin
+    port_restart(s);
+  end;
+
+  rule "port runs again"
+    port[s].phase = P_CLEAR & port[s].om_state = L_CLEAR
+  ==>
+  begin
+    port[s].phase := P_RUN;
   end;
 
   -- Port: request lane
-  ruleset i: pidx_t do
-    rule "port sends increment"
-      req_lane[s].count < LANE_CAP & port[s].since_abs < RESYNC - 1
-      & port[s].ctr[i] != port[s].sent[i]
-    ==>
-    begin
-      lane_push(req_lane[s], false, i, diff(port[s].ctr[i], port[s].sent[i]));
-      port[s].sent[i] := port[s].ctr[i];
-      port[s].since_abs := port[s].since_abs + 1;
-    end;
-  endruleset;
-
-  -- Absolutes to a receiver already in step change nothing, so they are left out
-  rule "port sends absolute"
-    req_lane[s].count < LANE_CAP
-    & exists i: pidx_t do
-        port[s].ctr[i] != port[s].sent[i] | om[s].seen[i] != port[s].sent[i]
-      endexists
+  rule "port sends an increment meeting"
+    req_lane[s].count = 0 & port[s].since_abs < RESYNC - 1
+    & (port_has_pending(s) | port_news(s))
   ==>
-  var i: pidx_t;
   begin
-    i := port[s].abs_ptr;
-    lane_push(req_lane[s], true, i, port[s].ctr[i]);
-    port[s].sent[i] := port[s].ctr[i];
-    port[s].since_abs := 0;
-    port[s].abs_ptr := (i + 1) % NPCTR;
+    port_meeting(s, false);
+  end;
+
+  rule "port sends a meeting with an absolute word"
+    req_lane[s].count = 0 & (port_behind(s) | port_news(s))
+  ==>
+  begin
+    port_meeting(s, true);
   end;
 
   rule "request lane delivers"
     req_lane[s].count > 0
   ==>
-  var m: msg_t;
+  var w: word_t;
   begin
-    m := req_lane[s].slot[0];
+    w := req_lane[s].slot[0];
     lane_pop(req_lane[s]);
-    om_receive(s, m);
+    om_receive(s, w);
   end;
 
-  rule "request lane loses a message"
-    req_lane[s].count > 0 & losses_left > 0
+  rule "request lane loses a word"
+    req_lane[s].count > 0 & losses_left > 0 & LOSS_LANE != 2
   ==>
   begin
     losses_left := losses_left - 1;
@@ -453,67 +996,58 @@ ruleset s: src_t do
   end;
 
   -- OM: credit scheduler
-  ruleset c: cls_t do
+  ruleset c: cls_t; d: out_t do
     rule "OM grants a credit"
-      pending(s, c) > 0 & pending(s, c) <= MODV / 2 & outstanding < CAP
+      om[s].state = L_RUN & pending(s, c, d) > 0 & pending(s, c, d) <= MODV / 2
+      & outstanding[d] < CAP
     ==>
     begin
-      om[s].ctr[C_GRANT + c] := add(om[s].ctr[C_GRANT + c], 1);
-      outstanding := outstanding + 1;
+      om[s].ctr[G_GRANT + c][d] := add(om[s].ctr[G_GRANT + c][d], 1);
+      outstanding[d] := outstanding[d] + 1;
     end;
   endruleset;
 
-  rule "OM parks an idle credit"
-    om[s].parks_left > 0 & outstanding < CAP & om_idle(s) = 0
-    & parked_total() < IDLE_LIMIT
-    & forall t: src_t do forall c: cls_t do pending(t, c) = 0 endforall endforall
-  ==>
-  begin
-    om[s].parks_left := om[s].parks_left - 1;
-    om[s].ctr[C_PARK] := add(om[s].ctr[C_PARK], 1);
-    outstanding := outstanding + 1;
-  end;
+  ruleset d: out_t do
+    rule "OM parks an idle credit"
+      om[s].state = L_RUN & om[s].parks_left > 0 & outstanding[d] < CAP
+      & om_idle(s, d) = 0 & parked_total(d) < IDLE_LIMIT
+      & forall t: src_t do forall c: cls_t do pending(t, c, d) = 0 endforall endforall
+    ==>
+    begin
+      om[s].parks_left := om[s].parks_left - 1;
+      om[s].ctr[G_PARK][d] := add(om[s].ctr[G_PARK][d], 1);
+      outstanding[d] := outstanding[d] + 1;
+    end;
+  endruleset;
 
   -- OM: credit lane
-  ruleset i: cidx_t do
-    rule "OM sends increment"
-      crd_lane[s].count < LANE_CAP & om[s].since_abs < RESYNC - 1
-      & om[s].ctr[i] != om[s].sent[i]
-    ==>
-    begin
-      lane_push(crd_lane[s], false, i, diff(om[s].ctr[i], om[s].sent[i]));
-      om[s].sent[i] := om[s].ctr[i];
-      om[s].since_abs := om[s].since_abs + 1;
-    end;
-  endruleset;
-
-  rule "OM sends absolute"
-    crd_lane[s].count < LANE_CAP
-    & exists i: cidx_t do
-        om[s].ctr[i] != om[s].sent[i] | port[s].seen[i] != om[s].sent[i]
-      endexists
+  rule "OM sends an increment meeting"
+    crd_lane[s].count = 0 & om[s].since_abs < RESYNC - 1
+    & (om_has_pending(s) | om_news(s))
   ==>
-  var i: cidx_t;
   begin
-    i := om[s].abs_ptr;
-    lane_push(crd_lane[s], true, i, om[s].ctr[i]);
-    om[s].sent[i] := om[s].ctr[i];
-    om[s].since_abs := 0;
-    om[s].abs_ptr := (i + 1) % NCCTR;
+    om_meeting(s, false);
+  end;
+
+  rule "OM sends a meeting with an absolute word"
+    crd_lane[s].count = 0 & (om_behind(s) | om_news(s))
+  ==>
+  begin
+    om_meeting(s, true);
   end;
 
   rule "credit lane delivers"
     crd_lane[s].count > 0
   ==>
-  var m: msg_t;
+  var w: word_t;
   begin
-    m := crd_lane[s].slot[0];
+    w := crd_lane[s].slot[0];
     lane_pop(crd_lane[s]);
-    port_receive(s, m);
+    port_receive(s, w);
   end;
 
-  rule "credit lane loses a message"
-    crd_lane[s].count > 0 & losses_left > 0
+  rule "credit lane loses a word"
+    crd_lane[s].count > 0 & losses_left > 0 & LOSS_LANE != 1
   ==>
   begin
     losses_left := losses_left - 1;
@@ -523,62 +1057,99 @@ ruleset s: src_t do
 endruleset;
 
 -- OM: credited cell leaves the buffer
-rule "cell leaves the OM"
-  in_fabric > 0
-==>
-begin
-  if outstanding = 0 then
-    error "OM: cell freed with nothing outstanding";
-  endif;
-  in_fabric := in_fabric - 1;
-  outstanding := outstanding - 1;
-end;
+ruleset d: out_t do
+  rule "cell leaves the OM"
+    in_om[d] > 0
+  ==>
+  begin
+    if outstanding[d] = 0 then
+      error "OM: cell freed with nothing outstanding";
+    endif;
+    in_om[d] := in_om[d] - 1;
+    outstanding[d] := outstanding[d] - 1;
+  end;
+endruleset;
 
 rule "quiet"
-  in_fabric = 0 & outstanding <= IDLE_LIMIT
-  & forall s: src_t do port_cells(s) = 0 endforall
+  forall d: out_t do in_om[d] = 0 & outstanding[d] <= IDLE_LIMIT endforall
+  & forall s: src_t do
+      port_cells(s) = 0 & port[s].phase = P_RUN & om[s].state = L_RUN
+      & forall d: out_t do in_central[s][d] = 0 endforall
+    endforall
 ==>
 begin
 end;
 
--- A port reset drops the credits the port holds, so conservation is checked only before one
 invariant "credit conservation"
-  resets_left = PORT_RESET -> credits_in_system() = outstanding;
+  forall d: out_t do credits_held(d) = outstanding[d] endforall;
 
 invariant "port holds at most one idle credit"
-  forall s: src_t do port_idle(s) <= 1 endforall;
+  forall s: src_t do forall d: out_t do
+    port[s].epoch != om[s].epoch | port_idle(s, d) <= 1
+  endforall endforall;
 
 invariant "OM sees at most one idle credit per port"
-  forall s: src_t do om_idle(s) <= 1 endforall;
+  forall s: src_t do forall d: out_t do om_idle(s, d) <= 1 endforall endforall;
 
-liveness "every cell drains and the credits come home"
-  in_fabric = 0 & outstanding <= IDLE_LIMIT
-  & forall s: src_t do port_cells(s) = 0 endforall;
+liveness "every restart completes, every cell drains and the credits come home"
+  forall d: out_t do in_om[d] = 0 & outstanding[d] <= IDLE_LIMIT endforall
+  & forall s: src_t do
+      port_cells(s) = 0 & port[s].phase = P_RUN & om[s].state = L_RUN
+      & forall d: out_t do in_central[s][d] = 0 endforall
+    endforall;
 
 -- Reached at least once where the configuration allows it, so the checks above are not vacuous
 cover "output at its cap"
-  outstanding = CAP;
+  exists d: out_t do outstanding[d] = CAP endexists;
+
+cover "both outputs hold credits"
+  NOUT = 1 | forall d: out_t do outstanding[d] > 0 endforall;
 
 cover "cell rides an idle credit"
-  exists s: src_t do exists c: cls_t do port[s].idle_cells[c] > 0 endexists endexists;
+  exists s: src_t do exists c: cls_t do exists d: out_t do
+    port[s].idle_cells[c][d] > 0
+  endexists endexists endexists;
 
 cover "idle credit returned"
-  exists s: src_t do port[s].ctr[P_IRET] != START endexists;
+  exists s: src_t do exists d: out_t do
+    port[s].epoch = 0 & port[s].ctr[G_IRET][d] != START
+  endexists endexists;
 
-cover "message lost"
+cover "word lost"
   LOSS_BUDGET = 0 | losses_left < LOSS_BUDGET;
-
-cover "returned change discarded"
-  DISCARD_ERROR = 1 | FLUSH_IDLE = 0 | discarded;
 
 cover "VOQ flushed"
   FLUSH_BUDGET = 0 | flushes_left < FLUSH_BUDGET;
 
 cover "credit-hold return"
-  port[0].holds_left = 0;
+  HOLD_BUDGET = 0 | port[0].holds_left = 0;
+
+cover "counter past the wrap"
+  exists s: src_t do exists d: out_t do
+    port[s].epoch = 0 & port[s].ctr[G_REQ][d] < START
+  endexists endexists;
+
+-- One cell never makes a change of two
+cover "change held back by the delta limit"
+  CELL_BUDGET + OTHER_CELLS * (NSRC - 1) < 2
+  | exists s: src_t do exists g: pg_t do exists d: out_t do
+    diff(port[s].ctr[g][d], port[s].sent[g][d]) > DMAX
+  endexists endexists endexists;
 
 cover "two sources hold credits"
   NSRC = 1
   | forall s: src_t do
-      port_idle(s) + port[s].granted_cells[0] + port[s].idle_cells[0] > 0
+      exists d: out_t do
+        port_idle(s, d) + port[s].granted_cells[0][d] + port[s].idle_cells[0][d] > 0
+      endexists
     endforall;
+
+-- The restart cannot complete without CLEAR_EPOCH, which the liveness check then shows
+cover "restart completed"
+  PORT_RESET = 0 | CLEAR_EPOCH = 0 | (resets_left = 0 & port[0].phase = P_RUN & om[0].state = L_RUN);
+
+cover "word of a closed epoch discarded"
+  PORT_RESET = 0 | epoch_discards;
+
+cover "returned change discarded after a loss"
+  DISCARD_ERROR = 1 | LOSS_BUDGET = 0 | discarded;

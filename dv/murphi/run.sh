@@ -79,6 +79,9 @@ run_model() {
   states=$(grep -A2 "State Space Explored" "$log" | tail -1 | sed 's/^[[:space:]]*//')
   local error
   error=$(grep -A2 "error trace for the error" "$log" | tail -1 | sed 's/^[[:space:]]*//')
+  if [ -z "$error" ]; then
+    error=$(grep -m1 "^[[:space:]]*liveness property .* violated" "$log" | sed 's/^[[:space:]]*//; s/:$//')
+  fi
 
   if [ "$rc" -eq 124 ]; then
     echo "model $name: FAIL, still running after ${limit}s"
@@ -102,23 +105,28 @@ run_model() {
 }
 
 # Request and credit plane
+run_model plane_outputs plane.m pass \
+  "LOSS_BUDGET 0"
 run_model plane_classes plane.m pass \
-  "NSRC 1" "LANE_CAP 1"
-run_model plane_lane plane.m pass \
-  "NSRC 1" "NCLS 1"
+  "NOUT 1" "NCLS 2" "CAP 2" "PARK_BUDGET 1"
 run_model plane_sources plane.m pass \
-  "NCLS 1" "LANE_CAP 1" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "CELL_BUDGET 1" "HOLD_BUDGET 0"
-run_model plane_flush_idle plane.m pass \
-  "NSRC 1" "LANE_CAP 1" "FLUSH_IDLE 1" "DISCARD_ERROR 0"
-if grep -q "No error found" "$build/plane_flush_idle.log" 2> /dev/null; then
-  echo "model plane_flush_idle: counterexample 1 (idle credit of a flushed cell leaks) no longer occurs"
-fi
-run_model plane_return_race plane.m "OM: returned change ahead of its idle used" \
-  "NSRC 1" "LANE_CAP 1" "FLUSH_IDLE 1"
-run_model plane_bound_wrap plane.m "OM: returned credits beyond granted and idle used" \
-  "NSRC 1" "LANE_CAP 1" "IUSE_START 6"
-run_model plane_port_reset plane.m "OM: requested count moved backwards" \
-  "NSRC 1" "LANE_CAP 1" "PORT_RESET 1"
+  "NSRC 2" "NOUT 1" "CAP 2" "PARK_BUDGET 1" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "CELL_BUDGET 1"
+run_model plane_return_race plane.m pass \
+  "NOUT 1" "NCLS 2" "CAP 2" "LOSS_BUDGET 0"
+run_model plane_bound_wrap plane.m pass \
+  "NOUT 1" "CAP 2" "LOSS_BUDGET 0"
+
+# Port restart
+run_model plane_port_reset plane.m \
+  'liveness property "every restart completes, every cell drains and the credits come home" violated' \
+  "NOUT 1" "CAP 2" "PORT_RESET 1" "LOSS_BUDGET 0"
+run_model plane_restart plane.m pass \
+  "NOUT 1" "CAP 2" "PORT_RESET 1" "CLEAR_EPOCH 1" "LOSS_BUDGET 0"
+run_model plane_restart_loss plane.m "OM: restarted port leaves credits outstanding" \
+  "NOUT 1" "CAP 2" "PORT_RESET 1" "CLEAR_EPOCH 1"
+run_model plane_restart_reclaim plane.m pass \
+  "NOUT 1" "CAP 2" "CELL_BUDGET 1" "START 7" "PARK_BUDGET 1" "FLUSH_BUDGET 0" \
+  "PORT_RESET 1" "CLEAR_EPOCH 1" "CLEAR_RECLAIM 1"
 
 # Allocator and port pipeline
 run_model pipeline_order pipeline.m pass \
