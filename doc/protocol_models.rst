@@ -119,49 +119,53 @@ model checks that this figure equals the credits the port left behind.
    * - ``plane_outputs``
      - 1, 2, 1, 1
      - 2 cells, 1 flush, 2 parks, no loss
-     - passes
+     - passes, 1,034,486 states, 97 s
    * - ``plane_classes``
      - 1, 1, 2, 2
      - 2 cells, 1 loss, 1 flush, 1 park
-     - passes
+     - passes, 922,586 states, 68 s
    * - ``plane_sources``
      - 2, 1, 1, 2
-     - 1 cell per port, 1 park per port, no loss or flush
-     - passes
+     - 1 cell per port, counters one step before the wrap, 1 park per port,
+       no loss or flush
+     - passes, 1,054,888 states, 118 s
    * - ``plane_return_race``
      - 1, 1, 2, 2
      - 2 cells, 1 flush, 2 parks, no loss
-     - passes
+     - passes, 641,363 states, 42 s
    * - ``plane_bound_wrap``
      - 1, 1, 1, 2
      - as ``plane_return_race``
-     - passes
+     - passes, 138,484 states, 8 s
    * - ``plane_port_reset``
      - 1, 1, 1, 2
      - one restart by the rules of the specification, no loss
-     - known issue, restart never completes
+     - known issue, restart never completes (82 s, one thread)
    * - ``plane_restart``
      - 1, 1, 1, 2
      - one restart with ``CLEAR_EPOCH``, no loss
-     - passes
+     - passes, 1,524,537 states, 64 s
    * - ``plane_restart_loss``
      - 1, 1, 1, 2
      - one restart with ``CLEAR_EPOCH``, 1 loss
-     - known issue, credit leaked at ``CLEAR``
+     - known issue, credit leaked at ``CLEAR`` (2 s, one thread)
    * - ``plane_restart_reclaim``
      - 1, 1, 1, 2
      - one restart with ``CLEAR_EPOCH`` and ``CLEAR_RECLAIM``, 1 cell,
        counters one step before the wrap, 1 park, 1 loss, no flush
-     - passes
+     - passes, 95,785 states, 5 s
 
-Every run except ``plane_outputs`` has one output, so ``NOUT`` is 1 there.
-Every pass reaches each cover that its configuration allows (an output at
-its cap, both outputs holding credits, a cell on an idle credit, an idle
-credit returned, a lost word, a flush, a counter past the wrap, a change
-held back by the delta limit, two ports holding credits at once, a restart
-completed, a word of a closed epoch discarded, and a discard after a loss).
-The states and times of the last ``make model`` run are in the results
-table below.
+The times are from one ``make model`` run with two threads on a shared
+machine at a load of about 24 on 8 cores, except ``plane_sources``, whose
+final configuration was run alone through the same script. Every run except
+``plane_outputs`` has one output, so ``NOUT`` is 1 there.
+Every pass reaches each cover that its configuration allows: an output at
+its cap, both outputs holding credits (``plane_outputs``), a cell on an
+idle credit, an idle credit returned, a lost word, a flush, a counter past
+the wrap, a change held back by the delta limit (except
+``plane_restart_reclaim``, where one cell cannot make it), two ports holding
+credits at once (``plane_sources``), a restart completed and a word of a
+closed epoch discarded (the restart runs).
 
 Decisions made for the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -195,9 +199,12 @@ Decisions made for the model
 What the plane model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two outputs with two classes, two ports with loss, and a restart with two
-cells and ``CLEAR_RECLAIM`` each run past five minutes, so the model is
-split into the runs above. No single run has two outputs and message loss,
+Two outputs with two classes, two ports with loss, one class with a
+credit-hold return and two parks, and a restart with two cells and
+``CLEAR_RECLAIM`` each run past five minutes, so the model is split into
+the runs above. No run has a credit-hold return (``HOLD_BUDGET`` is 0), and
+every run treats a discard with no word lost as an error, so none shows a
+discard repaired by the next absolute value. No single run has two outputs and message loss,
 or two ports and a flush, a loss or a restart. ``CLEAR_RECLAIM`` is shown
 with one cell and one park only. A run that loses words only on the request
 lane during a restart (``LOSS_LANE`` 1) did not finish in five minutes and
@@ -322,11 +329,11 @@ and a flow from IM 1, whose cells arrive between services. Directed order
 tests must build that occupancy, or a fault in the release slot goes
 unseen.
 
-The vector words keep the plane exact in normal operation. With idle used,
-returned and every other counter starting two steps before the wrap, loss
-on either lane, deltas that saturate, flushes of idle-credited cells and
-credit-hold returns, every credit is owned exactly once and comes home in
-``plane_outputs``, ``plane_classes`` and ``plane_sources``.
+The vector words keep the plane exact in normal operation. With every
+counter starting two steps before the wrap, loss on either lane, deltas
+that saturate and flushes of idle-credited cells, every credit is owned
+exactly once and comes home in ``plane_outputs``, ``plane_classes`` and
+``plane_sources``.
 
 The two former counterexamples no longer occur. ``plane_return_race`` has
 a flushed idle-credited cell return its credit through the returned counter
@@ -341,7 +348,8 @@ The port restart of the specification has two faults.
 The first is ``plane_port_reset``. The receive rule discards a word whose
 epoch differs from the receiver's copy while a restart is open, and the
 ``CLEAR`` word is exactly such a word, so the OM never clears and the port
-waits for ``CLEARED`` for good. The liveness check fails. The case is:
+waits for ``CLEARED`` for good. The liveness check fails. The trace found
+runs some traffic first, and its restart part is:
 
 #. The port sends ``STOP``, and the OM answers ``STOPPED``.
 #. The port's cells have left the central stage, so it drops its cells,

@@ -1131,7 +1131,7 @@ cover "counter past the wrap"
 
 -- One cell never makes a change of two
 cover "change held back by the delta limit"
-  CELL_BUDGET + OTHER_CELLS * (NSRC - 1) < 2
+  (CELL_BUDGET < 2 & OTHER_CELLS < 2)
   | exists s: src_t do exists g: pg_t do exists d: out_t do
     diff(port[s].ctr[g][d], port[s].sent[g][d]) > DMAX
   endexists endexists endexists;

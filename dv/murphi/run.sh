@@ -110,7 +110,8 @@ run_model plane_outputs plane.m pass \
 run_model plane_classes plane.m pass \
   "NOUT 1" "NCLS 2" "CAP 2" "PARK_BUDGET 1"
 run_model plane_sources plane.m pass \
-  "NSRC 2" "NOUT 1" "CAP 2" "PARK_BUDGET 1" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "CELL_BUDGET 1"
+  "NSRC 2" "NOUT 1" "CAP 2" "START 7" "PARK_BUDGET 1" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" \
+  "CELL_BUDGET 1"
 run_model plane_return_race plane.m pass \
   "NOUT 1" "NCLS 2" "CAP 2" "LOSS_BUDGET 0"
 run_model plane_bound_wrap plane.m pass \
