@@ -329,11 +329,11 @@ and a flow from IM 1, whose cells arrive between services. Directed order
 tests must build that occupancy, or a fault in the release slot goes
 unseen.
 
-The vector words keep the plane exact in normal operation. With every
-counter starting two steps before the wrap, loss on either lane, deltas
-that saturate and flushes of idle-credited cells, every credit is owned
-exactly once and comes home in ``plane_outputs``, ``plane_classes`` and
-``plane_sources``.
+The vector words keep the plane exact in normal operation. Every credit
+is owned exactly once and comes home in ``plane_outputs`` (two outputs, a
+flush), ``plane_classes`` (two classes, a flush and a lost word on either
+lane) and ``plane_sources`` (two ports), with the counters crossing the
+wrap and deltas that saturate.
 
 The two former counterexamples no longer occur. ``plane_return_race`` has
 a flushed idle-credited cell return its credit through the returned counter
