@@ -119,32 +119,32 @@ model checks that this figure equals the credits the port left behind.
    * - ``plane_outputs``
      - 1, 2, 1, 1
      - 2 cells, 1 flush, 2 parks, no loss
-     - passes, 1,034,486 states, 97 s
+     - passes, 1,034,486 states, 59 s
    * - ``plane_classes``
      - 1, 1, 2, 2
      - 2 cells, 1 loss, 1 flush, 1 park
-     - passes, 922,586 states, 68 s
+     - passes, 922,586 states, 33 s
    * - ``plane_sources``
      - 2, 1, 1, 2
      - 1 cell per port, counters one step before the wrap, 1 park per port,
        no loss or flush
-     - passes, 1,054,888 states, 118 s
+     - passes, 1,054,888 states, 61 s
    * - ``plane_return_race``
      - 1, 1, 2, 2
      - 2 cells, 1 flush, 2 parks, no loss
-     - passes, 641,363 states, 42 s
+     - passes, 641,363 states, 27 s
    * - ``plane_bound_wrap``
      - 1, 1, 1, 2
      - as ``plane_return_race``
-     - passes, 138,484 states, 8 s
+     - passes, 138,484 states, 5 s
    * - ``plane_port_reset``
      - 1, 1, 1, 2
      - one restart by the rules of the specification, no loss
-     - known issue, restart never completes (82 s, one thread)
+     - known issue, restart never completes (84 s, one thread)
    * - ``plane_restart``
      - 1, 1, 1, 2
      - one restart with ``CLEAR_EPOCH``, no loss
-     - passes, 1,524,537 states, 64 s
+     - passes, 1,524,537 states, 69 s
    * - ``plane_restart_loss``
      - 1, 1, 1, 2
      - one restart with ``CLEAR_EPOCH``, 1 loss
@@ -156,8 +156,7 @@ model checks that this figure equals the credits the port left behind.
      - passes, 95,785 states, 5 s
 
 The times are from one ``make model`` run with two threads on a shared
-machine at a load of about 24 on 8 cores, except ``plane_sources``, whose
-final configuration was run alone through the same script. Every run except
+machine at a load of about 20 on 8 cores. Every run except
 ``plane_outputs`` has one output, so ``NOUT`` is 1 there.
 Every pass reaches each cover that its configuration allows: an output at
 its cap, both outputs holding credits (``plane_outputs``), a cell on an
