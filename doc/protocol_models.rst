@@ -18,7 +18,9 @@ Request and credit plane
 
 ``dv/murphi/plane.m`` models one OM with ``NOUT`` outputs, its credit
 schedulers and the ingress ports that send to it, with the word format of
-the microarchitecture (section "Request and credit plane"). Each port has
+the revised plane chapter (section "Request and credit plane"), which the
+RTL does not implement yet, so the model checks the revision before its RTL
+is written. Each port has
 one VOQ per (output, class) and an ordered request lane to the OM, and the
 OM has an ordered credit lane back to each port. Both ends keep the
 cumulative counters in groups of ``NOUT`` counters (requested, returned, idle
