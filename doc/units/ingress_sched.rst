@@ -703,21 +703,21 @@ The figures below were measured by ``make unit-ingress_sched`` (seed 1).
      - 0 (0)
      - 0
      - 0 (0)
-     - returns seen 1,099 to 1,283 slots after the first credit
+     - returns seen 1,035 to 1,227 slots after the first credit
    * - hold meet
-     - 5,605
+     - 5,652
      - 0 (0)
      - 0
-     - 17 (17)
-     - 941 picks in the first slot after a calendar hold, 24 of them with
-       an enqueue and a credit message on the VOQ, 105 long holds started
+     - 7 (7)
+     - 945 picks in the first slot after a calendar hold, 24 of them with
+       an enqueue and a credit message on the VOQ, 76 long holds started
        in the slot of a row release
    * - ecc
-     - 595
+     - 605
      - 0 (0)
      - 0
-     - 2 (2)
-     - 37 calendar and 8 credit-table errors, 41 corrections, no fatal
+     - 4 (4)
+     - 33 calendar and 8 credit-table errors, 39 corrections, no fatal
        error; the double-bit error counted once as fatal
 
 Of the 63 voids in the random case, 62 replace cells with a bad status and
