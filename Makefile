@@ -22,6 +22,23 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 export CCACHE_MAXSIZE ?= 20G
 endif
 
+# Coverage builds
+# make ci and make coverage build every model with line, branch and user
+# coverage and run the tests on those builds, so that CI builds each model once.
+COVERAGE ?= $(if $(filter ci coverage,$(MAKECMDGOALS)),1,0)
+export COVERAGE
+COV_ON := $(filter 1,$(COVERAGE))
+COV_SUFFIX := $(if $(COV_ON),_cov)
+COV_DIR := $(abspath $(BUILD))/coverage
+COV_VLT := $(if $(COV_ON),$(COV_DIR)/exclusions.vlt)
+COV_VFLAGS := $(if $(COV_ON),--coverage-line --coverage-user $(COV_VLT))
+cov_file = $(if $(COV_ON),+verilator+coverage+file+$(COV_DIR)/dat/$(1).dat)
+
+# Check results, one file per check whose first line is pass, fail or known-fail
+RESULTS := $(abspath $(BUILD))/results
+record = mkdir -p $(RESULTS)/$(1) && echo $(3) > $(RESULTS)/$(1)/$(2)
+verdict = $$( [ $$status -eq 0 ] && echo pass || echo fail )
+
 UNIT_TESTS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 
 ELAB_TOPS ?= msf_fabric_cell_16
@@ -31,8 +48,8 @@ export ELAB_TOPS
 MUTANT_ROWS := $(shell bash dv/mutants/run.sh $(BUILD)/mutants list ci 2>/dev/null | tr '\t' ':')
 MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 
-.PHONY: all ci lint lint-64 elab-64 test elab model mutants mutants-all mutant-proofs synth-block synth-blocks unit-tests \
-        $(addprefix unit-,$(UNIT_TESTS)) $(addprefix mutant-,$(MUTANT_IDS)) clean
+.PHONY: all ci ci-checks lint lint-64 elab-64 test elab coverage model mutants mutants-all mutant-proofs \
+        synth-block synth-blocks unit-tests $(addprefix unit-,$(UNIT_TESTS)) $(addprefix mutant-,$(MUTANT_IDS)) clean
 
 all: lint test elab
 
@@ -49,14 +66,17 @@ elab-64:
 	@ELAB_TOPS=msf_fabric_cell_64 bash syn/elab.sh $(BUILD)/elab
 
 lint:
-	@set -e; for top in $(LINT_TOPS); do \
+	@fail=0; for top in $(LINT_TOPS); do \
+	  status=0; \
 	  echo "lint: verilator -Wall $$top"; \
 	  $(VERILATOR) --lint-only -Wall -Werror-IMPLICIT dv/lint/waivers.vlt \
-	    -f rtl/fabric_cell.f rtl/top/$$top.sv --top-module $$top; \
+	    -f rtl/fabric_cell.f rtl/top/$$top.sv --top-module $$top || status=1; \
 	  echo "lint: slang $$top"; \
-	  slang -q --top $$top -f rtl/fabric_cell.f rtl/top/$$top.sv; \
-	done
-	@echo "lint: passed"
+	  slang -q --top $$top -f rtl/fabric_cell.f rtl/top/$$top.sv || status=1; \
+	  $(call record,lint,$$top,$(verdict)); \
+	  [ $$status -eq 0 ] || fail=1; \
+	done; \
+	[ $$fail -eq 0 ] && echo "lint: passed" || { echo "lint: failed"; exit 1; }
 
 # Unit tests -----------------------------------------------------------------
 # Start the longest builds first so that no core idles at the end
@@ -65,28 +85,49 @@ UNIT_LIST := $(filter $(UNIT_TESTS),$(UNIT_ORDER)) $(filter-out $(UNIT_ORDER),$(
 
 unit-tests: $(addprefix unit-,$(UNIT_LIST))
 
-$(addprefix unit-,$(UNIT_TESTS)): unit-%:
+UNIT_DIR = $(BUILD)/unit_$(1)$(COV_SUFFIX)
+
+# Only a test that built and then ran reports running, which the mutant runs rely on
+$(addprefix unit-,$(UNIT_TESTS)): unit-%: $(COV_VLT)
 	@echo "unit $*: building"
-	@mkdir -p $(BUILD)/unit_$*
-	@start=$$(date +%s); \
-	$(VERILATOR) --binary $(VFLAGS_COMMON) -Mdir $(BUILD)/unit_$* -o sim \
+	@mkdir -p $(call UNIT_DIR,$*) $(COV_DIR)/dat
+	@rm -f $(COV_DIR)/dat/unit_$*.dat
+	@status=0; start=$$(date +%s); \
+	if $(VERILATOR) --binary $(VFLAGS_COMMON) $(COV_VFLAGS) -Mdir $(call UNIT_DIR,$*) -o sim \
 	  -MAKEFLAGS "OPT_FAST=$(call unit_opt,$*) OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
-	  -f dv/unit/$*/tb.f --top-module tb_$* > $(BUILD)/unit_$*/build.log 2>&1 \
-	  || { tail -40 $(BUILD)/unit_$*/build.log; exit 1; }; \
-	echo "unit $*: built in $$(( $$(date +%s) - start )) s"
-	@echo "unit $*: running"
-	@cd $(BUILD)/unit_$* && ./sim +verilator+seed+1 +verilator+rand+reset+2 2>&1 | tee run.log | tail -20; \
-	  test $${PIPESTATUS[0]} -eq 0 && grep -q "^PASS" run.log
+	  -f dv/unit/$*/tb.f --top-module tb_$* > $(call UNIT_DIR,$*)/build.log 2>&1; then \
+	  echo "unit $*: built in $$(( $$(date +%s) - start )) s"; \
+	  echo "unit $*: running"; \
+	  ( cd $(call UNIT_DIR,$*) && ./sim +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,unit_$*) 2>&1 \
+	    | tee run.log | tail -20; test $${PIPESTATUS[0]} -eq 0 && grep -q "^PASS" run.log ) || status=1; \
+	else \
+	  tail -40 $(call UNIT_DIR,$*)/build.log; status=1; \
+	fi; \
+	$(call record,unit,$*,$(verdict)); \
+	echo "unit $*: $(verdict)"; exit $$status
 
 -include dv/harness/harness.mk
 
 test: unit-tests $(HARNESS_TESTS)
 	@echo "test: passed"
 
+# Coverage -------------------------------------------------------------------
+# Turn coverage off on the excluded lines in every coverage build
+$(COV_DIR)/exclusions.vlt: dv/coverage/exclusions.tsv dv/coverage/report.py $(wildcard rtl/*/*.sv)
+	@python3 dv/coverage/report.py --vlt $@
+
+# Runs every unit and harness test on the coverage builds, then reports
+COV_RUNS = $(addprefix unit_,$(UNIT_TESTS)) $(addprefix harness_,$(HARNESS_COV_TESTS))
+
+coverage: unit-tests $(HARNESS_TESTS)
+	@python3 dv/coverage/report.py --out $(COV_DIR) --results $(RESULTS)/coverage \
+	  $(foreach run,$(COV_RUNS),$(COV_DIR)/dat/$(run).dat)
+
 # Elaboration ----------------------------------------------------------------
 elab:
 	@mkdir -p $(BUILD)/elab
-	@bash syn/elab.sh $(BUILD)/elab
+	@status=0; bash syn/elab.sh $(BUILD)/elab || status=1; \
+	$(call record,elab,elab,$(verdict)); exit $$status
 
 # Mutants of the units whose own tests pass -----------------------------------
 # Each mutant waits for its unmutated unit test, which must pass first and
@@ -96,7 +137,7 @@ MUTANT_OUT := $(abspath $(BUILD))/mutants
 $(foreach row,$(MUTANT_ROWS),$(eval mutant-$(firstword $(subst :, ,$(row))): $(lastword $(subst :, ,$(row)))))
 
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
-	@bash dv/mutants/run.sh $(MUTANT_OUT) one $*
+	@MUTANT_RESULTS=$(RESULTS)/mutant bash dv/mutants/run.sh $(MUTANT_OUT) one $*
 
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	@bash dv/mutants/run.sh $(MUTANT_OUT) check ci
@@ -108,12 +149,35 @@ mutants-all:
 mutant-proofs:
 	@bash dv/mutants/run.sh $(MUTANT_OUT) proofs
 
+# Formal proofs
+-include dv/formal/formal.mk
+
+ifeq ($(wildcard dv/formal/formal.mk),)
+.PHONY: formal
+formal:
+	@echo "formal: dv/formal/formal.mk is missing"
+	@$(call record,formal,formal,fail); exit 1
+endif
+
 # Everything CI runs. The harness build and elaboration start first because
 # they are the longest single jobs, and the mutants of a unit start as soon as
 # its test passes, ahead of the short harness runs that fill the end.
-ci: $(HARNESS_BIN) elab lint unit-tests mutants test
+ci: $(HARNESS_BIN) elab lint unit-tests mutants test coverage formal
+
+# List the checks that CI must find in build/results, one GROUP/NAME a line.
+# Formal tasks come from FORMAL_TASKS in dv/formal/formal.mk.
+CI_CHECKS = $(addprefix lint/,$(LINT_TOPS)) elab/elab $(addprefix unit/,$(UNIT_TESTS)) \
+            $(patsubst harness-%,harness/%,$(HARNESS_TESTS)) $(addprefix mutant/,$(MUTANT_IDS)) \
+            coverage/line coverage/branch coverage/points \
+            $(if $(FORMAL_TASKS),$(addprefix formal/,$(FORMAL_TASKS)),formal/formal)
+
+ci-checks:
+	@printf '%s\n' $(CI_CHECKS)
 
 -include dv/perf/perf.mk
+
+# Synthesis and layout (outside CI)
+-include syn/syn.mk
 
 # Block synthesis and timing on ASAP7 (outside CI) ----------------------------
 SYNTH_BLOCKS ?= msf_alloc_port msf_alloc_slice msf_slot_alloc msf_om_alloc msf_om_ctrl \

@@ -3,7 +3,7 @@
 HARNESS_DIR := $(BUILD)/verif
 HARNESS_PORTS ?= 16
 MEASURE_PORTS ?= 64
-HARNESS_OBJ := $(HARNESS_DIR)/obj$(HARNESS_PORTS)
+HARNESS_OBJ := $(HARNESS_DIR)/obj$(HARNESS_PORTS)$(COV_SUFFIX)
 HARNESS_BIN := $(HARNESS_OBJ)/msf_harness
 HARNESS_TOP := msf_fabric_cell_$(HARNESS_PORTS)
 HARNESS_TOP_FILE := rtl/top/$(HARNESS_TOP).sv
@@ -16,9 +16,11 @@ HARNESS_ENABLE_DELAY ?= 2000
 HARNESS_PATTERNS := uniform burst10 burst30 unbalanced hotspot om_flows permutation
 THROUGHPUT_SLOTS ?= 20000
 
-HARNESS_CPP := $(wildcard dv/harness/*.cpp) dv/model/msf_ref_model.cpp
-HARNESS_DEPS := $(HARNESS_CPP) $(wildcard dv/harness/*.h dv/harness/*.vlt dv/model/*.h) $(wildcard rtl/*.f rtl/*/*.sv)
-HARNESS_VFLAGS := --cc --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+HARNESS_CPP := $(wildcard dv/harness/*.cpp) dv/model/msf_ref_model.cpp $(if $(COV_ON),$(wildcard dv/coverage/*.cpp))
+HARNESS_COV_SV := $(if $(COV_ON),$(wildcard dv/coverage/*.sv))
+HARNESS_DEPS := $(HARNESS_CPP) $(HARNESS_COV_SV) $(COV_VLT) $(wildcard dv/harness/*.h dv/harness/*.vlt dv/model/*.h) \
+                $(wildcard rtl/*.f rtl/*/*.sv)
+HARNESS_VFLAGS := --cc --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style $(COV_VFLAGS) \
                   --x-assign unique --x-initial unique -O2 --build-jobs $(HARNESS_JOBS) --prefix Vfabric \
                   -CFLAGS "-std=c++20 -DTB_PORTS=$(HARNESS_PORTS) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness"
 HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
@@ -44,7 +46,7 @@ $(HARNESS_BIN): $(HARNESS_DEPS)
 	@mkdir -p $(HARNESS_DIR)
 	@start=$$(date +%s); \
 	$(VERILATOR) $(HARNESS_VFLAGS) -Mdir $(HARNESS_OBJ) -o msf_harness $(HARNESS_VLT) \
-	  -f rtl/fabric_cell.f $(HARNESS_TOP_FILE) --top-module $(HARNESS_TOP) $(addprefix $(CURDIR)/,$(HARNESS_CPP)) \
+	  -f rtl/fabric_cell.f $(HARNESS_TOP_FILE) $(HARNESS_COV_SV) --top-module $(HARNESS_TOP) $(addprefix $(CURDIR)/,$(HARNESS_CPP)) \
 	  > $(HARNESS_OBJ).log 2>&1 || { tail -40 $(HARNESS_OBJ).log; exit 1; }; \
 	echo "harness: verilated in $$(( $$(date +%s) - start )) s"; \
 	$(MAKE) --no-print-directory -C $(HARNESS_OBJ) -f Vfabric.mk -j $(HARNESS_JOBS) $(HARNESS_OPT) msf_harness \
@@ -53,23 +55,35 @@ $(HARNESS_BIN): $(HARNESS_DEPS)
 
 # Run one test: name, plusargs, log name (64-port logs end in -64)
 harness_run = cd $(HARNESS_DIR) && set -o pipefail && \
-  ./obj$(HARNESS_PORTS)/msf_harness +test=$(1) +seed=$(HARNESS_SEED) +verilator+seed+$(HARNESS_SEED) \
+  ./$(notdir $(HARNESS_OBJ))/msf_harness +test=$(1) +seed=$(HARNESS_SEED) +verilator+seed+$(HARNESS_SEED) \
   +verilator+rand+reset+2 +enable_delay=$(HARNESS_ENABLE_DELAY) $(2) $(HARNESS_ARGS) 2>&1 | tee $(3)$(HARNESS_LOG_SUFFIX).log
 
 harness-model:
 	@echo "harness model: building the reference model self-test"
 	@mkdir -p $(HARNESS_DIR)
-	@g++ -O2 -std=c++17 -Wall -Idv/model dv/model/model_test.cpp dv/model/msf_ref_model.cpp -o $(HARNESS_DIR)/model_test
-	@$(HARNESS_DIR)/model_test | tee $(HARNESS_DIR)/model_test.log | grep -E "^(FAIL|PASS)"; \
-	  test $${PIPESTATUS[0]} -eq 0
+	@status=0; \
+	g++ -O2 -std=c++17 -Wall -Idv/model dv/model/model_test.cpp dv/model/msf_ref_model.cpp -o $(HARNESS_DIR)/model_test \
+	  || status=1; \
+	if [ $$status -eq 0 ]; then \
+	  $(HARNESS_DIR)/model_test | tee $(HARNESS_DIR)/model_test.log | grep -E "^(FAIL|PASS)"; \
+	  test $${PIPESTATUS[0]} -eq 0 || status=1; \
+	fi; \
+	$(call record,harness,model,$(verdict)); exit $$status
 
+# Tests whose runs add to the coverage database
+HARNESS_COV_TESTS = $(filter-out model,$(patsubst harness-%,%,$(HARNESS_TESTS)))
+
+# Record pass, fail or, for a failing test listed in HARNESS_KNOWN, known-fail
 harness-%: $(HARNESS_BIN)
 	@echo "harness $*: running"
-	@if ( $(call harness_run,$(subst -,_,$*),,$*) ); then \
-	  $(if $(filter harness-$*,$(HARNESS_KNOWN)),echo "harness $*: passes but is listed in HARNESS_KNOWN";) true; \
+	@$(if $(COV_ON),mkdir -p $(COV_DIR)/dat && rm -f $(COV_DIR)/dat/harness_$*.dat;) \
+	if ( $(call harness_run,$(subst -,_,$*),$(call cov_file,harness_$*),$*) ); then \
+	  $(if $(filter harness-$*,$(HARNESS_KNOWN)),echo "harness $*: passes but is listed in HARNESS_KNOWN";) \
+	  $(call record,harness,$*,pass); \
 	else \
-	  $(if $(filter harness-$*,$(HARNESS_KNOWN)),echo "harness $*: KNOWN ISSUE (failure not counted)";) \
-	  $(if $(filter harness-$*,$(HARNESS_KNOWN)),true,false); \
+	  $(if $(filter harness-$*,$(HARNESS_KNOWN)), \
+	    echo "harness $*: KNOWN ISSUE (failure not counted)"; $(call record,harness,$*,known-fail), \
+	    $(call record,harness,$*,fail); false); \
 	fi
 
 # Every (source, output, class) on the 64-port fabric

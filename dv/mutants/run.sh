@@ -62,6 +62,7 @@ PY
   if [ "$line" = 0 ]; then
     echo "$id GONE $file $test" > "$work/result"
     echo "mutants: $id GONE ($file)"
+    record "$id" GONE
     rm -rf "$work/src"
     return 0
   fi
@@ -98,11 +99,25 @@ PY
 
   echo "$id $verdict $file:$line $test" > "$work/result"
   echo "mutants: $id $verdict ($test, $((SECONDS - start)) s)"
+  record "$id" "$verdict"
   rm -rf "$work/build" "$work/src"
 }
 
 waived() {
   [ -f "$waivers" ] && grep -q "^$1"$'\t' "$waivers"
+}
+
+# Write the CI result of one mutant: a kill passes, a waived survivor is a known failure
+record() {
+  [ -n "${MUTANT_RESULTS:-}" ] || return 0
+  local outcome=fail
+  if [ "$2" = KILLED ]; then
+    outcome=pass
+  elif [ "$2" = SURVIVED ] && waived "$1"; then
+    outcome=known-fail
+  fi
+  mkdir -p "$MUTANT_RESULTS"
+  echo "$outcome" > "$MUTANT_RESULTS/$1"
 }
 
 # Check the recorded verdicts of a scope
@@ -144,7 +159,7 @@ case $mode in
     rows=$(rows_of "$mode") || exit 1
     count=$(echo -n "$rows" | grep -c .)
     echo "mutants: running $count mutants, $jobs at a time"
-    export -f run_one waived
+    export -f run_one waived record
     export root table waivers equiv out limit build_jobs
     echo "$rows" | cut -f1 | xargs -P "$jobs" -I{} bash -c 'run_one {}'
     check "$mode"
