@@ -60,23 +60,6 @@ def user_name(fields):
     return fields.get("o", "")
 
 
-class Sources:
-    """Source lines, read once per file."""
-
-    def __init__(self):
-        self.files = {}
-
-    def line(self, path, number):
-        if path not in self.files:
-            try:
-                with open(path, encoding="utf-8", errors="replace") as source:
-                    self.files[path] = source.read().split("\n")
-            except OSError:
-                self.files[path] = []
-        lines = self.files[path]
-        return lines[number - 1] if 0 < number <= len(lines) else ""
-
-
 def excluded_lines(exclusions):
     """Source lines of rtl/ that the exclusions name, with their reasons."""
     lines = []
@@ -87,11 +70,20 @@ def excluded_lines(exclusions):
             if not rules:
                 continue
             with open(path, encoding="utf-8", errors="replace") as source:
-                for number, text in enumerate(source, 1):
-                    rule = next((row for row in rules if re.search(row[1], text)), None)
-                    if rule:
-                        lines.append((path, number, rule[2]))
-    return lines
+                text = source.read().split("\n")
+            for rule in rules:
+                start, _, end = rule[1].partition(" ... ")
+                number = 0
+                while number < len(text):
+                    if re.search(start, text[number]):
+                        last = number
+                        if end:
+                            while last < len(text) - 1 and not re.search(end, text[last]):
+                                last += 1
+                        lines.append((path, number + 1, last + 1, rule[2]))
+                        number = last
+                    number += 1
+    return sorted(lines)
 
 
 def write_vlt(path, exclusions):
@@ -99,15 +91,16 @@ def write_vlt(path, exclusions):
     os.makedirs(os.path.dirname(os.path.abspath(path)), exist_ok=True)
     with open(path, "w") as vlt:
         vlt.write("`verilator_config\n")
-        for source, number, _ in excluded_lines(exclusions):
-            vlt.write(f'coverage_off -file "{source}" -lines {number}\n')
+        for source, first, last, _ in excluded_lines(exclusions):
+            vlt.write(f'coverage_off -file "{source}" -lines {first}-{last}\n')
 
 
-def prepare(dats, work, exclusions, sources, log):
+def prepare(dats, work, exclusions, log):
     """Drop excluded points and merge instances of one source point."""
     os.makedirs(work, exist_ok=True)
     prepared = []
     excluded = {}
+    ranges = excluded_lines(exclusions)
     for dat in dats:
         target = os.path.join(work, os.path.basename(dat))
         with open(target, "w", encoding="latin-1") as out:
@@ -115,14 +108,15 @@ def prepare(dats, work, exclusions, sources, log):
             for fields, count in parse_dat(dat):
                 if point_kind(fields) in ("line", "branch"):
                     path = fields.get("f", "")
-                    text = sources.line(path, int(fields.get("l", "0")))
-                    rule = next((row for row in exclusions
-                                 if fnmatch.fnmatch(path, row[0]) and re.search(row[1], text)), None)
+                    number = int(fields.get("l", "0"))
+                    rule = next((row for row in ranges if row[0] == path and row[1] <= number <= row[2]), None)
                     if rule:
-                        excluded.setdefault((path, int(fields.get("l", "0")), rule[2]), 0)
+                        excluded[(path, number)] = rule[3]
                         continue
-                    # Count a point once per source location, hit if any instance hits it
+                    # Count a point once per source location, hit if any instance of any
+                    # parameterization hits it
                     fields = {name: value for name, value in fields.items() if name != "h"}
+                    fields["page"] = re.sub(r"__.*$", "", fields.get("page", ""))
                 write_point(out, fields, count)
         prepared.append(target)
     log(f"coverage: {len(excluded)} source points excluded")
@@ -213,8 +207,7 @@ def report(args, log):
         return outcome
     log(f"coverage: merging {len(present)} databases")
 
-    sources = Sources()
-    prepared, excluded = prepare(present, os.path.join(args.out, "work"), exclusions, sources, log)
+    prepared, _ = prepare(present, os.path.join(args.out, "work"), exclusions, log)
     merged = os.path.join(args.out, "merged.dat")
     run(["verilator_coverage", "--write", merged] + prepared, log)
     line_info = os.path.join(args.out, "line.info")
@@ -244,8 +237,9 @@ def report(args, log):
     log("")
 
     # Exclusions applied
-    for path, number, reason in excluded_lines(exclusions):
-        log(f"excluded {path}:{number}: {reason}")
+    for path, first, last, reason in excluded_lines(exclusions):
+        lines_named = f"{first}" if first == last else f"{first}-{last}"
+        log(f"excluded {path}:{lines_named}: {reason}")
     log("")
 
     ok = not absent
