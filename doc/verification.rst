@@ -325,39 +325,242 @@ does not fail the target. Remove it from the list once it passes.
 Cover points
 ~~~~~~~~~~~~
 
-The testbench does not yet collect functional coverage. The points below are
-reached by the stimulus of the test named beside each, which is how they are
-claimed, and ``make coverage`` must confirm them from the coverage database.
+The cover points are collected in the 16-port harness model, from
+``dv/coverage/msf_cover_fabric.sv`` (bound into ``msf_fabric_cell``) and
+``dv/coverage/msf_cover_credit.sv`` (bound into ``msf_isched_ctr``). They
+are ``cover property`` statements and covergroups, so Verilator records them
+in the coverage database, and ``make coverage`` reads them from there. A
+covergroup row stands for all of its bins, for example the 256 (input,
+output) pairs of the 16-port fabric. The planned test is the one whose
+stimulus aims at the point. The report names every run that actually hit it.
+
+Every point must be hit, or listed with its reason in
+``dv/coverage/missed.tsv``. The list of points is kept in
+``dv/coverage/points.tsv``, and a point in the database that the list does
+not name fails the target, as does a listed point that is not in the
+database.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Test
+     - Name in the database
+     - Planned test
    * - every (input, output) pair carries a cell
+     - ``cg_delivered.x_pair.*``
      - ``harness-all-pairs``
    * - every class at every output
+     - ``cg_delivered.x_out_cls.*``
      - ``harness-all-pairs``
-   * - each receiver drop reason, and a good cell with reserved tuser bits
+   * - every input, output and class carries a cell
+     - ``cg_delivered.cp_{src,dst,cls}.*``
+     - ``harness-all-pairs``
+   * - bad destination dropped at the receiver
+     - ``cp_bad_dst``
      - ``harness-rx-errors``
-   * - malformed one-beat and three-beat cells, with the receiver resuming
+   * - bad class dropped at the receiver
+     - ``cp_bad_cls``
+     - ``harness-rx-errors``
+   * - malformed cell dropped at the receiver
+     - ``cp_malformed``
+     - ``harness-rx-errors``
+   * - good cell with reserved tuser bits set
+     - ``cp_reserved_good``
+     - ``harness-rx-errors``
+   * - malformed one-beat cell
+     - ``cp_one_beat``
+     - ``harness-rx-errors``
+   * - malformed three-beat cell
+     - ``cp_three_beat``
+     - ``harness-rx-errors``
+   * - receiver takes a good cell after a malformed one
+     - ``cp_rx_resume``
      - ``harness-rx-errors``
    * - egress tready low in the middle of a cell
+     - ``cp_eg_ready_mid``
      - ``harness-backpressure``
    * - ingress tvalid low between the two beats of a cell
+     - ``cp_in_valid_gap``
      - ``harness-backpressure``
-   * - reset with cells in every stage, and the first cycle after reset
+   * - reset with cells in the VOQs, VOMQs and output buffers
+     - ``cp_reset_loaded``
      - ``harness-reset``
-   * - credit cap at 1, 8, 32 and 128, changed under traffic
+   * - APB access in the first cycle after reset
+     - ``cp_reset_first_apb``
+     - ``harness-reset``
+   * - ingress tvalid in the first cycle after reset
+     - ``cp_reset_first_cell``
+     - ``harness-reset``
+   * - credit cap at 1, 8, 32 and 128
+     - ``cg_cap.cp_cap.*``
      - ``harness-cap-change``
-   * - idle credit used by every class at one output
+   * - credit cap changed with cells in the fabric
+     - ``cp_cap_change``
+     - ``harness-cap-change``
+   * - output at its credit cap with requests waiting
+     - ``cp_cap_starved``
+     - ``harness-credit-cap32``
+   * - idle credit used by every class
+     - ``cg_idle_use.cp_cls.*``
      - ``harness-idle-class``
-   * - an output leaving and rejoining the plan
+   * - an output leaves the plan
+     - ``cp_off_plan``
      - ``harness-egress-stall``
-   * - granted credits returned after ``CREDIT_HOLD_TIME``
+   * - an output rejoins the plan
+     - ``cp_rejoin_plan``
+     - ``harness-egress-stall``
+   * - granted credits returned after CREDIT_HOLD_TIME
+     - ``cp_hold_return``
      - ``harness-starvation``
-   * - threshold drops at an oversubscribed input
+   * - idle credit returned after IDLE_RET_TIME
+     - ``cp_idle_return``
+     - ``harness-starvation``
+   * - request absolute value right after an increment on its lane
+     - ``cp_req_resync_race``
+     - ``harness-random``
+   * - credit absolute value right after an increment on its lane
+     - ``cp_crd_resync_race``
+     - ``harness-random``
+   * - allocator grants of every class
+     - ``cg_grant.cp_cls.*``
+     - ``harness-random``
+   * - grant into a VOMQ that already holds cells
+     - ``cp_queued_grant``
+     - ``harness-random``
+   * - VOMQ at its limit
+     - ``cp_vomq_full``
+     - ``harness-random``
+   * - slot counter wraps with cells in the VOMQs
+     - ``cp_slot_wrap_loaded``
+     - ``harness-random``
+   * - void launched for a grant without a launchable cell
+     - ``cp_void_sent``
+     - ``harness-random``
+   * - void discarded at the OM
+     - ``cp_void_drop``
+     - ``harness-random``
+   * - output disabled with cells queued for it
+     - ``cp_out_disabled_loaded``
+     - none
+   * - threshold drop at an oversubscribed input
+     - ``cp_thr_drop``
      - ``isolation``
+   * - buffer-full drop
+     - ``cp_full_drop``
+     - none
+   * - APB error response
+     - ``cp_pslverr``
+     - ``harness-regs``
+   * - interrupt raised
+     - ``cp_irq``
+     - ``harness-rx-errors``
+   * - statistics counter read
+     - ``cp_stat_read``
+     - ``harness-regs``
+   * - single-bit error corrected
+     - ``cp_ecc_corr``
+     - none
+   * - uncorrectable error detected
+     - ``cp_ecc_uncorr``
+     - none
+   * - cell dropped for a header error
+     - ``cp_hdr_drop``
+     - none
+   * - dequeued cell disagrees with its queue
+     - ``cp_q_mismatch``
+     - none
+   * - plane message discarded
+     - ``cp_plane_err``
+     - none
+   * - fatal error logged
+     - ``cp_fatal``
+     - none
+   * - sequence gap at the egress
+     - ``cp_seq_gap``
+     - none
+   * - repeated sequence number dropped at the egress
+     - ``cp_seq_repeat``
+     - none
+   * - cell delivered with the error mark
+     - ``cp_err_marked``
+     - none
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and the 16-port harness with
+Verilator line, branch and user coverage (``--coverage-line
+--coverage-user``), runs the unit tests and the harness tests of ``make
+test`` on those builds, and reports from the merged database. ``make ci``
+builds every model the same way and runs its tests and mutants on those
+builds, so CI builds each model once. The coverage builds are kept apart from
+the plain ones (``build/unit_<name>_cov`` and ``build/verif/obj16_cov``), and
+every run writes its database to ``build/coverage/dat/<run>.dat``.
+
+``dv/coverage/report.py`` merges the databases with ``verilator_coverage``
+and reads the lcov files that it writes. A point is counted once per source
+location, and it is hit when any instance of any parameterization hits it.
+Lines are the source lines of the executed blocks, and branches are the two
+arms of every ``if`` and conditional operator. The report,
+``build/coverage/report.txt``, gives the line and branch figures of every
+file under ``rtl/`` and their totals, the files that have no points, the
+exclusions, and every cover point with its hits and the runs that hit it.
+
+The target fails when the lines or the branches of ``rtl/`` are below 90%,
+when a run left no database, or when a cover point is missed without being
+listed in ``dv/coverage/missed.tsv``. It writes
+``build/results/coverage/line``, ``branch`` and ``points``.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one line each with
+the file, a pattern of the source lines and the reason. The coverage builds
+turn coverage off on those lines through a Verilator configuration file made
+from that list (``build/coverage/exclusions.vlt``), and the report repeats
+every excluded line. No other source line is excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - Reason
+   * - ``msf_secded_enc`` and ``msf_secded_dec``, the check-bit selection
+       ``Pos[i] ? ... : 1'b0``
+     - The selection is a constant per generated bit, so one arm of every
+       instance is unreachable by construction. Its 560,000 points doubled
+       the C++ of the 16-port model and more than tripled its verilation
+       time.
+   * - ``msf_clos_core``, the functions that build the schedule tables
+     - They only set localparams, so they run at elaboration and never in
+       simulation.
+
+Cost of the coverage builds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below come from ``/usr/bin/time`` on ``make harness-build``
+with and without ``COVERAGE=1``, both with ``JOBS=2``, on a shared
+eight-core machine whose load stayed near 20 throughout, so the CPU times
+compare and the wall times do not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - 16-port harness model
+     - Plain
+     - Coverage
+   * - Verilator CPU time
+     - 215 s
+     - 230 s
+   * - generated C++
+     - 182 MB
+     - 287 MB
+   * - build, user CPU time
+     - 1,031 s
+     - 1,515 s
+   * - build, wall time
+     - 1,631 s
+     - 4,548 s
 
 Measurements
 ------------

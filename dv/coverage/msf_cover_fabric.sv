@@ -91,16 +91,22 @@ module msf_cover_fabric
   assign in_take = s_axis_tvalid_i & s_axis_tready_o;
   assign eg_take = m_axis_tvalid_o & m_axis_tready_i;
 
-  // The cover flops see through resets, so they have none
+  // Clear the beat trackers in reset, because the models start from random state
   always_ff @(posedge clk_i) begin
     for (int port = 0; port < P; port++) begin
-      if (in_take[port]) begin
-        in_mid_q[port] <= !s_axis_tlast_i[port];
-        in_second_q[port] <= in_mid_q[port] && !s_axis_tlast_i[port];
+      if (!rst_ni) begin
+        in_mid_q[port] <= 1'b0;
+        in_second_q[port] <= 1'b0;
+        eg_mid_q[port] <= 1'b0;
+        malformed_seen_q[port] <= 1'b0;
+      end else begin
+        if (in_take[port]) begin
+          in_mid_q[port] <= !s_axis_tlast_i[port];
+          in_second_q[port] <= in_mid_q[port] && !s_axis_tlast_i[port];
+        end
+        if (eg_take[port]) eg_mid_q[port] <= !m_axis_tlast_o[port];
+        if (in_ev[port].malformed) malformed_seen_q[port] <= 1'b1;
       end
-      if (eg_take[port]) eg_mid_q[port] <= !m_axis_tlast_o[port];
-      if (in_ev[port].malformed) malformed_seen_q[port] <= 1'b1;
-      else if (!rst_ni) malformed_seen_q[port] <= 1'b0;
     end
   end
 
@@ -182,7 +188,7 @@ module msf_cover_fabric
     end
   end
 
-  // Remember the previous cycle
+  // Remember the previous cycle, across resets
   logic                             rst_q;
   logic                             loaded_q;
   logic                             off_plan_q;

@@ -231,6 +231,10 @@ def report(args, log):
         totals = [totals[0] + line_hit, totals[1] + line_all, totals[2] + branch_hit, totals[3] + branch_all]
         log(f"{name:44} {line_hit:5}/{line_all:<5} {percent(line_hit, line_all):5.1f}%"
             f" {branch_hit:5}/{branch_all:<5} {percent(branch_hit, branch_all):5.1f}%")
+    unmeasured = sorted(os.path.join(folder, name) for folder, _, names in os.walk("rtl")
+                        for name in names if name.endswith(".sv") and os.path.join(folder, name) not in files)
+    if unmeasured:
+        log(f"no points (declarations, or every point excluded): {' '.join(unmeasured)}")
     line_total = percent(totals[0], totals[1])
     branch_total = percent(totals[2], totals[3])
     log(f"{'Total':44} {totals[0]:5}/{totals[1]:<5} {line_total:5.1f}% {totals[2]:5}/{totals[3]:<5} {branch_total:5.1f}%")
