@@ -346,144 +346,191 @@ database.
    * - Cover point
      - Name in the database
      - Planned test
+     - Result (``make coverage``)
    * - every (input, output) pair carries a cell
      - ``cg_delivered.x_pair.*``
      - ``harness-all-pairs``
+     - hit by ``harness-all-pairs`` and 10 other runs
    * - every class at every output
      - ``cg_delivered.x_out_cls.*``
      - ``harness-all-pairs``
+     - hit by ``harness-all-pairs`` and 10 other runs
    * - every input, output and class carries a cell
      - ``cg_delivered.cp_{src,dst,cls}.*``
      - ``harness-all-pairs``
+     - hit by ``harness-all-pairs`` and 10 other runs
    * - bad destination dropped at the receiver
      - ``cp_bad_dst``
      - ``harness-rx-errors``
+     - hit by ``harness-rx-errors`` and 1 other run
    * - bad class dropped at the receiver
      - ``cp_bad_cls``
      - ``harness-rx-errors``
+     - hit by ``harness-rx-errors`` and 1 other run
    * - malformed cell dropped at the receiver
      - ``cp_malformed``
      - ``harness-rx-errors``
+     - hit by ``harness-rx-errors`` and 1 other run
    * - good cell with reserved tuser bits set
      - ``cp_reserved_good``
      - ``harness-rx-errors``
+     - hit by ``harness-rx-errors``
    * - malformed one-beat cell
      - ``cp_one_beat``
      - ``harness-rx-errors``
+     - hit by ``harness-rx-errors`` and 1 other run
    * - malformed three-beat cell
      - ``cp_three_beat``
      - ``harness-rx-errors``
+     - hit by ``harness-rx-errors`` and 10 other runs
    * - receiver takes a good cell after a malformed one
      - ``cp_rx_resume``
      - ``harness-rx-errors``
+     - hit by ``harness-rx-errors`` and 1 other run
    * - egress tready low in the middle of a cell
      - ``cp_eg_ready_mid``
      - ``harness-backpressure``
+     - hit by ``harness-backpressure`` and 2 other runs
    * - ingress tvalid low between the two beats of a cell
      - ``cp_in_valid_gap``
      - ``harness-backpressure``
+     - hit by ``harness-backpressure`` and 11 other runs
    * - reset with cells in the VOQs, VOMQs and output buffers
      - ``cp_reset_loaded``
      - ``harness-reset``
+     - hit by ``harness-reset``
    * - APB access in the first cycle after reset
      - ``cp_reset_first_apb``
      - ``harness-reset``
+     - hit by ``harness-reset``
    * - ingress tvalid in the first cycle after reset
      - ``cp_reset_first_cell``
      - ``harness-reset``
+     - hit by ``harness-reset``
    * - credit cap at 1, 8, 32 and 128
      - ``cg_cap.cp_cap.*``
      - ``harness-cap-change``
+     - hit by ``harness-cap-change`` and 11 other runs
    * - credit cap changed with cells in the fabric
      - ``cp_cap_change``
      - ``harness-cap-change``
+     - hit by ``harness-cap-change``
    * - output at its credit cap with requests waiting
      - ``cp_cap_starved``
      - ``harness-credit-cap32``
+     - hit by ``harness-credit-cap32`` and 1 other run
    * - idle credit used by every class
      - ``cg_idle_use.cp_cls.*``
      - ``harness-idle-class``
+     - hit by ``harness-idle-class`` and 10 other runs
    * - an output leaves the plan
      - ``cp_off_plan``
      - ``harness-egress-stall``
+     - hit by ``harness-egress-stall`` and 2 other runs
    * - an output rejoins the plan
      - ``cp_rejoin_plan``
      - ``harness-egress-stall``
+     - hit by ``harness-egress-stall`` and 2 other runs
    * - granted credits returned after CREDIT_HOLD_TIME
      - ``cp_hold_return``
      - ``harness-starvation``
+     - hit by ``harness-starvation``
    * - idle credit returned after IDLE_RET_TIME
      - ``cp_idle_return``
      - ``harness-starvation``
+     - missed, listed
    * - request absolute value right after an increment on its lane
      - ``cp_req_resync_race``
      - ``harness-random``
+     - hit by ``harness-random`` and 9 other runs
    * - credit absolute value right after an increment on its lane
      - ``cp_crd_resync_race``
      - ``harness-random``
+     - hit by ``harness-random`` and 10 other runs
    * - allocator grants of every class
      - ``cg_grant.cp_cls.*``
      - ``harness-random``
+     - hit by ``harness-random`` and 10 other runs
    * - grant into a VOMQ that already holds cells
      - ``cp_queued_grant``
      - ``harness-random``
+     - hit by ``harness-random`` and 7 other runs
    * - VOMQ at its limit
      - ``cp_vomq_full``
      - ``harness-random``
+     - missed, listed
    * - slot counter wraps with cells in the VOMQs
      - ``cp_slot_wrap_loaded``
      - ``harness-random``
+     - hit by ``harness-random`` and 6 other runs
    * - void launched for a grant without a launchable cell
      - ``cp_void_sent``
      - ``harness-random``
+     - hit by ``harness-random`` and 3 other runs
    * - void discarded at the OM
      - ``cp_void_drop``
      - ``harness-random``
+     - hit by ``harness-random`` and 3 other runs
    * - output disabled with cells queued for it
      - ``cp_out_disabled_loaded``
      - none
+     - missed, listed
    * - threshold drop at an oversubscribed input
      - ``cp_thr_drop``
      - ``isolation``
+     - missed, listed
    * - buffer-full drop
      - ``cp_full_drop``
      - none
+     - missed, listed
    * - APB error response
      - ``cp_pslverr``
      - ``harness-regs``
+     - hit by ``harness-regs``
    * - interrupt raised
      - ``cp_irq``
      - ``harness-rx-errors``
+     - hit by ``harness-rx-errors`` and 1 other run
    * - statistics counter read
      - ``cp_stat_read``
      - ``harness-regs``
+     - hit by ``harness-regs`` and 11 other runs
    * - single-bit error corrected
      - ``cp_ecc_corr``
      - none
+     - missed, listed
    * - uncorrectable error detected
      - ``cp_ecc_uncorr``
      - none
+     - missed, listed
    * - cell dropped for a header error
      - ``cp_hdr_drop``
      - none
+     - missed, listed
    * - dequeued cell disagrees with its queue
      - ``cp_q_mismatch``
      - none
+     - missed, listed
    * - plane message discarded
      - ``cp_plane_err``
      - none
+     - missed, listed
    * - fatal error logged
      - ``cp_fatal``
      - none
+     - missed, listed
    * - sequence gap at the egress
      - ``cp_seq_gap``
      - none
+     - missed, listed
    * - repeated sequence number dropped at the egress
      - ``cp_seq_repeat``
      - none
+     - missed, listed
    * - cell delivered with the error mark
      - ``cp_err_marked``
      - none
+     - missed, listed
 
 Coverage
 --------
@@ -534,6 +581,46 @@ every excluded line. No other source line is excluded.
    * - ``msf_clos_core``, the functions that build the schedule tables
      - They only set localparams, so they run at elaboration and never in
        simulation.
+
+Results
+~~~~~~~
+
+``make coverage`` was run in parts on the RTL of this release: the unit
+tests with ``COVERAGE=1``, the twelve harness tests on one coverage build of
+the 16-port model, and then the report over the 24 databases. Every test
+passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+     - Measured by
+   * - lines of ``rtl/``
+     - at least 90%
+     - 98.9% (1,792 of 1,812)
+     - ``make coverage``
+   * - branches of ``rtl/``
+     - at least 90%
+     - 96.8% (748 of 773)
+     - ``make coverage``
+   * - cover points
+     - every point hit or listed
+     - 32 of 46 rows hit in full, 14 missed and listed
+     - ``make coverage``
+
+The lowest files are ``msf_stats`` (70.6% of branches), ``msf_clos_xbar``
+(78.6% of branches) and ``msf_slot_alloc`` (72.0% of lines). Line coverage
+counts the lines of a block once the block runs, so it is the weaker of the
+two figures.
+
+That harness build predates one fix in ``msf_cover_fabric``. Its beat
+trackers had no reset and started from random state, so ``cp_three_beat``
+and ``cp_in_valid_gap`` were also counted once per port at the start of runs
+that send no such cells. Both are hit by their planned tests as well. The
+trackers are now cleared in reset, and the figures have not been measured
+again since.
 
 Cost of the coverage builds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
