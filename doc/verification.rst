@@ -648,6 +648,9 @@ compare and the wall times do not.
    * - build, wall time
      - 1,631 s
      - 4,548 s
+   * - ``harness-regs``, both run at once
+     - 120 cycles per second
+     - 66 cycles per second
 
 Measurements
 ------------
