@@ -75,3 +75,6 @@ formal: $(FORMAL_TARGETS)
 	done; \
 	if [ $$fail -ne 0 ]; then echo "formal: failed"; exit 1; fi
 	@echo "formal: passed"
+
+# Result names that CI expects from make formal
+FORMAL_TASKS := $(FORMAL_PROOF_NAMES) $(FORMAL_SIM_NAMES) om_bank

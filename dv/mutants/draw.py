@@ -136,7 +136,7 @@ def main():
             path, number = item.rsplit(":", 1)
             old, new = mutate(path, int(number), operators)
             rows.append((kind, path, number, old.strip(), new.strip(), test_for(path)))
-    start = len(existing)
+    start = max((int(row.split("\t")[0][1:]) for row in existing), default=0)
     with open(TABLE, "a" if existing else "w") as handle:
         if not existing:
             handle.write("id\tfile\tline\tkind\told\tnew\ttest\n")
