@@ -16,18 +16,111 @@ module msf_ram_1r1w
     input  logic [ WIDTH-1:0] wdata_i
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Layout takes arrays over MaxFlopBits from the PDK register files, and
+  // simulation keeps the behavioural array for every size.
+`ifdef SYNTHESIS
+  localparam int unsigned MaxFlopBits = 4096;
+  localparam bit UseMacro = WIDTH * DEPTH > MaxFlopBits;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
-  // Read before write
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_o <= mem[raddr_i];
+  if (UseMacro) begin : g_macro
+    localparam int unsigned MacroDepth = DEPTH <= 32 ? 32 : DEPTH <= 64 ? 64 : 128;
+    localparam int unsigned MacroWidth = DEPTH <= 32 ? 46 : 64;
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+    localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
+
+    logic [           RowW-1:0]                      read_row;
+    logic [           RowW-1:0]                      write_row;
+    logic [           RowW-1:0]                      read_row_q;
+    logic [     MacroAddrW-1:0]                      macro_raddr;
+    logic [     MacroAddrW-1:0]                      macro_waddr;
+    logic [Cols*MacroWidth-1:0]                      wdata_wide;
+    logic [           Rows-1:0][Cols*MacroWidth-1:0] rdata_wide;
+
+    assign macro_raddr = MacroAddrW'(raddr_i);
+    assign macro_waddr = MacroAddrW'(waddr_i);
+    assign wdata_wide  = (Cols * MacroWidth)'(wdata_i);
+
+    // Take the row from the upper address bits
+    if (Rows > 1) begin : g_rows
+      assign read_row  = raddr_i[ADDR_W-1:MacroAddrW];
+      assign write_row = waddr_i[ADDR_W-1:MacroAddrW];
+    end else begin : g_one_row
+      assign read_row  = '0;
+      assign write_row = '0;
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem[waddr_i] <= wdata_i;
+    // Tile the array by rows and columns
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        if (MacroDepth == 32) begin : g_d32
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (re_i && read_row == RowW'(r)),
+              .raddr_in (macro_raddr),
+              .rdata_out(rdata_wide[r][c*MacroWidth+:MacroWidth]),
+              .wclk     (clk_i),
+              .wen_in   (we_i && write_row == RowW'(r)),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_wide[c*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}})
+          );
+        end else if (MacroDepth == 64) begin : g_d64
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (re_i && read_row == RowW'(r)),
+              .raddr_in (macro_raddr),
+              .rdata_out(rdata_wide[r][c*MacroWidth+:MacroWidth]),
+              .wclk     (clk_i),
+              .wen_in   (we_i && write_row == RowW'(r)),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_wide[c*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}})
+          );
+        end else begin : g_d128
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk_i),
+              .ren_in   (re_i && read_row == RowW'(r)),
+              .raddr_in (macro_raddr),
+              .rdata_out(rdata_wide[r][c*MacroWidth+:MacroWidth]),
+              .wclk     (clk_i),
+              .wen_in   (we_i && write_row == RowW'(r)),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_wide[c*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}})
+          );
+        end
+      end
+    end
+
+    // Select the row of the last read
+    // The select has no reset, like the read data it steers, and a
+    // register file that is not read holds its output.
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    assign rdata_o = rdata_wide[read_row_q][WIDTH-1:0];
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Read before write
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_o <= mem[raddr_i];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem[waddr_i] <= wdata_i;
+      end
     end
   end
 

@@ -15,15 +15,85 @@ module msf_ram_sp
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  // Layout takes arrays over MaxFlopBits from the PDK macros, and
+  // simulation keeps the behavioural array for every size.
+`ifdef SYNTHESIS
+  localparam int unsigned MaxFlopBits = 4096;
+  localparam bit UseMacro = WIDTH * DEPTH > MaxFlopBits;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
-  // Write or read one word
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      if (we_i) begin
-        mem[addr_i] <= wdata_i;
-      end else begin
-        rdata_o <= mem[addr_i];
+  if (UseMacro) begin : g_macro
+    localparam int unsigned MacroDepth = DEPTH <= 64 ? 64 : 256;
+    localparam int unsigned MacroWidth = 256;
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+    localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowW = Rows > 1 ? $clog2(Rows) : 1;
+
+    logic [           RowW-1:0]                      row;
+    logic [           RowW-1:0]                      read_row_q;
+    logic [     MacroAddrW-1:0]                      macro_addr;
+    logic [Cols*MacroWidth-1:0]                      wdata_wide;
+    logic [           Rows-1:0][Cols*MacroWidth-1:0] rdata_wide;
+
+    assign macro_addr = MacroAddrW'(addr_i);
+    assign wdata_wide = (Cols * MacroWidth)'(wdata_i);
+
+    // Take the row from the upper address bits
+    if (Rows > 1) begin : g_rows
+      assign row = addr_i[ADDR_W-1:MacroAddrW];
+    end else begin : g_one_row
+      assign row = '0;
+    end
+
+    // Tile the array by rows and columns
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        if (MacroDepth == 64) begin : g_d64
+          fakeram7_64x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (en_i && row == RowW'(r)),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_wide[c*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_wide[r][c*MacroWidth+:MacroWidth])
+          );
+        end else begin : g_d256
+          fakeram7_256x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (en_i && row == RowW'(r)),
+              .we_in  (we_i),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_wide[c*MacroWidth+:MacroWidth]),
+              .rd_out (rdata_wide[r][c*MacroWidth+:MacroWidth])
+          );
+        end
+      end
+    end
+
+    // Select the row of the last read
+    // The select has no reset, like the read data it steers, and a
+    // macro that is not read holds its output.
+    always_ff @(posedge clk_i) begin
+      if (en_i && !we_i) begin
+        read_row_q <= row;
+      end
+    end
+
+    assign rdata_o = rdata_wide[read_row_q][WIDTH-1:0];
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // Write or read one word
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        if (we_i) begin
+          mem[addr_i] <= wdata_i;
+        end else begin
+          rdata_o <= mem[addr_i];
+        end
       end
     end
   end

@@ -1,0 +1,44 @@
+# Layout of one design on ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= msf_egress
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# Read the RTL from the project file lists
+MSF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+msf_file_list = $(shell cd $(MSF_ROOT) && awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' $(1))
+export VERILOG_FILES = $(addprefix $(MSF_ROOT)/,$(call msf_file_list,rtl/fabric_cell.f) rtl/top/msf_fabric_cell_16.sv)
+export SDC_FILE = $(MSF_ROOT)/syn/constraints.sdc
+export ABC_CLOCK_PERIOD_IN_PS = 2083
+
+# Set the parameters of units whose defaults are not their CFG_64 use
+ifeq ($(DESIGN_NAME),msf_isched_table)
+export VERILOG_TOP_PARAMS = READS 2
+endif
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 0
+export ADDER_MAP_FILE :=
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+
+# Macros
+# The RAM wrappers map every array over 4,096 bits onto these, and a design
+# that uses none of them leaves them unused.
+MSF_MACROS ?= fakeram7_256x32 fakeram7_64x256 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MSF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MSF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
