@@ -69,24 +69,27 @@ than logic paths here. RAM area is not included in the area figures. A
 memory outside the wrappers larger than ``MAX_FLOP_BITS`` stops the script,
 because the layout flow refuses such an array (``SYNTH_MEMORY_MAX_BITS``).
 
-.. list-table:: Constraints (``syn/block.sdc``)
+.. list-table:: Constraints (``syn/constraints.sdc``)
    :header-rows: 1
 
    * - Item
      - Value
    * - clock on ``clk_i``
-     - 2,083 ps, ideal, 50 ps uncertainty
-   * - input delay on every input except the clock
+     - 2,083 ps, ideal, 50 ps setup and 20 ps hold uncertainty
+   * - maximum input and output delay on every data port
      - 0.3 of the period (625 ps)
-   * - output delay on every output
-     - 0.3 of the period (625 ps)
+   * - minimum input delay
+     - 40 ps
+   * - minimum output delay
+     - -20 ps
    * - input drive and output load
      - ``BUFx2_ASAP7_75t_R``, 4 fF
    * - ``rst_ni``
-     - false path
+     - false path in synthesis, timed in layout
 
-The reset is left out because its net is not buffered before layout, and
-its recovery checks would otherwise dominate every report.
+The same file constrains the layout (see :doc:`layout`). Synthesis leaves
+the reset out because its net is not buffered before placement, and its
+recovery checks would otherwise dominate every report.
 
 STA reports the worst path of four groups: register to register, input to
 register, register to output and input to output. The register-to-register

@@ -10,7 +10,7 @@ foreach lib $::env(SYN_LIBS) {
 }
 read_verilog $out/netlist.v
 link_design $top
-read_sdc [file join [file dirname [info script]] block.sdc]
+read_sdc [file join [file dirname [info script]] constraints.sdc]
 check_setup -verbose
 
 # Group paths by block boundary

@@ -60,6 +60,8 @@ def main():
     print(f"flops            {flops}")
     print(f"area_um2         {float(area.group(1)):.1f}")
     print(f"seq_area_um2     {float(seq.group(1)):.1f}")
+    for count, macro in re.findall(r"^\s*(\d+)\s+-\s+(fake\S+)$", stat, re.M):
+        print(f"{'pdk_macro':<17}{count} x {macro}")
     for line in rams.splitlines():
         kind = "flop_memory" if line.endswith("becomes flops") else "ram_macro"
         print(f"{kind:<17}{line.removeprefix('ram: ')}")

@@ -12,7 +12,8 @@ ram_access=${RAM_ACCESS_PS:-218}
 ram_setup=${RAM_SETUP_PS:-50}
 ram_hold=${RAM_HOLD_PS:-50}
 max_flop_bits=${MAX_FLOP_BITS:-4096}
-export CLOCK_PERIOD_PS=$period IO_FRACTION=$io_fraction
+ram_mode=${RAM_MODE:-blackbox}
+export CLOCK_PERIOD_PS=$period IO_FRACTION=$io_fraction SYNTH_RESET_UNTIMED=1 DESIGN_NAME=$block
 
 # Set the parameters of blocks whose defaults are not their CFG_64 use
 params=()
@@ -59,10 +60,25 @@ dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use 
 # Elaborate with the RAM wrappers as black boxes. Drop their definitions
 # before any hierarchy pass, because the frontend declares one set of port
 # widths for all sizes and the pass would resize the other connections.
+# In macro mode the wrappers are kept as layout builds them, with flops up
+# to 4,096 bits and the platform macros above.
+sources="-f rtl/fabric_cell.f rtl/top/msf_fabric_cell_16.sv"
 blackbox="--blackboxed-module msf_ram_sp --blackboxed-module msf_ram_1r1w"
+macro_libs=()
+macro_reads=""
+if [ "$ram_mode" = macro ]; then
+  blackbox=""
+  for model in $(cat rtl/macros.f); do
+    name=$(basename "$model" .sv)
+    blackbox+=" --blackboxed-module $name"
+    macro_libs+=("$platform/lib/NLDM/$name.lib")
+    macro_reads+="read_liberty -lib $platform/lib/NLDM/$name.lib; "
+  done
+fi
 echo "synth: $block, elaborating"
 yosys -q -l "$out/elab.log" -p "
-  read_slang -D SYNTHESIS -f rtl/fabric_cell.f --top $block ${params[*]} $blackbox;
+  $macro_reads
+  read_slang -D SYNTHESIS $sources --top $block ${params[*]} $blackbox;
   delete =A:blackbox;
   proc;
   opt_clean;
@@ -81,6 +97,7 @@ yosys -q -l "$out/synth.log" -p "
   read_rtlil $out/elab.il;
   $read_libs
   read_liberty -lib $out/ram.lib;
+  $macro_reads
   script $out/ram.ys;
   hierarchy -check -top $block;
   synth -top $block -flatten -noabc;
@@ -104,7 +121,7 @@ fi
 
 # Time the netlist
 echo "synth: $block, timing at $period ps"
-export SYN_OUT=$out SYN_TOP=$block SYN_LIBS="${libs[*]} $out/ram.lib"
+export SYN_OUT=$out SYN_TOP=$block SYN_LIBS="${libs[*]} $out/ram.lib ${macro_libs[*]}"
 sta -no_init -no_splash -exit "$here/sta.tcl" > "$out/sta.txt" 2>&1 || {
   echo "synth: sta failed"
   tail -20 "$out/sta.txt"

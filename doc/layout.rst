@@ -1,0 +1,203 @@
+Layout
+======
+
+The fabric is laid out with the stock OpenROAD flow scripts on the ASAP7
+platform. One flow configuration (``syn/pnr/config.mk``) and one constraint
+file (``syn/constraints.sdc``) serve every design, which is chosen by name.
+Every unit is laid out alone at ``CFG_64``. The 16-port fabric is too large
+for a flat run on a 23 GB machine, so it is covered unit by unit from the
+same configuration.
+
+Running the flow
+----------------
+
+You lay out one design with
+
+.. code-block:: sh
+
+   make pnr-unit UNIT=msf_credit_out
+
+which runs ``syn/pnr/run.sh`` into ``build/pnr/msf_credit_out``. ``make pnr``
+runs every unit of ``PNR_UNITS`` in ``syn/syn.mk`` in turn. Each run writes
+``build/results/pnr/<unit>``, whose first line is ``pass`` or ``fail``.
+``FLOW_HOME`` must point at the flow scripts (``/opt/orfs/flow`` by
+default), and ``NUM_CORES`` sets the threads (2 by default). A unit of about
+25,000 cells takes about an hour and 2 GB, and memory grows to about 18 GB
+at 60,000 cells, so keep to one layout at a time on a shared machine.
+
+The script runs the flow to its final stage, times the routed design again
+at both corners on the extracted parasitics (``syn/pnr/signoff.tcl``), and
+checks the reports with ``syn/pnr/check.py``. A run passes only when all of
+the following hold.
+
+.. list-table:: Pass criteria
+   :header-rows: 1
+
+   * - Check
+     - Read from
+   * - every signal net with two or more pins has a routed wire
+     - ``signoff.txt``
+   * - the detailed router ends with no violation
+     - ``5_2_route.log`` and ``5_route_drc.rpt``
+   * - no negative setup slack at the WC and BC corners
+     - ``signoff.txt``
+   * - no negative hold slack at the WC and BC corners
+     - ``signoff.txt``
+
+The checker fails when a report is missing, when a section it needs is
+absent, or when a line of the sign-off report does not parse.
+
+Flow settings
+-------------
+
+.. list-table:: ``syn/pnr/config.mk``
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``DESIGN_NAME``
+     - any module of the cell build
+     - set on the command line
+   * - ``VERILOG_FILES``
+     - ``rtl/fabric_cell.f`` and the 16-port top
+     - read from the project file lists
+   * - ``SYNTH_HDL_FRONTEND``, ``SYNTH_ARGS``
+     - ``slang``, ``-noabc``
+     - SystemVerilog frontend, and technology mapping by the flow
+   * - ``CORNER``, ``CORNERS``
+     - ``WC``, ``WC BC``
+     - optimize at the slow corner, time both
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - the five macros below
+     - RAM arrays over 4,096 bits
+   * - ``MACRO_PLACE_HALO``
+     - 2 um
+     - the platform default of 10 um wastes most of a small block
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - the fake macros have no layout
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - the platform adder map is not used
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 45 percent, 0.60
+     - room for the buffers that timing repair adds
+
+Constraints
+-----------
+
+.. list-table:: ``syn/constraints.sdc``
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - clock on ``clk_i``
+     - 2,083 ps (480 MHz), 50 ps setup and 20 ps hold uncertainty,
+       propagated after clock tree synthesis
+   * - maximum input and output delay on every data port
+     - 625 ps, 0.3 of the period
+   * - minimum input delay on every data port
+     - 40 ps, the fast-corner clock-to-output of a neighbouring flop
+   * - minimum output delay on every data port
+     - -20 ps, the hold time of a neighbouring flop
+   * - input drive and output load
+     - ``BUFx2_ASAP7_75t_R``, 4 fF
+   * - ``rst_ni`` of a unit
+     - timed like a data input in layout, false path in synthesis
+   * - ``rst_ni`` of the fabric top
+     - false path
+
+A unit's reset comes from the synchronizer flop in the fabric top and is
+released on a clock edge, so layout times its recovery and removal once the
+flow has buffered the net. Synthesis alone leaves it out, because the net
+has no buffer tree before placement. At the fabric top the reset port feeds
+only the synchronizer, which takes it asynchronously, so the port has no
+timing relation to the clock.
+
+RAM macros
+----------
+
+Under ``SYNTHESIS`` the RAM wrappers ``msf_ram_sp`` and ``msf_ram_1r1w``
+build every array of more than 4,096 bits from the platform's fake macros,
+tiled by rows and columns. The row of the last read is registered and
+selects the read data. Arrays of 4,096 bits or fewer stay behavioural and
+become flops. Simulation always uses the behavioural array.
+
+.. list-table:: Macros and their use
+   :header-rows: 1
+
+   * - Macro
+     - Depth x width
+     - Used for
+   * - ``fakeram7_64x256``
+     - 64 x 256
+     - single-port arrays of up to 64 words
+   * - ``fakeram7_256x256``
+     - 256 x 256
+     - deeper single-port arrays
+   * - ``fakeregfile_32x46``
+     - 32 x 46
+     - two-port arrays of up to 32 words
+   * - ``fakeregfile_64x64``
+     - 64 x 64
+     - two-port arrays of up to 64 words
+   * - ``fakeregfile_128x64``
+     - 128 x 64
+     - deeper two-port arrays
+
+The platform gives only layout views and timing for these macros, so
+``rtl/macros`` holds a simulation model of each. The models assume what a
+compiled SRAM normally does and what the wrappers rely on: the read data
+holds its value through writes and idle cycles, and a register file read in
+the cycle of a write to the same word returns the old word. A real SRAM
+without an output latch would need a hold register behind each wrapper.
+The fake macros are characterized at the typical corner only, so their
+timing is the same at WC and BC.
+
+Results
+-------
+
+.. list-table:: Layout results at 2,083 ps
+   :header-rows: 1
+
+   * - Design
+     - Cells after synthesis
+     - WC setup slack (ps)
+     - BC hold slack (ps)
+     - Unrouted nets
+     - Router violations
+     - Result
+     - Measured by
+   * - ``msf_credit_out``
+     - pending
+     - pending
+     - pending
+     - pending
+     - pending
+     - pending
+     - ``make pnr-unit UNIT=msf_credit_out``
+
+Gate-level check
+----------------
+
+``make gate`` runs ``dv/gate/tb_gate.sv`` in Icarus on the netlist of the
+16-port fabric that ``make synth`` writes, with the ASAP7 cell models of the
+flow and the macro models above. Every input is unknown during the first
+half of reset, and nothing is initialized. From the third cycle after reset
+the testbench checks on every cycle that ``s_axis_tready_o``,
+``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o`` and ``irq_o`` are known, and
+that ``m_axis_tlast_o`` and ``m_axis_tuser_o`` are known while a cell is
+valid. It then waits for ``STATUS.INIT_DONE``, sets ``CTRL.ENABLE`` and sends
+eight cells from each of the 16 ports, two per (source, destination, class)
+flow. Each cell must arrive once, at its destination, with its data, source
+and class, no error or gap mark, and in order within its flow. A watchdog of
+20,000 cycles ends the run. The cell models are read without their specify
+blocks, so the run is a zero-delay functional check.
+
+What was not run
+----------------
+
+* A flat layout of the 16-port fabric, which is too large for this machine.
+* Layout of the units over the leaf budget of 40,000 cells (see
+  :doc:`timing`). They are covered by their leaf modules.

@@ -1,0 +1,41 @@
+# Full-size synthesis and layout on ASAP7 (outside CI)
+
+BUILD ?= build
+SYN_TOP ?= msf_fabric_cell
+SYN_UNITS := $(shell python3 syn/units.py $(SYN_TOP))
+SYN_DESIGNS := $(SYN_UNITS) msf_fabric_cell_16
+SYN_OUT := $(BUILD)/synth_full
+
+# Units laid out alone at CFG_64. Every one is under the leaf budget of
+# 40,000 cells in make synth; the larger units are laid out through these.
+PNR_UNITS ?= msf_credit_out msf_egress msf_voq_mgr msf_ingress_rx msf_alloc_slice \
+             msf_isched_req msf_isched_ctr msf_isched_launch
+
+.PHONY: synth gate pnr pnr-unit $(addprefix synth-unit-,$(SYN_DESIGNS))
+
+# Synthesize and time every distinct unit and the 16-port fabric
+$(addprefix synth-unit-,$(SYN_DESIGNS)): synth-unit-%:
+	@mkdir -p $(SYN_OUT) $(BUILD)/results/synth
+	@echo "synth: $* started"
+	@if RAM_MODE=macro bash syn/synth.sh $* $(SYN_OUT)/$* > $(SYN_OUT)/$*.log 2>&1; then \
+	  echo pass > $(BUILD)/results/synth/$*; echo "synth: $* passed"; \
+	else \
+	  echo fail > $(BUILD)/results/synth/$*; echo "synth: $* failed"; tail -5 $(SYN_OUT)/$*.log; \
+	fi
+
+synth: $(addprefix synth-unit-,$(SYN_DESIGNS))
+	@python3 syn/table.py $(SYN_OUT) $(BUILD)/results/synth $(SYN_DESIGNS)
+
+# Lay out one design, or every unit in turn
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr-unit: set UNIT to a module name"; exit 1; }
+	@bash syn/pnr/run.sh $(UNIT) $(BUILD)/pnr/$(UNIT) $(BUILD)/results/pnr/$(UNIT)
+
+pnr:
+	@fail=0; for unit in $(PNR_UNITS); do \
+	  bash syn/pnr/run.sh $$unit $(BUILD)/pnr/$$unit $(BUILD)/results/pnr/$$unit || fail=1; \
+	done; exit $$fail
+
+# Run the gate-level test on the 16-port netlist of make synth
+gate:
+	@bash dv/gate/run.sh $(SYN_OUT)/msf_fabric_cell_16/netlist.v $(BUILD)/gate $(BUILD)/results/gate/fabric_16
