@@ -70,7 +70,7 @@ Flow settings
      - optimize at the slow corner, time both
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
      - the five macros below
-     - RAM arrays over 4,096 bits
+     - RAM arrays of 1,024 bits or more
    * - ``MACRO_PLACE_HALO``
      - 2 um
      - the platform default of 10 um wastes most of a small block
@@ -119,10 +119,16 @@ RAM macros
 ----------
 
 Under ``SYNTHESIS`` the RAM wrappers ``msf_ram_sp`` and ``msf_ram_1r1w``
-build every array of more than 4,096 bits from the platform's fake macros,
+build every array of 1,024 bits or more from the platform's fake macros,
 tiled by rows and columns. The row of the last read is registered and
-selects the read data. Arrays of 4,096 bits or fewer stay behavioural and
-become flops. Simulation always uses the behavioural array.
+selects the read data. Smaller arrays stay behavioural and become flops.
+Simulation always uses the behavioural array.
+
+The flow itself refuses flop arrays over 4,096 bits, and the wrappers go
+further because a flop array of a few thousand bits, with its read
+multiplexer, costs more cells than a leaf block can afford. With the limit
+at 4,096 bits, ``make synth`` gave ``msf_voq_mgr`` 111,811 cells, of which
+the three 256-entry VOQ state tables in flops were most.
 
 .. list-table:: Macros and their use
    :header-rows: 1

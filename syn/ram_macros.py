@@ -33,6 +33,7 @@ def parse_rtlil(path):
     mems = []
     cell = None
     params = {}
+    addresses = []
     with open(path) as text:
         for line in text:
             words = line.split()
@@ -41,6 +42,7 @@ def parse_rtlil(path):
             if words[0] == "cell":
                 cell = (words[1].lstrip("\\"), words[2])
                 params = {}
+                addresses = []
             elif words[0] == "parameter" and cell is not None:
                 value = words[2]
                 match = re.fullmatch(r"(\d+)'([01]+)", value)
@@ -48,11 +50,14 @@ def parse_rtlil(path):
                     params[words[1].lstrip("\\")] = int(match.group(2), 2)
                 elif value.isdigit():
                     params[words[1].lstrip("\\")] = int(value)
+            elif words[0] == "connect" and cell is not None and words[1] in ("\\RD_ADDR", "\\WR_ADDR"):
+                addresses.append(" ".join(words[2:]))
             elif words[0] == "end" and cell is not None:
                 if cell[0] in PINS:
                     rams.append((cell[0], cell[1], params["WIDTH"], params["DEPTH"]))
                 elif cell[0] == "$mem_v2":
-                    mems.append((cell[1], params["WIDTH"], params["SIZE"]))
+                    fixed = all(re.fullmatch(r"\d+'[01]+", address) for address in addresses)
+                    mems.append((cell[1], params["WIDTH"], params["SIZE"], fixed))
                 cell = None
     return rams, mems
 
@@ -157,8 +162,10 @@ def main():
     rams, mems = parse_rtlil(args.rtlil)
 
     # Refuse memories outside the wrappers that would become flop arrays
-    large = [m for m in mems if m[1] * m[2] > args.max_flop_bits]
-    for name, width, size in large:
+    # An array read and written only at fixed addresses is a set of
+    # registers, such as a delay line, and is left to become flops.
+    large = [m for m in mems if m[1] * m[2] > args.max_flop_bits and not m[3]]
+    for name, width, size, _ in large:
         print(f"ram: memory {name} of {size} x {width} bits is not behind a RAM wrapper")
     if large:
         sys.exit(1)
@@ -177,8 +184,9 @@ def main():
     for kind, width, depth in macros:
         count = sum(1 for r in rams if (r[0], r[2], r[3]) == (kind, width, depth))
         print(f"ram: {count} x {macro_name(kind, width, depth)} ({width * depth} bits each)")
-    for name, width, size in mems:
-        print(f"ram: memory {name} of {size} x {width} bits becomes flops")
+    for name, width, size, fixed in mems:
+        kind = "registers at fixed addresses" if fixed else "memory"
+        print(f"ram: {kind} {name} of {size} x {width} bits becomes flops")
 
 
 if __name__ == "__main__":

@@ -15,11 +15,13 @@ module msf_ram_sp
     output logic [ WIDTH-1:0] rdata_o
 );
 
-  // Layout takes arrays over MaxFlopBits from the PDK macros, and
-  // simulation keeps the behavioural array for every size.
+  // Build arrays of MinMacroBits or more from the PDK macros in layout.
+  // A flop array of a few thousand bits, with its read multiplexer, costs
+  // more cells than a leaf block can afford. Simulation keeps the
+  // behavioural array for every size.
 `ifdef SYNTHESIS
-  localparam int unsigned MaxFlopBits = 4096;
-  localparam bit UseMacro = WIDTH * DEPTH > MaxFlopBits;
+  localparam int unsigned MinMacroBits = 1024;
+  localparam bit UseMacro = WIDTH * DEPTH >= MinMacroBits;
 `else
   localparam bit UseMacro = 1'b0;
 `endif

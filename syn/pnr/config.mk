@@ -27,9 +27,9 @@ export CORNER = WC
 export CORNERS = WC BC
 
 # Macros
-# The RAM wrappers map every array over 4,096 bits onto these, and a design
+# The RAM wrappers map every array of 1,024 bits or more onto these, and a design
 # that uses none of them leaves them unused.
-MSF_MACROS ?= fakeram7_256x32 fakeram7_64x256 fakeregfile_64x64
+MSF_MACROS ?= fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MSF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MSF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
