@@ -11,7 +11,7 @@ SYN_OUT := $(BUILD)/synth_full
 PNR_UNITS ?= msf_credit_out msf_egress msf_voq_mgr msf_ingress_rx msf_alloc_slice \
              msf_isched_req msf_isched_ctr msf_isched_launch
 
-.PHONY: synth gate pnr pnr-unit $(addprefix synth-unit-,$(SYN_DESIGNS))
+.PHONY: synth gate ram-map pnr pnr-unit $(addprefix synth-unit-,$(SYN_DESIGNS))
 
 # Synthesize and time every distinct unit and the 16-port fabric
 $(addprefix synth-unit-,$(SYN_DESIGNS)): synth-unit-%:
@@ -39,3 +39,18 @@ pnr:
 # Run the gate-level test on the 16-port netlist of make synth
 gate:
 	@bash dv/gate/run.sh $(SYN_OUT)/msf_fabric_cell_16/netlist.v $(BUILD)/gate $(BUILD)/results/gate/fabric_16
+
+# Check the RAM wrappers as layout builds them against a behavioural model
+RAM_MAP_SOURCES := rtl/common/msf_pkg.sv $(shell cat rtl/macros.f) rtl/common/msf_ram_sp.sv \
+                   rtl/common/msf_ram_1r1w.sv dv/gate/ram_sp_check.sv dv/gate/ram_1r1w_check.sv \
+                   dv/gate/tb_ram_map.sv
+
+ram-map:
+	@mkdir -p $(BUILD)/ram_map $(BUILD)/results/gate
+	@echo fail > $(BUILD)/results/gate/ram_map
+	@echo "ram-map: building the wrappers with SYNTHESIS defined"
+	@$(VERILATOR) --binary --timing -Wno-fatal -DSYNTHESIS --build-jobs $(JOBS) -Mdir $(BUILD)/ram_map \
+	  -o sim $(RAM_MAP_SOURCES) --top-module tb_ram_map > $(BUILD)/ram_map/build.log 2>&1 \
+	  || { tail -20 $(BUILD)/ram_map/build.log; exit 1; }
+	@cd $(BUILD)/ram_map && ./sim | tee run.log | grep -v "^-"
+	@grep -q "^PASS" $(BUILD)/ram_map/run.log && echo pass > $(BUILD)/results/gate/ram_map
