@@ -98,15 +98,24 @@ Constraints
    * - maximum input and output delay on every data port
      - 625 ps, 0.3 of the period
    * - minimum input delay on every data port
-     - 40 ps, the fast-corner clock-to-output of a neighbouring flop
+     - 200 ps, the insertion delay of a neighbouring block's clock tree plus
+       its clock-to-output
    * - minimum output delay on every data port
-     - -20 ps, the hold time of a neighbouring flop
+     - -20 ps, the hold time of a neighbouring flop, which must balance
+       its own insertion delay
    * - input drive and output load
      - ``BUFx2_ASAP7_75t_R``, 4 fF
    * - ``rst_ni`` of a unit
      - timed like a data input in layout, false path in synthesis
    * - ``rst_ni`` of the fabric top
      - false path
+
+The minimum input delay was first 40 ps, the bare clock-to-output of a
+neighbouring flop. Every flop fed straight from a port then missed hold by
+the clock insertion delay (127 ps at worst in ``msf_isched_launch``), and
+clock tree synthesis stopped at its buffer limit after 654 hold buffers. A
+neighbouring block's flops are clocked through a tree like this block's, so
+the earliest input change includes that insertion delay.
 
 A unit's reset comes from the synchronizer flop in the fabric top and is
 released on a clock edge, so layout times its recovery and removal once the

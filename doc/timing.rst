@@ -79,7 +79,7 @@ because the layout flow refuses such an array (``SYNTH_MEMORY_MAX_BITS``).
    * - maximum input and output delay on every data port
      - 0.3 of the period (625 ps)
    * - minimum input delay
-     - 40 ps
+     - 200 ps
    * - minimum output delay
      - -20 ps
    * - input drive and output load
@@ -277,4 +277,37 @@ What was not run
   timed before the last change of the arbiter, which they do not use, and
   ``msf_isched_ctr``, ``msf_isched_launch`` and ``msf_ingress_rx`` before
   the last change of the ingress blocks, which left their RTL unchanged.
-* ``make pnr`` and ``make synth`` of the full design were not run.
+* The full-size figures are in the next section, and the layout results
+  in :doc:`layout`.
+
+Full-size synthesis
+-------------------
+
+``make synth`` synthesizes every distinct unit of ``msf_fabric_cell`` at
+``CFG_64`` and the whole 16-port fabric, one netlist per module, and times
+each at the slow corner with the constraints that layout uses. The units
+are found by ``syn/units.py``, which walks the instances down from the top
+and leaves out the shared pieces of ``rtl/common.f`` and the checkers,
+which have no outputs, so a new leaf module is picked up without a change
+to the flow. You run one design with ``make synth-unit-msf_egress``.
+
+Each run is ``syn/synth.sh`` with ``RAM_MODE=macro``. The RAM wrappers are
+built as layout builds them (see :doc:`layout`). Arrays of 1,024 bits or
+more become the platform's fake macros with their own Liberty timing, and
+smaller arrays become flops, so the cell counts below include those flops
+and are larger than the block figures above, where every wrapper is a
+black box. Each design writes ``build/results/synth/<design>``, and the
+target ends with a table of every design that fails when a design did not
+pass. A unit passes when it has no negative setup slack.
+
+.. list-table:: Full-size figures at 2,083 ps, slow corner
+   :header-rows: 1
+
+   * - Design
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack in ps (group)
+     - Worst path
+     - Measured by
+ROWS_HERE
