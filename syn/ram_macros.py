@@ -54,7 +54,7 @@ def parse_rtlil(path):
                 addresses.append(" ".join(words[2:]))
             elif words[0] == "end" and cell is not None:
                 if cell[0] in PINS:
-                    rams.append((cell[0], cell[1], params["WIDTH"], params["DEPTH"]))
+                    rams.append((cell[0], cell[1], params["WIDTH"], params["DEPTH"], sorted(params)))
                 elif cell[0] == "$mem_v2":
                     fixed = all(re.fullmatch(r"\d+'[01]+", address) for address in addresses)
                     mems.append((cell[1], params["WIDTH"], params["SIZE"], fixed))
@@ -170,7 +170,8 @@ def main():
     if large:
         sys.exit(1)
 
-    macros = sorted({(kind, width, depth) for kind, _, width, depth in rams})
+    macros = sorted({(kind, width, depth) for kind, _, width, depth, _ in rams})
+    names = sorted({name for ram in rams for name in ram[4]})
     write_liberty(args.liberty, macros, args.access_ps, args.setup_ps, args.hold_ps)
 
     # Give each wrapper size its own cell type
@@ -178,7 +179,8 @@ def main():
         for kind, width, depth in macros:
             name = macro_name(kind, width, depth)
             script.write(f"chtype -set {name} t:{kind} r:WIDTH={width} %i r:DEPTH={depth} %i\n")
-            script.write(f"setparam -unset ADDR_W -unset DEPTH -unset WIDTH t:{name}\n")
+            unset = " ".join(f"-unset {param}" for param in names)
+            script.write(f"setparam {unset} t:{name}\n")
         script.write("select -assert-none t:msf_ram_sp t:msf_ram_1r1w\n")
 
     for kind, width, depth in macros:

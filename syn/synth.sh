@@ -60,20 +60,21 @@ dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use 
 # Elaborate with the RAM wrappers as black boxes. Drop their definitions
 # before any hierarchy pass, because the frontend declares one set of port
 # widths for all sizes and the pass would resize the other connections.
-# In macro mode the wrappers are kept as layout builds them, with flops up
-# to 4,096 bits and the platform macros above.
+# In macro mode the wrappers are kept as layout builds them, with flops
+# below 1,024 bits and the platform macros from there on.
 sources="-f rtl/fabric_cell.f rtl/top/msf_fabric_cell_16.sv"
 blackbox="--blackboxed-module msf_ram_sp --blackboxed-module msf_ram_1r1w"
 macro_libs=()
 macro_reads=""
+for model in $(cat rtl/macros.f); do
+  name=$(basename "$model" .sv)
+  macro_reads+="read_liberty -lib $platform/lib/NLDM/$name.lib; "
+  if [ "$ram_mode" = macro ]; then
+    macro_libs+=("$platform/lib/NLDM/$name.lib")
+  fi
+done
 if [ "$ram_mode" = macro ]; then
   blackbox=""
-  for model in $(cat rtl/macros.f); do
-    name=$(basename "$model" .sv)
-    blackbox+=" --blackboxed-module $name"
-    macro_libs+=("$platform/lib/NLDM/$name.lib")
-    macro_reads+="read_liberty -lib $platform/lib/NLDM/$name.lib; "
-  done
 fi
 echo "synth: $block, elaborating"
 yosys -q -l "$out/elab.log" -p "
