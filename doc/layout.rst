@@ -4,9 +4,10 @@ Layout
 The fabric is laid out with the stock OpenROAD flow scripts on the ASAP7
 platform. One flow configuration (``syn/pnr/config.mk``) and one constraint
 file (``syn/constraints.sdc``) serve every design, which is chosen by name.
-Every unit is laid out alone at ``CFG_64``. The 16-port fabric is too large
-for a flat run on a 23 GB machine, so it is covered unit by unit from the
-same configuration.
+Every unit under the leaf budget is laid out alone at ``CFG_64``. The
+16-port fabric is too large for a flat run on a 23 GB machine, where the
+flow needs about 18 GB for 60,000 cells, so it is covered unit by unit from
+the same configuration.
 
 Running the flow
 ----------------
@@ -21,9 +22,10 @@ which runs ``syn/pnr/run.sh`` into ``build/pnr/msf_credit_out``. ``make pnr``
 runs every unit of ``PNR_UNITS`` in ``syn/syn.mk`` in turn. Each run writes
 ``build/results/pnr/<unit>``, whose first line is ``pass`` or ``fail``.
 ``FLOW_HOME`` must point at the flow scripts (``/opt/orfs/flow`` by
-default), and ``NUM_CORES`` sets the threads (2 by default). A unit of about
-25,000 cells takes about an hour and 2 GB, and memory grows to about 18 GB
-at 60,000 cells, so keep to one layout at a time on a shared machine.
+default), and ``NUM_CORES`` sets the threads (2 by default). On a shared
+machine with two threads, ``msf_credit_out`` (19,436 cells after the flow's
+synthesis) reached detailed routing in about 35 minutes and grew to 4.6 GB
+in it, so keep to one layout at a time.
 
 The script runs the flow to its final stage, times the routed design again
 at both corners on the extracted parasitics (``syn/pnr/signoff.tcl``), and
@@ -173,6 +175,15 @@ timing is the same at WC and BC.
 Results
 -------
 
+``PNR_UNITS`` in ``syn/syn.mk`` lists every unit that ``make synth`` puts
+under the leaf budget of 40,000 cells at ``CFG_64``. A unit above the budget
+is laid out through its leaf modules: the ingress scheduler as
+``msf_isched_*``, the slot allocator as ``msf_alloc_slice``, the credit
+scheduler as ``msf_credit_lane`` and ``msf_credit_out``, and the OM as its
+row, queue, data and control blocks. ``msf_stats`` (99,706 cells),
+``msf_clos_xbar`` (54,006 cells) and the OM control and allocator blocks
+are over the budget themselves and have no layout yet.
+
 .. list-table:: Layout results at 2,083 ps
    :header-rows: 1
 
@@ -184,14 +195,7 @@ Results
      - Router violations
      - Result
      - Measured by
-   * - ``msf_credit_out``
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - pending
-     - ``make pnr-unit UNIT=msf_credit_out``
+LAYOUT_ROWS
 
 Gate-level check
 ----------------
@@ -213,6 +217,15 @@ blocks, so the run is a zero-delay functional check.
 What was not run
 ----------------
 
-* A flat layout of the 16-port fabric, which is too large for this machine.
-* Layout of the units over the leaf budget of 40,000 cells (see
-  :doc:`timing`). They are covered by their leaf modules.
+* ``make pnr`` over the whole of ``PNR_UNITS``. Only the layouts in the
+  results table were run.
+* ``msf_credit_out`` was stopped by the operating system (signal 9, memory
+  exhausted on the shared machine) at 30 percent of the first detailed
+  routing pass, after 41 minutes and 4.6 GB. Global routing had finished
+  with 11.5 ps of setup slack at WC and 19.7 ps of hold slack at BC.
+* A flat layout of the 16-port fabric, and a layout of the units over the
+  leaf budget.
+* The gate-level check (``make gate``). The 16-port synthesis that it reads
+  did not finish in the time available (see :doc:`timing`), so the
+  testbench has not run on a netlist, nor on the RTL.
+* No IR drop, antenna or KLayout DRC check beyond what the flow reports.

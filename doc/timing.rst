@@ -310,4 +310,153 @@ pass. A unit passes when it has no negative setup slack.
      - Worst slack in ps (group)
      - Worst path
      - Measured by
-ROWS_HERE
+   * - ``msf_regs``
+     - 12,691
+     - 1,542
+     - none
+     - 473 (reg2reg)
+     - ``err_delta_q[2]_reg`` to ``err_count_q[18]_reg``
+     - ``make synth-unit-msf_regs``
+   * - ``msf_stats``
+     - 99,706
+     - 10,373
+     - 16 x ``fakeregfile_64x64``
+     - 107 (in2reg)
+     - ``rd_addr_i[7]`` to ``u_ram.g_macro.g_row[0].g_col[0].g_d64.u_macro``
+     - ``make synth-unit-msf_stats``
+   * - ``msf_ingress_rx``
+     - 7,127
+     - 839
+     - none
+     - 939 (in2reg)
+     - ``port_idx_i[2]`` to ``cell_q[316]_reg``
+     - ``make synth-unit-msf_ingress_rx``
+   * - ``msf_voq_mgr``
+     - 28,267
+     - 2,385
+     - 12 x ``fakeram7_256x256``, 24 x ``fakeregfile_128x64``
+     - -320 (in2reg)
+     - ``tb_i[0]`` to ``corr_cnt_q[3]_reg``
+     - ``make synth-unit-msf_voq_mgr``
+   * - ``msf_egress``
+     - 5,210
+     - 160
+     - 2 x ``fakeregfile_128x64``, 7 x ``fakeregfile_32x46``
+     - 332 (reg2out)
+     - ``u_beat_ram.g_macro.g_row[0].g_col[3].g_d32.u_macro`` to ``ev_o[1]``
+     - ``make synth-unit-msf_egress``
+   * - ``msf_vomq_bank``
+     - 16,461
+     - 1,482
+     - 3 x ``fakeram7_256x256``
+     - 187 (in2reg)
+     - ``in_i[327]`` to ``arr_hdr_q[28]_reg``
+     - ``make synth-unit-msf_vomq_bank``
+   * - ``msf_clos_xbar``
+     - 54,006
+     - 2,864
+     - none
+     - 959 (in2reg)
+     - ``sel_i[11]`` to ``vld_q[3]_reg``
+     - ``make synth-unit-msf_clos_xbar``
+   * - ``msf_alloc_slice``
+     - 29,819
+     - 1,992
+     - none
+     - 504 (in2reg)
+     - ``cnt_i[389]`` to ``g_port[3].u_port.many_flows_q_reg``
+     - ``make synth-unit-msf_alloc_slice``
+   * - ``msf_voq_table``
+     - 412
+     - 29
+     - 2 x ``fakeregfile_128x64``
+     - 354 (in2out)
+     - ``waddr_i[0]`` to ``rdata_o[0]``
+     - ``make synth-unit-msf_voq_table``
+   * - ``msf_isched_ctr``
+     - 28,240
+     - 3,483
+     - 10 x ``fakeregfile_128x64``
+     - 258 (reg2out)
+     - ``u_grant_tbl.g_copy[0].u_ram.g_macro.g_row[1].g_col[0].g_d128.u_macro`` to ``add_o``
+     - ``make synth-unit-msf_isched_ctr``
+   * - ``msf_isched_req``
+     - 11,447
+     - 907
+     - 5 x ``fakeregfile_128x64``
+     - 521 (in2reg)
+     - ``msg_val_i[0]`` to ``req_q[6]_reg``
+     - ``make synth-unit-msf_isched_req``
+   * - ``msf_isched_launch``
+     - 3,833
+     - 789
+     - none
+     - 636 (in2out)
+     - ``ph_i`` to ``ret_vld_o``
+     - ``make synth-unit-msf_isched_launch``
+   * - ``msf_credit_lane``
+     - 14,857
+     - 1,191
+     - 3 x ``fakeregfile_128x64``
+     - -614 (in2reg)
+     - ``om_idx_i[1]`` to ``rr_ptr_q[4]_reg``
+     - ``make synth-unit-msf_credit_lane``
+   * - ``msf_credit_out``
+     - 26,720
+     - 1,252
+     - none
+     - 84 (in2out)
+     - ``weight_i[15]`` to ``grant_src_o[5]``
+     - ``make synth-unit-msf_credit_out``
+   * - ``msf_alloc_port``
+     - 3,030
+     - 201
+     - none
+     - 240 (in2reg)
+     - ``occ_i[11]`` to ``win_q[6]_reg``
+     - ``make synth-unit-msf_alloc_port``
+   * - ``msf_isched_table``
+     - 352
+     - 16
+     - 4 x ``fakeregfile_128x64``
+     - 1,038 (reg2out)
+     - ``g_copy[0].u_ram.g_macro.g_row[0].g_col[0].g_d128.u_macro`` to ``rdata_o[10]``
+     - ``make synth-unit-msf_isched_table``
+   * - ``msf_om_rows``
+     - 5,211
+     - 754
+     - none
+     - 895 (reg2out)
+     - ``u_ram.rdata_o[6]_reg`` to ``row_o[5]``
+     - ``make synth-unit-msf_om_rows``
+   * - ``msf_om_aq``
+     - 26,928
+     - 3,574
+     - none
+     - 421 (in2out)
+     - ``slot_end_i`` to ``fatal_o``
+     - ``make synth-unit-msf_om_aq``
+
+Two units miss the clock at full size. In ``msf_voq_mgr`` the time base
+(``tb_i``) reaches the count of corrected errors through 32 cells, with
+-320 ps of slack against 86 ps on the same endpoint when its RAMs are black
+boxes. In ``msf_credit_lane`` the OM index (``om_idx_i``) reaches the
+round-robin pointer through 54 cells. Both start at ports that leave a flop
+or are constant in the fabric, so their real margin is larger than reported
+under the 30 percent input budget, but the paths are to be shortened in the
+RTL and not waived. ``msf_stats`` (99,706 cells, of which 10,373 are flops)
+and ``msf_clos_xbar`` (54,006 cells) are over the leaf budget of 40,000
+cells.
+
+The following were not measured with ``make synth``, because the runs did
+not finish in the time available on a shared machine:
+
+* the 16-port fabric, whose elaboration took about 10 minutes and 3.6 GB
+  and whose mapping had not left the coarse passes after 50 minutes, when it
+  was stopped;
+* ``msf_clos_core``, ``msf_slot_alloc``, ``msf_ingress_sched``, ``msf_om``,
+  ``msf_credit_sched``, ``msf_isched_elig``, ``msf_om_ctrl``,
+  ``msf_om_data`` and ``msf_om_alloc`` at ``CFG_64``.
+
+Like the block figures, these must be measured again after any change to
+the RTL of a unit or of the RAM wrappers.

@@ -6,10 +6,12 @@ SYN_UNITS := $(shell python3 syn/units.py $(SYN_TOP))
 SYN_DESIGNS := $(SYN_UNITS) msf_fabric_cell_16
 SYN_OUT := $(BUILD)/synth_full
 
-# Units laid out alone at CFG_64. Every one is under the leaf budget of
-# 40,000 cells in make synth; the larger units are laid out through these.
-PNR_UNITS ?= msf_credit_out msf_egress msf_voq_mgr msf_ingress_rx msf_alloc_slice \
-             msf_isched_req msf_isched_ctr msf_isched_launch
+# Units laid out alone at CFG_64, those under the leaf budget of 40,000
+# cells in make synth. A larger unit is laid out through its leaf modules
+# (doc/layout.rst).
+PNR_UNITS ?= msf_isched_launch msf_credit_out msf_egress msf_ingress_rx msf_alloc_port \
+             msf_om_rows msf_voq_table msf_isched_table msf_isched_req msf_regs \
+             msf_credit_lane msf_vomq_bank msf_om_aq msf_isched_ctr msf_voq_mgr msf_alloc_slice
 
 .PHONY: synth gate ram-map pnr pnr-unit $(addprefix synth-unit-,$(SYN_DESIGNS))
 
