@@ -195,7 +195,22 @@ are over the budget themselves and have no layout yet.
      - Router violations
      - Result
      - Measured by
-LAYOUT_ROWS
+   * - ``msf_isched_launch``
+     - 1,831
+     - 465 after clock tree synthesis
+     - no violation after clock tree synthesis
+     - not finished
+     - not finished
+     - not finished, detailed routing was still running
+     - ``make pnr-unit UNIT=msf_isched_launch``
+   * - ``msf_credit_out``
+     - 19,436
+     - 11.5 after global routing
+     - 19.7 after global routing
+     - not finished
+     - not finished
+     - stopped in detailed routing (memory exhausted on the machine)
+     - ``make pnr-unit UNIT=msf_credit_out``
 
 Gate-level check
 ----------------
@@ -227,5 +242,13 @@ What was not run
   leaf budget.
 * The gate-level check (``make gate``). The 16-port synthesis that it reads
   did not finish in the time available (see :doc:`timing`), so the
-  testbench has not run on a netlist, nor on the RTL.
+  testbench has not run on a netlist. It was run once on the RTL in
+  Verilator: with every flop starting at zero
+  (``+verilator+rand+reset+0``) all 128 cells arrived with no error. With
+  random initial state (``+verilator+rand+reset+2``) an assertion of
+  ``msf_isched_req`` (``a_idle_zero``) fired at the first clock edge,
+  because the testbench holds ``rst_ni`` low from time zero, so the reset
+  has no falling edge and reaches the units only at that edge. The
+  testbench must drive ``rst_ni`` high and then low before the first clock
+  edge.
 * No IR drop, antenna or KLayout DRC check beyond what the flow reports.
