@@ -197,11 +197,11 @@ are over the budget themselves and have no layout yet.
      - Measured by
    * - ``msf_isched_launch``
      - 1,831
-     - 465 after clock tree synthesis
-     - no violation after clock tree synthesis
-     - not finished
-     - not finished
-     - not finished, detailed routing was still running
+     - 465.2 (BC 648.2)
+     - 15.4 (WC 41.1)
+     - 0 of 3,307
+     - 0
+     - pass, in 48 minutes
      - ``make pnr-unit UNIT=msf_isched_launch``
    * - ``msf_credit_out``
      - 19,436
@@ -210,7 +210,8 @@ are over the budget themselves and have no layout yet.
      - not finished
      - not finished
      - stopped in detailed routing (memory exhausted on the machine)
-     - ``make pnr-unit UNIT=msf_credit_out``
+     - the flow of ``make pnr-unit``, timed at global routing by
+       ``syn/pnr/signoff.tcl``
 
 Gate-level check
 ----------------
@@ -233,11 +234,14 @@ What was not run
 ----------------
 
 * ``make pnr`` over the whole of ``PNR_UNITS``. Only the layouts in the
-  results table were run.
+  results table were run, and only ``msf_isched_launch`` finished. Its
+  first run, with a minimum input delay of 40 ps, stopped in clock tree
+  synthesis (see Constraints).
 * ``msf_credit_out`` was stopped by the operating system (signal 9, memory
   exhausted on the shared machine) at 30 percent of the first detailed
   routing pass, after 41 minutes and 4.6 GB. Global routing had finished
-  with 11.5 ps of setup slack at WC and 19.7 ps of hold slack at BC.
+  with 11.5 ps of setup slack at WC and 19.7 ps of hold slack at BC. That
+  run used the earlier minimum input delay of 40 ps.
 * A flat layout of the 16-port fabric, and a layout of the units over the
   leaf budget.
 * The gate-level check (``make gate``). The 16-port synthesis that it reads
