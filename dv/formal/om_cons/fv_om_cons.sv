@@ -17,7 +17,11 @@ module fv_om_cons
 
   localparam int unsigned LANE_W = LANES > 1 ? $clog2(LANES) : 1;
   localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1;
-  localparam int unsigned ROW_W = CFG.om_bank_rows > 1 ? $clog2(CFG.om_bank_rows) : 1;
+  // Rows per bank, at least the bound for which every write finds a bank
+  localparam int unsigned SAFE_ROWS = (OUTS * CFG.credit_cap_max + BANKS - 2 * LANES + 1) /
+      (BANKS - LANES + 1);
+  localparam int unsigned ROWS = CFG.om_bank_rows > SAFE_ROWS ? CFG.om_bank_rows : SAFE_ROWS;
+  localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
   localparam int unsigned CNT_W = $clog2(CAP + LANES + 1) + 1;
   localparam int unsigned NUM_W = 3;
   localparam int unsigned WAIT_W = 6;
@@ -144,10 +148,10 @@ module fv_om_cons
     end
   end
 
-  // Output module, wired as msf_om wires it
+  // Output module, with the bank interface between its control and data
+  // blocks read through hierarchical references
   link_t [OUTS-1:0] eg;
   om_ev_t ev;
-  hdr_t [LANES-1:0] store_hdr;
   logic [BANKS-1:0] wr_en;
   logic [BANKS-1:0][ROW_W-1:0] wr_row;
   logic [BANKS-1:0][LANE_W-1:0] wr_lane;
@@ -155,76 +159,34 @@ module fv_om_cons
   logic [BANKS-1:0][ROW_W-1:0] rd_row;
   logic [OUTS-1:0] rd_out_vld;
   logic [OUTS-1:0][BANK_W-1:0] rd_out_bank;
-  logic [OUTS-1:0][CLS_W-1:0] rd_out_cls;
-  logic [OUTS-1:0] chk_corr;
-  logic [OUTS-1:0] chk_uncorr;
-  logic [OUTS-1:0] chk_hdr_drop;
-  logic [OUTS-1:0] chk_mismatch;
-  logic [LANES-1:0] in_vld;
-  logic [LANES-1:0] in_sop;
-  hdr_t [LANES-1:0] in_hdr;
-  beat_t [LANES-1:0] in_beat;
+
+  msf_om #(
+      .CFG(CFG)
+  ) u_om (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .om_idx_i(OM_IDX),
+      .tb_i    (tb),
+      .in_i    (in_link),
+      .eg_o    (eg),
+      .eg_rdy_i(eg_rdy),
+      .status_o(status),
+      .ev_o    (ev)
+  );
 
   always_comb begin
-    for (int a = 0; a < LANES; a++) begin
-      in_vld[a]  = in_link[a].vld;
-      in_sop[a]  = in_link[a].sop;
-      in_hdr[a]  = in_link[a].hdr;
-      in_beat[a] = in_link[a].beat;
+    for (int b = 0; b < BANKS; b++) begin
+      wr_en[b]   = u_om.wr_en[b];
+      wr_row[b]  = ROW_W'(u_om.wr_row[b]);
+      wr_lane[b] = u_om.wr_lane[b];
+      rd_en[b]   = u_om.rd_en[b];
+      rd_row[b]  = ROW_W'(u_om.rd_row[b]);
+    end
+    for (int d = 0; d < OUTS; d++) begin
+      rd_out_vld[d]  = u_om.rd_out_vld[d];
+      rd_out_bank[d] = u_om.rd_out_bank[d];
     end
   end
-
-  msf_om_ctrl #(
-      .CFG(CFG)
-  ) u_ctrl (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .om_idx_i      (OM_IDX),
-      .tb_i          (tb),
-      .in_vld_i      (in_vld),
-      .in_sop_i      (in_sop),
-      .in_hdr_i      (in_hdr),
-      .store_hdr_o   (store_hdr),
-      .wr_en_o       (wr_en),
-      .wr_row_o      (wr_row),
-      .wr_lane_o     (wr_lane),
-      .rd_en_o       (rd_en),
-      .rd_row_o      (rd_row),
-      .rd_out_vld_o  (rd_out_vld),
-      .rd_out_bank_o (rd_out_bank),
-      .rd_out_cls_o  (rd_out_cls),
-      .chk_corr_i    (chk_corr),
-      .chk_uncorr_i  (chk_uncorr),
-      .chk_hdr_drop_i(chk_hdr_drop),
-      .chk_mismatch_i(chk_mismatch),
-      .eg_rdy_i      (eg_rdy),
-      .status_o      (status),
-      .ev_o          (ev)
-  );
-
-  msf_om_data #(
-      .CFG(CFG)
-  ) u_data (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .om_idx_i      (OM_IDX),
-      .slot_end_i    (tb.ph),
-      .in_beat_i     (in_beat),
-      .store_hdr_i   (store_hdr),
-      .wr_en_i       (wr_en),
-      .wr_row_i      (wr_row),
-      .wr_lane_i     (wr_lane),
-      .rd_en_i       (rd_en),
-      .rd_row_i      (rd_row),
-      .rd_out_vld_i  (rd_out_vld),
-      .rd_out_bank_i (rd_out_bank),
-      .rd_out_cls_i  (rd_out_cls),
-      .eg_o          (eg),
-      .chk_corr_o    (chk_corr),
-      .chk_uncorr_o  (chk_uncorr),
-      .chk_hdr_drop_o(chk_hdr_drop),
-      .chk_mismatch_o(chk_mismatch)
-  );
 
   // Departures at the egress links, first beat in phase 0
   logic [OUTS-1:0] leave;
@@ -286,7 +248,6 @@ module fv_om_cons
   } tag_t;
 
   localparam int unsigned WRITE_DELAY = 3;
-  localparam int unsigned ROWS = CFG.om_bank_rows;
 
   tag_t [LANES-1:0] arr_tag_q;
   tag_t [WRITE_DELAY-1:0][LANES-1:0] tag_line_q;
