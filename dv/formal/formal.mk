@@ -6,10 +6,10 @@ FORMAL_SIM_CYCLES ?= 200000
 # Proof tasks as name:sby file:task:expected result, longest first
 FORMAL_PROOFS := \
   vomq_cons:dv/formal/vomq_cons/vomq_cons.sby:bmc:pass \
+  grant_bound:dv/formal/grant_bound/grant_bound.sby:override:pass \
   om_full:dv/formal/om_cons/om_cons.sby:full:pass \
   vomq_bank:dv/formal/vomq_cons/vomq_cons.sby:bank:pass \
-  clos_perm:dv/formal/clos_perm/clos_perm.sby:prove:pass \
-  grant_bound:dv/formal/grant_bound/grant_bound.sby:bmc:known-fail
+  clos_perm:dv/formal/clos_perm/clos_perm.sby:prove:pass
 
 # Wrapper simulations as name:top:free input bits:expected result:input hold
 FORMAL_SIMS := \
@@ -17,7 +17,7 @@ FORMAL_SIMS := \
   vomq_bank_sim:fv_vomq_bank:14:pass:0 \
   vomq_cons_sim:fv_vomq_cons:170:pass:0 \
   om_cons_sim:fv_om_cons:14:pass:1 \
-  grant_bound_sim:fv_grant_bound:157:known-fail:3
+  grant_bound_sim:fv_grant_bound:163:pass:3
 
 FORMAL_FILES_clos_perm_sim := rtl/common/msf_pkg.sv rtl/central/msf_clos_xbar.sv \
   rtl/central/msf_clos_core.sv dv/formal/clos_perm/fv_clos_perm.sv
@@ -28,8 +28,9 @@ FORMAL_FILES_vomq_cons_sim := -f rtl/common.f rtl/central/msf_alloc_port.sv \
   dv/formal/vomq_cons/fv_vomq_cons.sv
 FORMAL_FILES_om_cons_sim := -f rtl/common.f rtl/output/msf_om_alloc.sv rtl/output/msf_om_rows.sv \
   rtl/output/msf_om_aq.sv rtl/output/msf_om_ctrl.sv rtl/output/msf_om_data.sv \
-  dv/formal/om_cons/fv_om_cons.sv
-FORMAL_FILES_grant_bound_sim := rtl/common/msf_pkg.sv rtl/central/msf_alloc_port.sv \
+  rtl/output/msf_om.sv dv/formal/om_cons/fv_om_cons.sv
+FORMAL_FILES_grant_bound_sim := rtl/common/msf_pkg.sv rtl/common/msf_rr_arb.sv \
+  rtl/central/msf_alloc_port.sv \
   rtl/central/msf_alloc_slice.sv rtl/central/msf_slot_alloc.sv \
   dv/formal/grant_bound/fv_grant_bound.sv
 
