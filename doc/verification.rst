@@ -842,7 +842,8 @@ inputs and a fixed seed. These simulation runs are part of ``make formal``.
        is given into a full VOMQ. Cells of one flow leave the central stage
        in launch order under the hold-down rule.
    * - ``om_full``
-     - ``msf_om_ctrl`` and ``msf_om_data``, wired as in ``msf_om``
+     - ``msf_om``, with the bank interface between its control and data
+       blocks read by hierarchical reference
      - Every arrival is written exactly once into an empty row, and every
        bank read takes the oldest cell of its output, so every cell is read
        exactly once and in arrival order. Cells leave on ``eg_o`` in arrival
@@ -852,8 +853,12 @@ inputs and a fixed seed. These simulation runs are part of ``make formal``.
        slots. ``freed`` never returns more credits than are outstanding.
    * - ``grant_bound``
      - ``msf_slot_alloc``
-     - A (port, OM, class) that the port reports launchable in
-       ``GRANT_BOUND`` consecutive slots is granted within them.
+     - A designated class-0 pair that is ready and has room in its VOMQ is
+       granted. A designated pair of classes 1 to 3 that is ready and has
+       room is granted unless the port is granted class 0. A ready pair
+       waits at most 48 + k - 1 counted decisions in class 0 and
+       48 + 3 k - 1 in classes 1 to 3, counted as the wait bound of the
+       slot allocator specification counts them.
 
 Order at the output follows from two of these proofs together. Cells of
 one flow leave the central stage in launch order and in different slots,
@@ -888,8 +893,19 @@ The wrappers model the units' neighbours as follows.
   back as ``freed`` reports them. Each cell carries a number per output in
   its sequence field, and a tag per bank row follows it at the interface
   between the two blocks.
-* ``grant_bound`` gives the allocator free counts, and class weights that
-  are fixed from reset on.
+* ``grant_bound`` gives the allocator free counts, class weights that are
+  fixed from reset on, and a time base that starts at a free slot, so that
+  the first decisions can fall anywhere between two age ticks. One (port,
+  OM, class), chosen freely at reset, is watched. The wrapper rebuilds what
+  the wait bound counts from the allocator's ports alone. A pair of the
+  port is ready in decision T when the report of real slot T - 7 exceeds the
+  port's grants of T - 1 and T - 2 (cells against all of them, flows
+  against those with q above zero). q(j) of each VOMQ that the port meets
+  is ``occ_o`` less the port's own grant of T. The ages and the designated
+  pairs are a model of their own in the wrapper, written from the age
+  override rules, and they give the decisions that are not counted. The
+  wrapper also checks that ``occ_slot_o`` equals T in every slot, which
+  fixes the alignment of reports, grants and occupancies.
 
 .. list-table:: Results (``make formal``)
    :header-rows: 1
@@ -902,45 +918,43 @@ The wrappers model the units' neighbours as follows.
    * - ``clos_perm``
      - smtbmc (yices), k-induction
      - unbounded (induction over 20 cycles)
-     - 6 s
+     - 4 s
      - pass
    * - ``vomq_bank``
      - abc bmc3
      - 30 cycles
-     - 94 s
+     - 57 s
      - pass
    * - ``vomq_cons``
      - abc bmc3
      - 44 cycles
-     - 334 s
+     - 274 s
      - pass
    * - ``om_full``
      - abc bmc3
      - 24 cycles
-     - 213 s
+     - 181 s
      - pass
    * - ``grant_bound``
-     - smtbmc (yices)
-     - 48 cycles
-     - 29 s
-     - counterexample at step 36, a known issue
+     - abc bmc3
+     - 76 cycles (task ``override``)
+     - 405 s
+     - pass
    * - ``om_bank``
      - abc bmc3
      - 24 and 26 cycles
-     - 6 s and 35 s
+     - 5 s and 28 s
      - both tasks as expected
    * - simulation of each wrapper
      - Verilator
      - 200,000 cycles
-     - 3 s to 65 s to build
-     - pass, except ``grant_bound_sim``, which fails at cycle 196,987, a
-       known issue
+     - 6 s to 43 s to build
+     - pass
 
-The times come from a run of ``make -j2 formal JOBS=2`` that took 8
-minutes 22 seconds with a cold compiler cache, on a host shared with other
-jobs (load average about 27 on 8 cores), so they are upper figures. A
-second run with a warm cache took 7 minutes 22 seconds, with ``vomq_cons``
-at 366 s.
+The times come from a run of ``make -j2 formal JOBS=2`` that took 9
+minutes 19 seconds, on a host shared with other jobs (load average about 20
+on 8 cores), so they are upper figures. ``grant_bound`` is the longest
+task, and the run is over the eight minutes aimed at for ``make formal``.
 
 The bounded depths count cycles from the first cycle of reset, and slot 0
 begins in cycle 3. At 44 cycles ``vomq_cons`` reaches slot 20, while the
@@ -952,7 +966,11 @@ fills. The simulation runs have no such bound and reach what random
 stimulus reaches in 100,000 slots. In them each free input keeps its value
 from the cycle before with odds 1 - 2^-h (h = 1 for ``om_cons_sim``, 3 for
 ``grant_bound_sim`` and 0 for the others), so that levels last long enough
-to fill queues and starve pairs.
+to fill queues and starve pairs. Random reports do not starve a pair for
+long, though. In ``grant_bound_sim`` the watched pair waits at most 7
+counted decisions, and no pair is ever designated, so the simulation
+checks the wrapper's readiness, alignment and counting but not the age
+override. Runs with h = 6 and h = 10 reached 8 and 7 decisions.
 
 Unbounded engines did not close on the VOMQ and OM wrappers: ``abc pdr``
 was stopped undecided after 10 minutes on ``vomq_cons`` (task ``prove`` in
@@ -1028,22 +1046,49 @@ deliberate fault each, and each of these runs failed.
    * - ``om_full``
      - ``freed`` one too high
      - ``a_credit_return``
+   * - ``grant_bound``
+     - neither designated pair replaces the pairs of its group
+     - ``a_strict_designated`` (task ``override``), ``a_grant_bound`` (task
+       ``bound``)
+
+The ``om_full`` faults were run while the wrapper instantiated
+``msf_om_ctrl`` and ``msf_om_data`` with a copy of the wiring of
+``msf_om``. They have not been run again since the wrapper instantiates
+``msf_om`` itself.
 
 One fault was not caught within the depth: when a planned read does not
 pop its address queue, the output stops for good, which ``a_read_bound``
 would see only after about 30 cycles. The simulation run catches it at
 once through the RTL's own assertion ``a_plan_not_missed``.
 
-The grant bound has no stated value yet, so ``GRANT_BOUND`` defaults to
-4 k m = 16 slots. The allocator as built fails it, and the task is a known
-issue. In the counterexample, port 3 reports (OM 0, class 2) launchable in
-16 slots in a row. In those slots the port is granted class 0 by strict
-priority, classes 1 and 3 by the weighted round robin, and (OM 1, class 2)
-as the shorter VOMQ of the class, but never (OM 0, class 2). With class 0
-never reported, a second run shows (OM 0, class 2) of port 0 waiting 16
-slots while class 1 is granted in every slot under its weight. The bound
-therefore needs a rule that overrides the class policy, or a bound that
-depends on the weights.
+The wait bound of the slot allocator is 49 counted decisions in class 0
+and 53 in classes 1 to 3 at k = 2. A decision takes two cycles, and the
+wrapper counts its first decision about eight cycles after reset begins,
+so a count past the bound can show at the earliest in step 108 (class 0)
+or 116 (classes 1 to 3). A pair is designated only after three age ticks
+of ``AGE_TICK`` = 16 slots, so a designated pair can first be checked in
+step 75. ``make formal`` runs task ``override`` of ``grant_bound.sby`` to a
+depth of 76 cycles. That depth reaches the first designation from every
+start slot, so ``a_strict_designated`` and ``a_weighted_designated`` are
+checked on it, but it cannot reach the wait bound itself, and
+``a_grant_bound`` holds there trivially. The steps before step 74 take
+about 30 s together, and the last two take the rest of the task.
+
+Task ``bound`` runs the same wrapper to 118 cycles, which reaches both
+bounds. It is not part of ``make formal``. On the allocator as built, abc
+bmc3 had not decided step 108 when it was stopped after 13 minutes (at a
+depth of 116), and ``abc pdr`` on task ``override`` as an unbounded proof
+was stopped undecided after 5 minutes. The wait bound is therefore proved
+only as far as its first step, the grant of a designated pair. Beyond that
+it rests on the argument of the slot allocator specification and on the
+wait-count assertions that the allocator unit test runs.
+
+Both checks fail when the age override is taken out. On a copy of
+``msf_alloc_port`` in which neither designated pair replaces the pairs of
+its group, task ``override`` fails ``a_strict_designated`` in step 75
+after 50 s, and task ``bound`` (at a depth of 116) fails ``a_grant_bound``
+in step 108 after 762 s, with (OM 1, class 0) of port 1 waiting 50 counted
+decisions.
 
 ``dv/formal/om_bank`` holds the proof of the OM bank allocator alone (see
 the OM unit specification), which ``make formal`` runs as ``om_bank``.

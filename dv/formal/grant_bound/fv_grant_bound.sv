@@ -356,6 +356,31 @@ module fv_grant_bound
     !rst_n || !ph_q || !started_q || occ_slot[CFG.slot_w-1:0] == logical[CFG.slot_w-1:0]);
 
 `ifndef FORMAL
+  // Report how far the run reached
+  int unsigned strict_due_q;
+  int unsigned weighted_due_q;
+  int unsigned wait_max_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      strict_due_q   <= 0;
+      weighted_due_q <= 0;
+      wait_max_q     <= 0;
+    end else if (ph_q) begin
+      strict_due_q   <= strict_due_q + 32'(strict_due);
+      weighted_due_q <= weighted_due_q + 32'(weighted_due);
+      if (32'(wait_q) > wait_max_q) wait_max_q <= 32'(wait_q);
+    end
+  end
+
+  final
+    $display(
+        "fv_grant_bound: %0d class-0 and %0d weighted designated pairs due, longest watched wait %0d",
+        strict_due_q,
+        weighted_due_q,
+        wait_max_q
+    );
+
   // Check the concurrent forms in simulation
   c_grant_bound :
   assert property (@(posedge clk_i) disable iff (!rst_n)

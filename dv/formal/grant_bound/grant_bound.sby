@@ -5,7 +5,7 @@ bound
 [options]
 mode bmc
 override: depth 76
-bound: depth 116
+bound: depth 118
 
 [engines]
 abc bmc3
