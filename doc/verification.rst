@@ -1050,11 +1050,21 @@ deliberate fault each, and each of these runs failed.
      - neither designated pair replaces the pairs of its group
      - ``a_strict_designated`` (task ``override``), ``a_grant_bound`` (task
        ``bound``)
+   * - ``grant_bound``
+     - the designated weighted pair never replaces the pairs of its group
+     - ``a_weighted_designated``
 
 The ``om_full`` faults were run while the wrapper instantiated
 ``msf_om_ctrl`` and ``msf_om_data`` with a copy of the wiring of
-``msf_om``. They have not been run again since the wrapper instantiates
-``msf_om`` itself.
+``msf_om``. On the wrapper around ``msf_om`` two of them were run again.
+With every output's read data taken from bank 0 the run fails
+``a_order_once`` in step 18, and with ``freed`` one too high it fails
+``a_credit_return`` in step 6. abc bmc3 finds both failures, but
+SymbiYosys stops with an internal error while it writes the trace of this
+wrapper, so ``om_full`` records them as failures without naming the
+assertion. The names above come from the same runs with smtbmc (yices),
+which writes the trace. The other three faults have not been run on this
+wrapper.
 
 One fault was not caught within the depth: when a planned read does not
 pop its address queue, the output stops for good, which ``a_read_bound``
