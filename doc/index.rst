@@ -6,6 +6,7 @@ Miskolc-SF
 
    interface
    microarchitecture
+   plane_revision
    units
    protocol_models
    perf_model

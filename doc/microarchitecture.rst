@@ -27,19 +27,19 @@ package holds three builds.
      - 8
      - 1,024 cells
      - 32
-     - 16 banks x 64
+     - 16 banks x 113
    * - Cell, 16 ports
      - ``CFG_16``
      - 4
      - 1,024 cells
      - 32
-     - 8 banks x 64
+     - 8 banks x 102
    * - Proof
      - ``CFG_PROOF``
      - 2
      - 16 cells
      - 4
-     - 4 banks x 4
+     - 4 banks x 5
 
 Field widths in the structs are fixed for the largest build (6-bit port ids,
 3-bit module ids), so every build uses the same types.
@@ -303,9 +303,10 @@ not held at T. It records the flow's release slot T + 1 + k q and counts the
 flow as launchable again only from that slot. The next cell of the flow then
 leaves the central stage in slot T + 1 + k q + w or later, after its
 predecessor's departure T + w + k q, so order holds per (source, output,
-class). Release slots are compared modulo the slot counter with a valid
-bit. The longest hold, 1 + 31 k = 249 slots, is well inside the 1,024-slot
-wrap.
+class). Long holds wait in a release calendar with one row per release
+slot, kept modulo a power of two that divides the slot counter's range, so
+a hold that spans the wrap is harmless. The longest hold, 1 + 31 k = 249
+slots, is well inside the 1,024-slot wrap.
 
 If no VOQ qualifies, or the cell comes back with a bad status, the port
 launches a void for (j, c) in slot T. The void occupies its VOMQ entry and
@@ -372,12 +373,12 @@ in the order sent, so an absolute value already contains every increment sent
 before it.
 
 A receiver never lets a message move its state beyond what the sender could
-have done. The OM applies a change of returned credits only up to what it
-has granted less what it already counts as returned, plus the idle credits
-the source has used and not yet returned (the credit scheduler chapter gives
-the count), and a port applies a change of granted credits only up
-to what it has requested. A change outside
-that range is discarded and counted as a plane error.
+have done. The OM applies a change of returned or idle-returned credits only
+up to the output's outstanding count, which holds every credit that can
+still come back and does not wrap, and a port applies a change of granted
+credits only up to what it has requested. A change outside that range is
+discarded and counted as a plane error. The revised plane chapter specifies
+a tighter bound per (source, output).
 
 Port side
 ~~~~~~~~~
@@ -388,6 +389,10 @@ idle used. Otherwise the cell is requested. Granted credits go to the oldest
 uncredited cells of the VOQ, so every VOQ holds its credited cells at the
 head. Because a port accepts a change of granted credits only up to what it
 has requested, a grant never exceeds the uncredited cells.
+
+A pending change of the idle used counter of an OM is sent ahead of every
+other counter of that OM, so a return that rests on an idle use never
+reaches the OM before the use.
 
 A port holds an idle credit for an output while parked less used less
 returned is one. It returns the idle credit through the idle-returned
@@ -426,10 +431,15 @@ output.
 
 Each cell gets a planned departure slot, the later of its earliest read slot
 and one after the previous plan of its output. The write-bank allocator gives
-each arrival of the slot a bank that no other arrival of the slot uses, that
-holds no other cell planned to leave in that slot, and that has a free row. A
-bank with no read in a slot can take a second write. Among the candidates it
-takes the emptiest bank, ranked from the previous slot's counts.
+each arrival of the slot a bank that no other arrival of the slot uses and
+that has a free row. A bank with no read in a slot can take a second write.
+Among those banks it prefers one that holds no other cell planned to leave in
+the cell's slot, then the emptiest. Each bank holds 113 rows at ``CFG_64``,
+the least for which every arrival finds a bank (the OM unit chapter gives the
+argument), while the credits still limit the buffer to 1,024 cells. The bank
+size is the larger of ``om_bank_rows`` and that bound. An arrival that can
+only use a bank already holding a read of its slot takes it, and its output
+leaves the plan when that cell comes due.
 
 The OM reads a planned cell into the egress FIFO of its output only while the
 egress reports room (``rdy``). If a planned read finds no room, the output

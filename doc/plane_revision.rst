@@ -1,0 +1,617 @@
+Revised plane, hold-down and schedule
+=====================================
+
+This chapter specifies the next revision of the request and credit plane,
+of the hold-down rule and of the IM rotation. The slot-level performance
+model chose each of them (the performance model chapter gives the runs),
+and the design review table lists what was found against them (rows P1 to
+P11). The RTL does not implement this revision yet. It still carries one
+counter per plane message, the release-slot hold and the rotation
+(s + t + f), as the microarchitecture chapter describes, and the known
+issues list the gap. Where this chapter and the microarchitecture chapter
+differ, the microarchitecture chapter describes the RTL as built.
+
+Slot schedule
+-------------
+
+Throughout, t is a slot number, f = floor(t / k) mod m is the frame number,
+IP(i,s) is port s of IM i and OP(j,d) is port d of OM j. The global port
+number is i n + s on the ingress side and j n + d on the egress side.
+
+.. list-table:: Connection in slot t
+   :header-rows: 1
+
+   * - Stage
+     - Connection
+   * - IM(i)
+     - IP(i,s) to CIM r = (s + t + (f xor i)) mod m
+   * - CIM(r)
+     - input i to output p = (i + t) mod k
+   * - VOMQ(r,p,j)
+     - between CIM(r) output p and COM(r) input p, one per OM j
+   * - COM(r)
+     - input p to OM j = (p - t) mod k
+
+The CIM and COM rotations are those of *Split Buffering in Clos-Network
+Switches*, section "Deterministic Cyclic Interconnection Scheduling". The
+frame term in the IM rotation makes every input visit every central point
+once per k m slots, because for a fixed i the map from f to f xor i is a
+bijection. The functions ``im_to_cim``, ``cim_to_out``, ``com_to_om`` and
+``vomq_wait`` in ``msf_pkg`` are the only definition of the schedule, and
+``im_to_cim`` takes the IM number i for the frame term. The xor needs k and
+m to be powers of two, which every build has.
+
+The IM rotation was chosen by its worst case over the patterns of the
+reference document, the permutation IP(i,s) to OP((i - s) mod k, s) of
+review finding D1 and the transpose IP(i,s) to OP(s, i). The performance
+model chapter gives the table. Every rotation of the form
+(s + t + f + g(i)) gives one of these permutations a single diagonal of
+central points for a whole frame, and the xor changes that diagonal from
+frame to frame. With (s + t + f) the worst case was 0.40 of offered (the
+permutation) and with (s + t + (f xor i)) it is 0.51 (the transpose), with
+every other pattern within 0.002. Neither meets the throughput target on
+the two permutations. The RTL still uses (s + t + f) in ``im_to_cim`` and in
+every unit that calls it.
+
+VOMQ(r,p,j) is served in the slots with j = (p - t) mod k, and within a slot
+the service comes before the arrival. A cell that enters an empty VOMQ from
+IM i in slot t leaves in slot t + w(i,j), with
+w(i,j) = ((i - j - 1) mod k) + 1. With q cells ahead of it, it leaves in
+slot t + w + k q.
+
+Slot allocator and hold-down
+----------------------------
+
+Every slot, each port reports ``cnt_rpt_t``. For every (OM j, class c) it
+holds the number of launchable cells and launchable flows, and for each
+depth step s from 1 to ``HOLD_DEPTH`` the number of held flows that may
+enter a VOMQ of s cells, with their credited cells. Every count saturates
+at 3. A flow is one VOQ, that is one (destination, class) of the port. A
+cell is launchable when it holds a credit and its flow is released. The
+report driven in real slot Y counts the grants received up to real slot
+Y - 1 and evaluates the holds for logical slot Y + ``RPT_AHEAD``.
+
+.. list-table:: Count report per (OM, class) (``lcnt_t``)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``cells``
+     - 2
+     - credited cells of released flows
+   * - ``flows``
+     - 2
+     - released flows with a credited cell
+   * - ``step_flows[s]``, s = 1 to ``HOLD_DEPTH``
+     - 2 each
+     - held flows with a credited cell whose least admissible occupancy
+       (below) is s or less
+   * - ``step_cells``
+     - 2
+     - credited cells of the flows counted in ``step_flows[HOLD_DEPTH]``
+
+``HOLD_DEPTH`` is 2, so ``lcnt_t`` is 10 bits and ``cnt_rpt_t`` 320 bits.
+The RTL does not yet carry the depth steps, and its ports apply the
+reference hold alone.
+
+The allocator holds the exact occupancy of all k m k VOMQs, counted from the
+grants. When it decides logical slot T it first applies that slot's
+services, then for every port (i,s) looks at central point
+r = ``im_to_cim(i, s, T)`` = (s + T + (f xor i)) mod m, p = (i + T) mod k,
+the same central point that the cell path uses. The row that a slice of the
+allocator reads therefore depends on its IM i. With o the occupancy of
+VOMQ(r,p,j), a pair (j, c) is feasible when either rule holds.
+
+* Released flows: the reported cells, less the port's grants to (j, c) in
+  the last ``ALLOC_INFLIGHT`` decisions, are above zero, the reported flows,
+  less those grants with q of one or more, are above zero, o is below the
+  VOMQ depth, and, if o is one or more, those flows are at least two.
+* Held flows: o is between 1 and ``HOLD_DEPTH``, ``step_flows[o]`` less the
+  port's grants to (j, c) with q of one or more in the last
+  ``ALLOC_INFLIGHT`` decisions is above zero, and ``step_cells`` less all
+  its grants to (j, c) in those decisions is above zero.
+
+The last condition of the first rule keeps a released lone flow out of a
+VOMQ that already holds cells, because the hold that follows would cost it
+more than waiting for an empty VOMQ. The fallback of ``msf_alloc_port``
+relaxes it as the slot allocator chapter describes.
+
+Among feasible pairs class 0 goes first. Classes 1 to 3 share the rest by
+weighted round-robin with the programmable weights. Within the chosen class
+the OM with the shortest VOMQ wins, and ties go round-robin. The grant
+(``grant_t``: OM, class, q) goes out on the grant bus in real slot
+T - ``GRANT_LEAD``, and the allocator adds the cell to VOMQ(r,p,j).
+
+Hold-down and its refinement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each flow keeps the key L = T + k q of its last cell, modulo the slot
+counter, with a valid bit. Its last cell leaves the central stage in slot
+L + w(i,j), and w is the same for every cell of the flow. A flow is
+released at slot T' when T' > L. A released flow may be granted into any
+VOMQ below the depth limit, and its next cell then leaves after its
+predecessor whatever the occupancy. This is the reference rule of *Split
+Buffering in Clos-Network Switches*, section "In-Sequence Cell Forwarding
+Policy", with the exact q returned with the grant.
+
+A held flow (T' <= L) may still enter a VOMQ of occupancy q' at slot T' when
+
+    1 <= q' <= ``HOLD_DEPTH`` and T' + k q' > L.
+
+Its cell then leaves in T' + w + k q', after its predecessor. The least
+admissible occupancy of a held flow at T' is floor((L - T') / k) + 1, and
+the flow is counted in ``step_flows[s]`` for every s from that value up to
+``HOLD_DEPTH``. Without the refinement, a lone flow that entered a VOMQ of
+one cell at T stops until T + 1 + k. With it, the flow can follow into the
+next VOMQ of one or two cells in the following slots.
+
+When the grant for logical slot T' reaches the port, the port picks, by
+round-robin, one VOQ of (j, c) with a credited head cell that is either
+released at T' or held and admissible at the granted q by the rule above.
+It sets L = T' + k q and counts the flow as released again from slot
+L + 1. If no VOQ qualifies, or the cell comes back with a bad status, the
+port launches a void for (j, c) in slot T'. The void occupies its VOMQ entry
+and service slot like a cell, so the allocator's counts and every departure
+slot stay exact. The OM discards and counts it.
+
+The rule cannot ratchet, which is how the exact-departure rule of review
+finding D2 failed. A held flow only enters VOMQs of at most
+``HOLD_DEPTH`` cells, so every key it sets is at most k ``HOLD_DEPTH``
+slots ahead of its slot, and no flow is ever held longer than after a
+released grant into a VOMQ of 31 cells (1 + 31 k = 249 slots). The model
+tried the rule also for released flows and with deeper bounds. Both
+deepen the VOMQs and lose throughput (the performance model chapter gives
+the figures), so the bound is 2 and applies to held flows only.
+
+Order rests on the port alone. The report and the allocator only decide
+which pairs are offered, and a stale count costs a void, never an order
+error, because the port checks the rule against the granted q. The
+following must be proved or asserted:
+
+* at every pick, T' + k q - L lies between 1 and 2^(``slot_w`` - 1) - 1
+  modulo the slot counter for a held flow, and the flow is released
+  otherwise (an assertion in the eligibility block, and the order check of
+  the pipeline model at k = 2 with ``HOLD_DEPTH`` of 2),
+* L - T' never exceeds 31 k, so the modular compare is exact
+  (L - T' is at most 248 against a 1,024-slot counter),
+* the allocator's q equals the VOMQ occupancy at entry, as before.
+
+Release slots and keys are compared modulo the slot counter with a valid
+bit, so the wrap inside a hold is harmless. The valid bit of a key clears
+once the flow is released: a sweep visits one VOQ per slot and clears the
+bit of a released key, so no key is compared more than 257 slots after its
+release, long before its difference to the slot passes 511 and would read
+as a hold again.
+
+Request and credit plane
+------------------------
+
+Each output keeps at most ``credit_cap`` credited cells outstanding (128 at
+most), and the outputs of an OM share its buffer, so nothing behind the
+VOMQs can refuse a cell. Ports ask for credits and outputs grant them over
+the request and credit plane, which rides the slot schedule beside the cell
+path.
+
+This section specifies the vector plane. The RTL still sends one counter
+per message on a lane held for the whole slot, as the chapters on the
+ingress scheduler and the credit scheduler describe, with the receiver
+rules of this section where those chapters say so. The known-issues chapter
+lists what is not yet built.
+
+Lanes and meetings
+~~~~~~~~~~~~~~~~~~
+
+In real slot X, port IP(i,s) drives one request lane word in each cycle of
+the slot. The words follow the IM and CIM connections of slot X, pass
+straight through the COM, and reach OM (i + X) mod k in slot
+X + ``LANE_LAT``. In the other direction, OM j drives one credit lane word
+per cycle to each port of IM (j - X) mod k. A port and an OM therefore meet
+once every k slots in each direction, and every frame of k slots holds
+exactly one meeting of every (port, OM) pair. A meeting carries two words,
+word 0 in phase 0 and word 1 in phase 1.
+
+.. list-table:: Bits per port and cycle
+   :header-rows: 1
+
+   * - Path
+     - Bits
+     - Contents
+   * - cell link (``link_t``)
+     - 357
+     - ``vld``, ``sop``, 67-bit header, 288-bit beat
+   * - request lane (``req_word_t``)
+     - 96
+     - 88-bit body and 8 SECDED check bits
+   * - credit lane (``crd_word_t``)
+     - 96
+     - 88-bit body and 8 SECDED check bits
+
+The check bits are the extended Hamming code of ``msf_secded_enc`` over the
+88-bit body, sent inverted, so that an all-zero lane is not a codeword and
+shows as a code error. A sender drives a word in both cycles of every
+meeting, with group 0 in any field that has nothing to carry, so no lane is
+ever idle after reset.
+
+Counters
+~~~~~~~~
+
+Both ends keep modular 12-bit cumulative counters. They only count up,
+and every range check below compares differences that never exceed
+2,047, so the wrap is harmless.
+
+.. list-table:: Plane counters
+   :header-rows: 1
+
+   * - Counter
+     - Per
+     - Kept by
+     - Meaning
+   * - requested (``REQ``)
+     - source, output, class
+     - port
+     - cells that need a granted credit
+   * - returned (``RET``)
+     - source, output, class
+     - port
+     - granted credits given back unused
+   * - idle used (``IUSE``)
+     - source, output
+     - port
+     - idle credits taken by a cell
+   * - idle returned (``IRET``)
+     - source, output
+     - port
+     - idle credits given back unused
+   * - granted (``GRANT``)
+     - source, output, class
+     - OM
+     - credits issued
+   * - parked (``PARK``)
+     - source, output
+     - OM
+     - idle credits issued
+
+The counters toward one OM form groups of n counters, one per output d of
+the OM: four ``REQ`` groups and four ``RET`` groups (one per class), one
+``IUSE`` and one ``IRET`` group at the port, four ``GRANT`` groups and one
+``PARK`` group at the OM. A field of a word carries one group.
+
+Word format
+~~~~~~~~~~~
+
+.. list-table:: Request word body (``req_body_t``, 88 bits, most significant first)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``abs``
+     - 1
+     - absolute word, else increment word
+   * - ``epoch``
+     - 1
+     - counter generation of the sending port
+   * - ``state``
+     - 2
+     - link state of the port: ``RUN`` 0, ``STOP`` 1, ``CLEAR`` 2
+   * - ``src``
+     - 6
+     - sending port i n + s
+   * - ``payload``
+     - 78
+     - two increment fields or one absolute field
+
+.. list-table:: Credit word body (``crd_body_t``, 88 bits, most significant first)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``abs``
+     - 1
+     - absolute word, else increment word
+   * - ``epoch``
+     - 1
+     - the port's generation as last accepted by the OM
+   * - ``state``
+     - 2
+     - link state seen by the OM: ``RUN`` 0, ``STOPPED`` 1, ``CLEARED`` 2
+   * - ``dst``
+     - 6
+     - receiving port i n + s
+   * - ``starved``
+     - 8
+     - one bit per output of the OM, set while it is at its cap with a
+       request waiting
+   * - ``payload``
+     - 70
+     - two increment fields or one absolute field
+
+An increment field is a group code and n deltas of 4 bits, delta d in
+bits 4d + 3 to 4d. The group code is 4 bits in a request word and 3 bits
+in a credit word, so two request fields take 72 payload bits and two credit
+fields 70. Unused high bits are zero.
+
+.. list-table:: Group codes
+   :header-rows: 1
+
+   * - Code
+     - Request word
+     - Credit word
+   * - 0
+     - none
+     - none
+   * - 1 to 4
+     - ``REQ`` of class code - 1
+     - ``GRANT`` of class code - 1
+   * - 5 to 8
+     - ``RET`` of class code - 5
+     - 5: ``PARK``, 6 and 7 reserved
+   * - 9
+     - ``IUSE``
+     -
+   * - 10
+     - ``IRET``
+     -
+   * - 11 to 15
+     - reserved
+     -
+
+An absolute field is a group code, a half bit h and four 12-bit values,
+the counters of outputs 4 h to 4 h + 3 of the group, value 0 lowest. It
+takes 53 payload bits in a request word and 52 in a credit word. An
+absolute field never names group 0.
+
+Sending
+~~~~~~~
+
+Each end keeps, per counter, the value last sent, and a counter is pending
+while it differs from that value. The pending change of a counter is its
+value less the value last sent. Sending a delta v adds v to the value last
+sent, so a change of more than 15 stays pending for a later field.
+
+The words of a meeting are built in the slot before it from one snapshot of
+the counters, taken in one cycle. A change written in that cycle is in the
+snapshot.
+
+Word 1 of a meeting is absolute in every ``resync_interval``-th frame (0
+acts as 1, and an interval of 1 makes word 1 absolute in every frame). Each
+sender counts frames itself from reset, because the receiver needs no
+notice of the cadence.
+The absolute field carries the next (group, half) in a fixed rotation per
+(port, OM), 20 entries at the port and 10 at the OM, whether or not those
+counters are pending. It sets their values last sent to the values carried,
+so it clears their pending changes.
+
+Every other word is an increment word, and its fields are filled in order
+(word 0 field A, word 0 field B, word 1 field A, word 1 field B), each with
+the first group that has a pending change by this list:
+
+.. list-table:: Pick order per field
+   :header-rows: 1
+
+   * - Sender
+     - Fields A and B of word 0, field A of word 1
+     - Field B of word 1
+   * - port
+     - ``IUSE``; next ``REQ`` class round-robin; next of ``RET`` 0 to 3 and
+       ``IRET`` round-robin
+     - ``IUSE``; next of ``RET`` 0 to 3 and ``IRET`` round-robin; next
+       ``REQ`` class round-robin
+   * - OM
+     - next of ``GRANT`` 0 to 3 and ``PARK`` round-robin
+     - the same
+
+A group may fill a second field of the same meeting if a change of more
+than 15 is still pending. Each round-robin pointer (one per kind and
+(port, OM) pair) moves past the group it sends. A field with no pending
+group is group 0 with zero deltas.
+
+``IUSE`` goes first in every field, so a ``RET`` group is never sent
+while the ``IUSE`` group of the same OM has a pending change. The receiver
+applies field A before field B and word 0 before word 1, so an increment of
+returned never reaches the OM ahead of the idle use that it rests on. An
+absolute value of returned can, but the ``RET`` bound below does not read
+idle used, so that order no longer matters for the bound.
+
+Receiving
+~~~~~~~~~
+
+A receiver corrects a single-bit error, counts it and applies the word. It
+discards a whole word, and counts a plane error, when the code shows a
+double-bit error, ``src`` or ``dst`` is not the expected port of the
+schedule, ``state`` is 3, a group code is reserved, or the unused high bits
+are not zero. Correcting single errors matters, because a lane bit stuck at
+one value would otherwise discard every absolute word that needs it, and a
+change lost before the fault would then never be repaired.
+
+A word whose ``epoch`` differs from the receiver's copy is discarded
+without a count while a port restart is open (below), and counted
+otherwise. The one exception is a good request word with ``state``
+``CLEAR`` and the complement of the OM's copy, which the OM accepts and
+whose epoch becomes its copy. The fields of a good word are applied in
+order. An increment adds v to the copy. An absolute value x gives a change
+of x - copy, modulo 4,096.
+
+.. list-table:: Range checks
+   :header-rows: 1
+
+   * - Receiver
+     - Counter
+     - Change applied when
+     - Effect
+   * - OM
+     - ``REQ``
+     - the new copy is not below the requests already handed to the output
+       (the allowance)
+     - pending requests grow
+   * - OM
+     - ``RET``
+     - the ``RET`` and ``IRET`` changes of the word for that output,
+       summed, are at most the open count O(s,d)
+     - outstanding and O(s,d) fall by the change
+   * - OM
+     - ``IUSE``
+     - the change is at most the idle credits the source holds
+       (parked - used - idle returned, 0 or 1)
+     - the source no longer holds the idle credit
+   * - OM
+     - ``IRET``
+     - as ``IUSE``, and within O(s,d) as for ``RET``
+     - outstanding and O(s,d) fall by the change
+   * - port
+     - ``GRANT``
+     - the change is at most requested - granted (the uncredited cells)
+     - the oldest uncredited cells are credited
+   * - port
+     - ``PARK``
+     - the port then holds at most one idle credit for the output
+     - the port holds the idle credit
+
+A change outside its range is discarded and counted as a plane error, and
+the copy keeps its value until the next absolute value.
+
+The OM keeps an open count O(s,d) of 8 bits per (source, output): the
+credits and idle credits issued to source s for output d, less the returns
+applied from s, less the credited cells of s that left the buffer of output
+d or were dropped there. The OM's status must therefore name the source of
+every credited cell that it frees. O(s,d) never exceeds the cap, so the
+bound never wraps, unlike every cumulative sum of the former bound, which
+wrapped after 4,096 cells of one source and output. It does not read
+``IUSE``, so a return can no longer be discarded for an idle use that is
+still on its way. A faulty port can return only credits issued to itself,
+and the changes of one word are checked as one sum, so two fields cannot
+pass the bound together. The outputs of one OM receive words from n ports
+in a cycle, and each port's fields touch only its own open counts.
+
+The RTL bounds ``RET`` by the output's outstanding count instead, because
+the OM status does not yet name the source of a freed cell. That bound also
+never wraps and ignores ``IUSE``, but a faulty port can then return
+credits that other sources hold and push the output past its cap.
+
+A lost or corrupted word only delays traffic, because each counter's next
+absolute value carries every change sent before it, and words on one lane
+arrive in the order sent.
+
+Loop bound
+~~~~~~~~~~
+
+The worst-case lag of a change, from the slot in which it is counted to the
+slot in which the far end applies it, is set by the pick order.
+
+* Port to OM, ``REQ``: ``IUSE`` takes at most one field per meeting,
+  because the port holds at most one idle credit per output and the fields
+  of a meeting come from one snapshot. ``REQ`` therefore gets at least two
+  fields in a meeting without an absolute word and at least one in a
+  meeting with one, and never two absolute meetings in a row when
+  ``resync_interval`` is 2 or more. Four ``REQ`` classes in round-robin
+  then get every pending class a field within 3 meetings. The lag is at most
+  3 k + 1 + ``LANE_LAT`` = 27 slots at k = 8, the extra slot for the
+  snapshot.
+* OM to port, ``GRANT`` and ``PARK``: five groups in round-robin, at least
+  four fields in a meeting without an absolute word and two in one with it,
+  so every pending group gets a field within 2 meetings, and the lag is at
+  most 2 k + 1 + ``LANE_LAT`` = 19 slots.
+* A field carries up to 15 per counter. A port has at most k arrivals per
+  frame, and an output issues at most one credit per slot, so a counter
+  that waits three meetings for its field has shared those arrivals with
+  the other pending classes. A counter can exceed 15 per field only
+  after a credit-hold return or a burst of grants to one source, and the
+  rest then goes in the next field of that group.
+
+The request-to-credit loop of a (port, output, class), without the wait for
+the output's own turn among its sources, is therefore at most
+27 + 1 + 19 + 1 = 48 slots at k = 8, the two single slots for the credit
+scheduler and the port's credit update. That is well under the cap of 128.
+With ``resync_interval`` of 0 or 1 word 1 is absolute in every meeting,
+``REQ`` may get only one field per meeting and the OM two, so the lags grow
+to 4 k + 3 = 35 and 3 k + 3 = 27 slots and the loop to 64 slots.
+The former format sent one counter per meeting, so a port with all 40
+counters of one OM pending waited up to 40 meetings (320 slots) in each
+direction. ``make perf`` measures the lags (columns "req lag" and "crd
+lag").
+
+Port side
+~~~~~~~~~
+
+When a cell is enqueued and its VOQ has no cell waiting for a credit, the
+port uses the idle credit it holds for the output, if any, and counts it as
+idle used. Otherwise the cell is requested. Granted credits go to the oldest
+uncredited cells of the VOQ, so every VOQ holds its credited cells at the
+head.
+
+A port holds an idle credit for an output while parked less used less
+returned is one. It returns the idle credit through the idle-returned
+counter when it has held it unused for ``idle_ret_time`` slots and the last
+credit word from that OM marked the output as starved. A quiet fabric
+therefore keeps its idle credits.
+
+A port also returns the credited cells of a VOQ whose credited head cell
+has not launched for at least ``credit_hold_time`` slots, and requests them
+again at once. The credited count of a VOQ falls at the pick, so a return
+takes only credited cells that are not yet picked, and a picked cell on
+its way to launch keeps its credit. When a ``GRANT`` change and a return
+meet on one VOQ in one cycle, the return takes the cells credited before
+the change, and the change is added after it. A port starved by strict priority therefore cannot collect
+an output's whole cap. A cell that comes back from the VOQ manager with a
+bad status returns its credit through the returned counter of its class,
+even when it rode an idle credit.
+
+Output side
+~~~~~~~~~~~
+
+Each output's credit scheduler issues at most one credit per slot to a
+(source, class) with pending requests (requested less granted), class 0
+first, classes 1 to 3 by weighted round-robin, and round-robin over sources
+within a class. It issues nothing while outstanding credits are at
+``credit_cap``, while the OM reports the output off the plan, or to a
+source whose link state is not ``RUN``. When it has room, no request waits,
+and the source holds no idle credit for the output, it parks one idle
+credit at a source, up to ``idle_limit`` parked idle credits per output.
+
+The outstanding count of an output rises by one for every credit or idle
+credit issued, and falls by one for every credited cell that leaves the OM
+buffer or is dropped there, and by every returned and idle-returned change
+applied.
+
+In every cycle the OM applies one word from each of the n ports of one IM,
+that is up to 2 n fields, each of which names one counter of each of its n
+outputs, and it builds one credit word for each of those ports from a
+snapshot of 5 groups of n counters and their values last sent. The counter
+store must give each (port lane s, output d) pair two read-modify-writes
+per cycle, field B seeing the result of field A when both name one
+counter. Its organization is not fixed yet. A store of one 1R1W table per
+output cannot do it.
+
+Port restart
+~~~~~~~~~~~~
+
+The ``state`` and ``epoch`` fields carry the handshake that a per-port reset
+needs (review case R3). The fabric does not yet reset one port alone, so
+every port sends ``RUN`` and epoch 0, and the steps below fix only what the
+words carry.
+
+#. The port sends ``STOP`` to every OM. It reports no launchable cells, so
+   the allocator grants it nothing more.
+#. Each OM, on a good word with ``STOP``, issues no further credit or idle
+   credit to that port and answers ``STOPPED`` in every credit word to it.
+   Because a lane keeps its order, every grant sent before the first
+   ``STOPPED`` word reaches the port before it.
+#. Once every OM has answered ``STOPPED``, and 1 + 32 k slots have passed
+   since its last launch so that its cells have left the VOMQs, the port
+   returns every credit and idle credit it holds through ``RET`` and
+   ``IRET``. It then waits for one full absolute rotation to every OM, so
+   that every OM has applied the returns.
+#. The port toggles ``epoch``, restarts all its counters and sequence
+   numbers at zero and sends ``CLEAR``. Each OM takes the first good word
+   with ``CLEAR`` and the new epoch (the exception of the epoch check
+   above), adopts the new epoch and clears every copy and counter it keeps
+   for that port. Once the cells of that port already queued in the OM have
+   left, it subtracts the port's remaining open counts O(s,d) from the
+   outstanding counts, so that a credit word or a return lost before the
+   restart leaks nothing. It restarts the egress sequence check of that
+   source behind those cells, answers ``CLEARED`` with the new epoch, and
+   discards any later word that still carries the old epoch.
+#. Once every OM has answered ``CLEARED``, the port sends ``RUN`` and
+   accepts cells again.
