@@ -918,43 +918,45 @@ The wrappers model the units' neighbours as follows.
    * - ``clos_perm``
      - smtbmc (yices), k-induction
      - unbounded (induction over 20 cycles)
-     - 4 s
+     - 5 s
      - pass
    * - ``vomq_bank``
      - abc bmc3
      - 30 cycles
-     - 57 s
+     - 48 s
      - pass
    * - ``vomq_cons``
      - abc bmc3
      - 44 cycles
-     - 274 s
+     - 192 s
      - pass
    * - ``om_full``
      - abc bmc3
      - 24 cycles
-     - 181 s
+     - 147 s
      - pass
    * - ``grant_bound``
      - abc bmc3
      - 76 cycles (task ``override``)
-     - 405 s
+     - 259 s
      - pass
    * - ``om_bank``
      - abc bmc3
-     - 24 and 26 cycles
-     - 5 s and 28 s
+     - 20 and 26 cycles
+     - 4 s and 32 s
      - both tasks as expected
    * - simulation of each wrapper
      - Verilator
      - 200,000 cycles
-     - 6 s to 43 s to build
+     - 2 s to 32 s to build
      - pass
 
-The times come from a run of ``make -j2 formal JOBS=2`` that took 9
-minutes 19 seconds, on a host shared with other jobs (load average about 20
-on 8 cores), so they are upper figures. ``grant_bound`` is the longest
-task, and the run is over the eight minutes aimed at for ``make formal``.
+The times come from a run of ``make -j2 formal JOBS=2`` that took 6
+minutes 52 seconds, on a host shared with other jobs (load average 10 to
+15 on 8 cores). ``grant_bound`` is the longest task. An earlier run of the
+same tasks under a load average of about 20 took 9 minutes 19 seconds,
+with ``grant_bound`` at 405 s, which is over the eight minutes aimed at
+for ``make formal``.
 
 The bounded depths count cycles from the first cycle of reset, and slot 0
 begins in cycle 3. At 44 cycles ``vomq_cons`` reaches slot 20, while the
