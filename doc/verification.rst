@@ -1081,9 +1081,10 @@ or 116 (classes 1 to 3). A pair is designated only after three age ticks
 of ``AGE_TICK`` = 16 slots, so a designated pair can first be checked in
 step 75. ``make formal`` runs task ``override`` of ``grant_bound.sby`` to a
 depth of 76 cycles. That depth reaches the first designation when the
-first decision is for a logical slot T with T mod 16 = 0, so ``a_strict_designated`` and ``a_weighted_designated`` are
-checked on it, but it cannot reach the wait bound itself, and
-``a_grant_bound`` holds there trivially. The steps before step 74 take
+first decision is for a logical slot T with T mod 16 = 0, so
+``a_strict_designated`` and ``a_weighted_designated`` are checked on it,
+but it cannot reach the wait bound itself, and ``a_grant_bound`` holds
+there trivially. The steps before step 74 take
 about 30 s together, and the last two take the rest of the task.
 
 Task ``bound`` runs the same wrapper to 118 cycles, which reaches both
