@@ -7,6 +7,8 @@ Miskolc-SF
    interface
    microarchitecture
    plane_revision
+   timing
+   layout
    units
    protocol_models
    perf_model
