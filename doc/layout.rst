@@ -129,8 +129,8 @@ timing relation to the clock.
 RAM macros
 ----------
 
-Under ``SYNTHESIS`` the RAM wrappers ``msf_ram_sp`` and ``msf_ram_1r1w``
-build every array of 1,024 bits or more from the platform's fake macros,
+With ``MSF_RAM_MACROS`` defined, as the synthesis and layout scripts do,
+the RAM wrappers ``msf_ram_sp`` and ``msf_ram_1r1w`` build every array of 1,024 bits or more from the platform's fake macros,
 tiled by rows and columns. The row of the last read is registered and
 selects the read data. Smaller arrays stay behavioural and become flops.
 Simulation always uses the behavioural array.

@@ -14,7 +14,7 @@ for top in ${ELAB_TOPS:-msf_fabric_cell_16}; do
     flat="flatten; opt_clean;"
   fi
   if ! yosys -q -l "$out/$top.log" -p "
-      read_slang -D SYNTHESIS -f rtl/fabric_cell.f -f rtl/macros.f rtl/top/$top.sv --top $top;
+      read_slang -D SYNTHESIS -D MSF_RAM_MACROS -f rtl/fabric_cell.f -f rtl/macros.f rtl/top/$top.sv --top $top;
       hierarchy -check -top $top;
       proc;
       opt_clean;

@@ -51,7 +51,7 @@ ram-map:
 	@mkdir -p $(BUILD)/ram_map $(BUILD)/results/gate
 	@echo fail > $(BUILD)/results/gate/ram_map
 	@echo "ram-map: building the wrappers with SYNTHESIS defined"
-	@$(VERILATOR) --binary --timing -Wno-fatal -DSYNTHESIS --build-jobs $(JOBS) -Mdir $(BUILD)/ram_map \
+	@$(VERILATOR) --binary --timing -Wno-fatal -DSYNTHESIS -DMSF_RAM_MACROS --build-jobs $(JOBS) -Mdir $(BUILD)/ram_map \
 	  -o sim $(RAM_MAP_SOURCES) --top-module tb_ram_map > $(BUILD)/ram_map/build.log 2>&1 \
 	  || { tail -20 $(BUILD)/ram_map/build.log; exit 1; }
 	@cd $(BUILD)/ram_map && ./sim | tee run.log | grep -v "^-"

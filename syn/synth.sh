@@ -79,7 +79,7 @@ fi
 echo "synth: $block, elaborating"
 yosys -q -l "$out/elab.log" -p "
   $macro_reads
-  read_slang -D SYNTHESIS $sources --top $block ${params[*]} $blackbox;
+  read_slang -D SYNTHESIS -D MSF_RAM_MACROS $sources --top $block ${params[*]} $blackbox;
   delete =A:blackbox;
   proc;
   opt_clean;

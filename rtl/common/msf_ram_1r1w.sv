@@ -19,8 +19,9 @@ module msf_ram_1r1w
   // Build arrays of MinMacroBits or more from the PDK register files in layout.
   // A flop array of a few thousand bits, with its read multiplexer, costs
   // more cells than a leaf block can afford. Simulation keeps the
-  // behavioural array for every size.
-`ifdef SYNTHESIS
+  // behavioural array for every size, and so do the proofs, because only
+  // the synthesis and layout scripts define MSF_RAM_MACROS.
+`ifdef MSF_RAM_MACROS
   localparam int unsigned MinMacroBits = 1024;
   localparam bit UseMacro = WIDTH * DEPTH >= MinMacroBits;
 `else

@@ -27,6 +27,8 @@ export CORNER = WC
 export CORNERS = WC BC
 
 # Macros
+# The RAM wrappers build from the macros only where MSF_RAM_MACROS is defined.
+export VERILOG_DEFINES = -D MSF_RAM_MACROS
 # The RAM wrappers map every array of 1,024 bits or more onto these, and a design
 # that uses none of them leaves them unused.
 MSF_MACROS ?= fakeram7_64x256 fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
