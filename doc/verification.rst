@@ -74,12 +74,17 @@ compile time, not run time, dominates a test run.
      - about 10 minutes with six jobs (915 files, 0.9 GB of C++)
      - 13.4 GB in verilation
      - about 90 cycles per second
-   * - 64 ports, final RTL
+   * - 64 ports, RTL with the per-VOQ count step in flops
      - about 22 minutes
      - not finished: 13 of about 1,450 files in 15 minutes with five jobs
        (1.8 GB of C++, 0.84 GB of it ``msf_ingress_sched``)
      - 13.4 GB in verilation, about 3 GB per compiler job
      - not measured
+   * - 64 ports, this release
+     - not built
+     -
+     -
+     -
 
 The build verilates first and compiles after, so that Verilator's memory is
 free before the compiler starts. At 64 ports ``dv/harness/harness64.vlt``
@@ -88,9 +93,11 @@ classes (Verilator ``no_inline``). Flattened, the fabric compiled as a few
 very large files, 7 of 747 in four minutes, which projects to hours. The
 64-port figures come from ``verilator`` under ``/usr/bin/time -v`` and a
 compile with ``HARNESS_JOBS=6``. They depend on the RTL and change with
-it: the per-VOQ count step that closed timing in ``msf_isched_elig`` made
-Verilator's code for the ingress scheduler about 2.6 times larger, and the
-64-port model of the final RTL did not compile in the time available.
+it. With the eligibility state of ``msf_isched_elig`` in tables,
+``msf_ingress_sched`` verilated alone at ``CFG_64`` generates 12.3 MB of C++
+(16.8 MB with the per-VOQ count step in flops), and 20.5 MB as a shared
+class (29.8 MB before). The 64-port model of this release has not been
+built.
 
 You can pass extra plusargs to every run with ``HARNESS_ARGS``, for example
 ``HARNESS_ARGS=+enable_delay=2000`` to write ``CTRL.ENABLE`` 2,000 cycles
@@ -1439,7 +1446,6 @@ Known limitations
 * The reference model has no fabric latency and no egress backpressure
   other than a stalled port, so its delays are a lower bound and its
   congestion drops are only indicative under random backpressure.
-* Cover points are claimed from the stimulus, not collected.
 
 Open questions on the specification
 -----------------------------------
