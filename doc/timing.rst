@@ -122,20 +122,20 @@ register-to-register paths alone.
      - Worst path
      - Measured by
    * - ``msf_alloc_port``
-     - 3,030
-     - 201
-     - 344
-     - 240 (in2reg)
-     - 702
-     - ``occ_i[11]`` to ``win_q[6]_reg``, 23 cells
+     - 4,034
+     - 305
+     - 467
+     - 196 (in2reg)
+     - 549
+     - ``occ_i[23]`` to ``win_q[5]_reg``, 28 cells
      - ``make synth-block BLOCK=msf_alloc_port``
    * - ``msf_alloc_slice``
-     - 29,819
-     - 1,992
-     - 3,389
-     - 504 (in2reg)
-     - 559
-     - ``cnt_i[389]`` to ``g_port[3].u_port.many_flows_q_reg``, 19 cells
+     - 38,040
+     - 2,824
+     - 4,356
+     - 412 (in2reg)
+     - 455
+     - ``age_tick_i`` to ``g_port[5].u_port.u_weighted_arb.ptr_q[4]_reg``, 20 cells
      - ``make synth-block BLOCK=msf_alloc_slice``
    * - ``msf_slot_alloc``
      - 280,146
@@ -297,6 +297,14 @@ register-to-register paths alone.
      - 887
      - beat RAM to ``m_axis_tuser_o[8]``, 20 cells
      - ``make synth-block BLOCK=msf_egress``
+
+Three rows predate the last change of their block. ``msf_slot_alloc`` was
+measured before the age override, and its run after it was stopped for lack
+of memory. ``msf_isched_req`` measured 11,420 cells and 532 ps of worst
+slack after the pending idle use was sent first. ``msf_credit_lane``, which
+has no row, measured 11,307 cells with 803 flops and 39 ps of worst slack
+after its lane-boundary registers (``make synth-block
+BLOCK=msf_credit_lane``).
 
 Every block meets the clock. The output module is laid out from the eight
 blocks above, each synthesized alone at its ``CFG_64`` defaults:

@@ -27,6 +27,8 @@ two-cycle slot, so each port moves one 64-byte cell per slot.
 |---|---|
 | doc/interface.rst | ports, cell and tuser formats, reset, registers, statistics |
 | doc/microarchitecture.rst | units, slot schedule, pipeline offsets, plane protocol |
+| doc/plane_revision.rst | the next revision of the plane, hold-down and IM rotation, specified and modelled, not yet built |
+| doc/timing.rst, doc/layout.rst | synthesis, timing and layout on ASAP7 |
 | doc/units/ | one chapter per unit |
 | doc/design_review.rst | review findings with their fixes and covering tests |
 | doc/verification.rst | test plan and results |
@@ -40,25 +42,36 @@ The test command is
 make -j4 JOBS=2 ci
 ```
 
-which runs `make lint`, `make test`, `make elab` and `make mutants`.
-`.ci/run` installs the packages it needs and then runs the same command.
-On two cores it passes in about 26 minutes, over its ten-minute aim
-(doc/known_issues.rst).
-Verilator 5.052, Yosys with `read_slang`, and slang must be on `PATH`.
+which runs `make lint`, `make test`, `make elab`, `make mutants`,
+`make coverage` and `make formal`. The `ci` and `coverage` goals build every
+model with Verilator coverage and run the tests and mutants on those builds,
+so each model is built once. `.ci/run` installs the packages it needs and
+runs the same command with `-k`, so that every check reports. Each check
+writes `build/results/GROUP/NAME`, whose first line is `pass`, `fail` or
+`known-fail`. A check listed by `make ci-checks` that left no file counts as
+failed. `.ci/run` ends with a line naming the known failures and then the
+summary `N passed, N failed`. Verilator 5.052, Yosys with `read_slang`,
+slang and SymbiYosys must be on `PATH`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the 16-port build |
-| `make lint-64`, `make elab-64` | the same checks on the 64-port build, outside CI; neither has completed on this machine (see doc/known_issues.rst) |
-| `make test` | unit testbenches and the short top-level set on the 16-port build |
+| `make lint-64`, `make elab-64` | the same checks on the 64-port build, outside CI; neither has completed (doc/known_issues.rst) |
+| `make test` | unit testbenches and the top-level set on the 16-port build |
 | `make elab` | Yosys elaboration of the 16-port build; fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the mutant rows of units whose own tests pass (`make mutant-M07` runs one) |
+| `make coverage` | line, branch and user coverage of the unit and 16-port harness tests; at least 90% of the lines and branches of `rtl/`, and every cover point hit or listed (doc/verification.rst) |
+| `make formal` | SymbiYosys proofs at the proof size and a Verilator run of each proof wrapper (doc/verification.rst) |
+| `make ci-checks` | the checks that CI expects to find in `build/results` |
 | `make mutant-proofs` | eqy proofs of the waived mutants (outside CI) |
 | `make harness-all-pairs-64` | every (source, output, class) flow of the 64-port fabric, in order and exactly once (outside CI) |
 | `make latency`, `make isolation`, `make throughput` | the requirement figures, at 64 ports unless `MEASURE_PORTS=16` |
-| `make model` | the two Murphi protocol models (outside CI) |
+| `make model` | the Murphi models of the plane and of the allocator pipeline (outside CI) |
 | `make perf`, `make perf-rtl` | the slot-level performance model, and the probed 16-port RTL (outside CI) |
 | `make synth-block BLOCK=name` | synthesis and timing of one block on ASAP7 (outside CI, doc/timing.rst) |
+| `make synth` | every distinct unit at `CFG_64` and the 16-port fabric, synthesized and timed at the slow corner with the layout SDC (outside CI, doc/timing.rst) |
+| `make pnr`, `make pnr-unit UNIT=name` | OpenROAD flow on ASAP7 for each unit under the 40,000-cell leaf budget, checked at WC and BC (outside CI, doc/layout.rst) |
+| `make gate`, `make ram-map` | Icarus gate-level test of the 16-port netlist from X, and a check of the RAM wrappers built from the ASAP7 fake macros |
 
 Unit, harness and mutant builds share compiled objects through ccache
 when it is installed, in `build/ccache`.
@@ -69,54 +82,29 @@ when it is installed, in `build/ccache`.
   APB4 registers, interrupt and statistics counters (`CFG_64`), and the same
   RTL at 16 ports (`CFG_16`) and at the proof size (`CFG_PROOF`).
 - Slot schedule of the Clos core from the functions in `msf_pkg`, with every
-  stage a permutation in every slot (asserted).
+  stage a permutation in every slot (asserted and proved at the proof size).
 - Slot allocator with exact VOMQ occupancy, in-flight subtraction, class 0
   strict and weighted classes 1 to 3, shortest VOMQ with round-robin ties,
-  and the hold-down per flow at the ingress.
+  and an age override that grants every ready pair within a stated bound.
+- Hold-down per flow at the ingress, with the per-VOQ credited counts in
+  SECDED tables and long holds in a release calendar.
 - End-to-end credits with a cap of up to 128 per output, idle credits,
-  increment and absolute plane messages, credit-hold and idle returns.
-- Shared OM buffer in single-port banks with planned departures and a
-  write-bank allocator, with the off-plan stop of the credit scheduler.
+  increment and absolute plane messages, credit-hold and idle returns, and
+  return bounds that survive the counter wrap.
+- Shared OM buffer in single-port banks of 113 rows, in which every write
+  finds a bank by construction, with planned departures, a write-bank
+  allocator and the off-plan stop of the credit scheduler.
 - SECDED on every cell memory, header routing fields stored twice,
   sequence check per (source, class) at the egress.
 
 ## Measured results
 
-Top-level figures are measured on the 64-port fabric and on the 16-port
-build, seed 1, with 20,000 slots after warm-up at 0.98 load for throughput,
-each beside the reference model's figure on the same traffic. The 16-port
-figures are from the final RTL; the 64-port figures were taken before the
-last timing changes, which left every 16-port figure unchanged
-(doc/verification.rst). The 64-port
-figures come from the default `MEASURE_PORTS=64`; add `THROUGHPUT_JOBS=7`
-to run the patterns side by side.
-
-| Figure | Target | 64 ports | 16 ports | Measured by |
-|---|---|---|---|---|
-| zero-load latency, idle credits in place | at most 80 cycles | 48 to 62 cycles | 47 to 54 cycles | `make latency` |
-| zero-load latency after a quiet period | at most 80 cycles | 48 to 62 cycles | 48 to 54 cycles | `make latency` |
-| isolation, background mean delay | within 10% | 75.34 to 75.48 cycles, ratio 1.002, no loss | 70.85 to 71.07 cycles, ratio 1.003, no loss | `make isolation` |
-| throughput, uniform 0.98 | within 1%, no drops | 0.9999, no drops | 1.0000, no drops | `make throughput` |
-| throughput, diagonal 0.6 | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
-| throughput, hot spot | within 1%, no drops | 0.9894, no drops (miss; model 1.0000) | 0.9971, no drops (model 0.9997) | `make throughput` |
-| throughput, flows into one OM | within 1%, no drops | 0.7386, 327,511 drops (miss; model 1.0000) | 1.0000, no drops | `make throughput` |
-| throughput, ON-OFF bursts of 10 | within 1%, no drops | 0.9819, no drops (miss; model 0.9914) | 0.9844, no drops (miss; model 0.9890) | `make throughput` |
-| throughput, ON-OFF bursts of 30 | within 1%, no drops | 0.9280, 54,330 drops (miss; model 0.9789, 829 drops) | 0.9529, 5,779 drops (miss; model 0.9827, 31 drops) | `make throughput` |
-| throughput, permutation of review finding D1 | within 1%, no drops | 0.2391, 956,249 drops (miss; model 1.0000) | 0.6917, 93,823 drops (miss; model 1.0000) | `make throughput` |
-
-`make harness-all-pairs-64` sends two cells of every (source, output, class)
-flow of the 64-port fabric, 16,384 flows, and passes: every cell arrives in
-order, exactly once, at its own port. That model took about 18 minutes and
-13.4 GB to verilate and ran at about 90 cycles per second, so the CI set runs
-on the 16-port build. The 64-port model of the final RTL generates 1.8 GB of
-C++ and did not compile in the time available (doc/known_issues.rst).
-
-The slot-level model (`make perf`) gives the same patterns in
-doc/perf_model.rst. Blocks are synthesized and timed one at a time on ASAP7
-(`make synth-block`, doc/timing.rst): every block timed meets 480 MHz at the
-slow corner except the OM bank allocator on its own input budget, without
-wires or layout. Full synthesis and layout have not been run.
+RESULTS_TABLE
 
 ## Status
 
-See doc/known_issues.rst for everything that is not built or not passing.
+This release is the cell build. The next revision of the request and
+credit plane, the refined hold-down and the IM rotation
+(s + t + (f xor i)) are specified and modelled (doc/plane_revision.rst) but
+not built. See doc/known_issues.rst for everything that is not built or not
+passing.
