@@ -1,3 +1,5 @@
+rtl/macros/msf_macro_sram.sv
+rtl/macros/msf_macro_regfile.sv
 rtl/macros/fakeram7_64x256.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeregfile_32x46.sv

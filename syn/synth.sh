@@ -68,6 +68,8 @@ macro_libs=()
 macro_reads=""
 for model in $(cat rtl/macros.f); do
   name=$(basename "$model" .sv)
+  # Skip the shared model bodies, which are not platform macros
+  case $name in msf_*) continue ;; esac
   macro_reads+="read_liberty -lib $platform/lib/NLDM/$name.lib; "
   if [ "$ram_mode" = macro ]; then
     macro_libs+=("$platform/lib/NLDM/$name.lib")

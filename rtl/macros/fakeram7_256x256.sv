@@ -13,19 +13,16 @@ module fakeram7_256x256 #(
     output logic [ WIDTH-1:0] rd_out
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
-
-  // Write or read one word
-  // The output holds its value through writes and idle cycles, as a
-  // compiled SRAM with an output latch does. The RAM wrapper relies on it.
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end
-  end
+  msf_macro_sram #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

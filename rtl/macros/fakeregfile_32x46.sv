@@ -16,21 +16,19 @@ module fakeregfile_32x46 #(
     input  logic [ WIDTH-1:0] wmask_in
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
-
-  // Read the old word when both ports meet on one address
-  // The output holds its value while the read port is idle.
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
-
-  // Write the bits selected by the mask
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
+  msf_macro_regfile #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule

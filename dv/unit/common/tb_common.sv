@@ -466,7 +466,7 @@ module tb_common;
         $fatal(1, "ram_sp: cycle %0d read %h, expected %h", cycle, sp_rdata, last_read);
       end
       if (cycle == 1500) begin
-        u_ram_sp.mem[7] = u_ram_sp.mem[7] ^ RamWidth'(1);
+        u_ram_sp.g_flops.mem[7] = u_ram_sp.g_flops.mem[7] ^ RamWidth'(1);
         model[7] = model[7] ^ RamWidth'(1);
       end
       sp_en    = ($urandom_range(3) != 0);

@@ -859,10 +859,10 @@ module tb_ingress_sched;
     cred_flipped[table_sel][v] = 1;
     pos = CRED_CHK_W + $urandom_range(CRED_W - 1);
     case (table_sel)
-      0: u_dut.u_elig.u_cred.u_in_tbl.g_copy[0].u_ram.mem[v][pos] ^= 1'b1;
-      1: u_dut.u_elig.u_cred.u_in_tbl.g_copy[1].u_ram.mem[v][pos] ^= 1'b1;
-      2: u_dut.u_elig.u_cred.u_out_tbl.g_copy[0].u_ram.mem[v][pos] ^= 1'b1;
-      default: u_dut.u_elig.u_cred.u_out_tbl.g_copy[1].u_ram.mem[v][pos] ^= 1'b1;
+      0: u_dut.u_elig.u_cred.u_in_tbl.g_copy[0].u_ram.g_flops.mem[v][pos] ^= 1'b1;
+      1: u_dut.u_elig.u_cred.u_in_tbl.g_copy[1].u_ram.g_flops.mem[v][pos] ^= 1'b1;
+      2: u_dut.u_elig.u_cred.u_out_tbl.g_copy[0].u_ram.g_flops.mem[v][pos] ^= 1'b1;
+      default: u_dut.u_elig.u_cred.u_out_tbl.g_copy[1].u_ram.g_flops.mem[v][pos] ^= 1'b1;
     endcase
     cred_flips++;
   endtask
@@ -877,7 +877,7 @@ module tb_ingress_sched;
       if (last_hold[v] > int'(RPT_AHEAD - GRANT_LEAD) && rel[v] > slot_idx + longint'(RPT_AHEAD) + 3)
       begin
         row = int'((SLOT0 + rel[v]) % CAL_ROWS);
-        u_dut.u_elig.u_cal.u_tbl.g_copy[0].u_ram.mem[row][(v/CAL_SEG_W)*CAL_SEG_CW_W+CAL_CHK_W+v%CAL_SEG_W]
+        u_dut.u_elig.u_cal.u_tbl.g_copy[0].u_ram.g_flops.mem[row][(v/CAL_SEG_W)*CAL_SEG_CW_W+CAL_CHK_W+v%CAL_SEG_W]
             ^= 1'b1;
         cal_flips++;
         return;
@@ -1394,7 +1394,7 @@ module tb_ingress_sched;
       int row;
       grants_on = 0;
       row = int'((SLOT0 + slot_idx + RPT_AHEAD + 4) % CAL_ROWS);
-      u_dut.u_elig.u_cal.u_tbl.g_copy[0].u_ram.mem[row][1:0] ^= 2'b11;
+      u_dut.u_elig.u_cal.u_tbl.g_copy[0].u_ram.g_flops.mem[row][1:0] ^= 2'b11;
       run_slots(12);
       grants_on = 1;
       $display("  double-bit error in calendar row %0d: %0d data errors, %0d fatal", row,

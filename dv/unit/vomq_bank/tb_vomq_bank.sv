@@ -179,9 +179,9 @@ module vomq_bank_env
   // Flip bits of a stored cell
   task automatic flip_mem(input int unsigned addr, input int unsigned bit_pos);
     logic [CELL_W-1:0] word;
-    word = dut.u_ram.mem[addr];
+    word = dut.u_ram.g_flops.mem[addr];
     word[bit_pos] = ~word[bit_pos];
-    dut.u_ram.mem[addr] = word;
+    dut.u_ram.g_flops.mem[addr] = word;
   endtask
 
   function automatic int unsigned hdr_base();
@@ -253,7 +253,7 @@ module vomq_bank_env
         a = two_distinct($bits(route_cw_t), b);
         flip_mem(e.addr, base + $bits(meta_cw_t) + a);
         flip_mem(e.addr, base + $bits(meta_cw_t) + b);
-        raw = dut.u_ram.mem[e.addr][base+:HDR_W];
+        raw = dut.u_ram.g_flops.mem[e.addr][base+:HDR_W];
         exp_drop++;
         exp_uncorr++;
         e.route = raw.ra.r;

@@ -469,7 +469,7 @@ module tb_voq_mgr;
   function automatic int find_cell(cell_c c);
     cell_word_t w;
     for (int a = 0; a < CELLS; a++) begin
-      w = dut.u_cell_ram.mem[a];
+      w = dut.u_cell_ram.g_flops.mem[a];
       if (w.b0 == c.e0) return a;
     end
     return -1;
@@ -477,9 +477,9 @@ module tb_voq_mgr;
 
   function automatic void flip_cell_bit(int a, int bit_idx);
     cell_word_t w;
-    w = dut.u_cell_ram.mem[a];
+    w = dut.u_cell_ram.g_flops.mem[a];
     w[bit_idx] = ~w[bit_idx];
-    dut.u_cell_ram.mem[a] = w;
+    dut.u_cell_ram.g_flops.mem[a] = w;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -615,9 +615,9 @@ module tb_voq_mgr;
         1: begin
           // A clean header for another destination
           cell_word_t w;
-          w = dut.u_cell_ram.mem[a];
+          w = dut.u_cell_ram.g_flops.mem[a];
           w.hdr = cells[i].alt_hdr;
-          dut.u_cell_ram.mem[a] = w;
+          dut.u_cell_ram.g_flops.mem[a] = w;
           cells[i].status = DEQ_MISMATCH;
         end
         2: begin
@@ -670,17 +670,17 @@ module tb_voq_mgr;
     foreach (vs[i]) begin
       int v = vs[i];
       case (i % 4)
-        0: dut.u_len.u_ram.mem[v][$urandom_range(15)] ^= 1'b1;
-        1: dut.u_seq.u_ram.mem[v][$urandom_range(21)] ^= 1'b1;
-        2: dut.u_head.u_ram.mem[v][$urandom_range(14)] ^= 1'b1;
-        default: dut.u_tail.u_ram.mem[v][$urandom_range(14)] ^= 1'b1;
+        0: dut.u_len.u_ram.g_flops.mem[v][$urandom_range(15)] ^= 1'b1;
+        1: dut.u_seq.u_ram.g_flops.mem[v][$urandom_range(21)] ^= 1'b1;
+        2: dut.u_head.u_ram.g_flops.mem[v][$urandom_range(14)] ^= 1'b1;
+        default: dut.u_tail.u_ram.g_flops.mem[v][$urandom_range(14)] ^= 1'b1;
       endcase
       foreach (voq_q[v][j]) begin
         a = find_cell(voq_q[v][j]);
-        if (a >= 0 && j % 2 == 0) dut.u_link.u_ram.mem[a][$urandom_range(14)] ^= 1'b1;
+        if (a >= 0 && j % 2 == 0) dut.u_link.u_ram.g_flops.mem[a][$urandom_range(14)] ^= 1'b1;
       end
     end
-    for (int i = 0; i < CELLS; i++) dut.u_free.u_ram.mem[i][$urandom_range(14)] ^= 1'b1;
+    for (int i = 0; i < CELLS; i++) dut.u_free.u_ram.g_flops.mem[i][$urandom_range(14)] ^= 1'b1;
     random_traffic(1500, 95, 90, 16, 4);
     drain();
     check_counts("state errors");
@@ -700,8 +700,8 @@ module tb_voq_mgr;
     end
     run_plans();
     idle_slots(4);
-    dut.u_len.u_ram.mem[v][2] ^= 1'b1;
-    dut.u_len.u_ram.mem[v][6] ^= 1'b1;
+    dut.u_len.u_ram.g_flops.mem[v][2] ^= 1'b1;
+    dut.u_len.u_ram.g_flops.mem[v][6] ^= 1'b1;
     len_bad[v] = 1'b1;
     plans.push_back(mk_plan(null, 1'b0, 1'b1, v));
     for (int i = 0; i < 30; i++) begin
