@@ -99,7 +99,53 @@ when it is installed, in `build/ccache`.
 
 ## Measured results
 
-RESULTS_TABLE
+The 16-port figures below were measured on this release's RTL (commit
+384cd44; later commits change only testbenches and the macro models used in
+synthesis) with seed 1, 20,000 slots
+after warm-up at 0.98 load for throughput, each beside the reference
+model's figure on the same traffic. The 64-port figures were measured on the
+RTL before the eligibility tables, the output module leaves, the age
+override and the plane fixes; this release has not run at 64 ports
+(doc/known_issues.rst). The 64-port figures come from the default
+`MEASURE_PORTS=64`, the 16-port ones from `MEASURE_PORTS=16`.
+
+| Figure | Target | 64 ports, earlier RTL | 16 ports, this release | Measured by |
+|---|---|---|---|---|
+| zero-load latency, idle credits in place | at most 80 cycles | 48 to 62 cycles | 47 to 54 cycles | `make latency` |
+| zero-load latency after a quiet period | at most 80 cycles | 48 to 62 cycles | 48 to 54 cycles | `make latency` |
+| isolation, background mean delay | within 10% | ratio 1.002, no loss | 72.13 to 72.35 cycles, ratio 1.003, no loss | `make isolation` |
+| throughput, uniform 0.98 | within 1%, no drops | 0.9999, no drops | 1.0001, no drops | `make throughput` |
+| throughput, diagonal 0.6 | within 1%, no drops | 1.0002, no drops | 1.0002, no drops | `make throughput` |
+| throughput, hot spot | within 1%, no drops | 0.9894, no drops (miss; model 1.0000) | 0.9967, no drops (model 0.9997) | `make throughput` |
+| throughput, flows into one OM | within 1%, no drops | 0.7386, 327,511 drops (miss; model 1.0000) | 0.9999, no drops (model 0.9998) | `make throughput` |
+| throughput, ON-OFF bursts of 10 | within 1%, no drops | 0.9819, no drops (miss; model 0.9914) | 0.9840, no drops (miss; model 0.9890) | `make throughput` |
+| throughput, ON-OFF bursts of 30 | within 1%, no drops | 0.9280, 54,330 drops (miss; model 0.9789, 829 drops) | 0.9536, 5,627 drops (miss; model 0.9827, 31 drops) | `make throughput` |
+| throughput, permutation of review finding D1 (not a requirement figure) | reported | 0.2391, 956,249 drops (model 1.0000) | 0.6916, 93,852 drops (model 1.0000) | `make throughput` |
+
+The transpose IP(i,s) to OP(s,i) is not yet a harness pattern. The
+slot-level model (`make perf`, doc/perf_model.rst) gives every pattern with
+and without the revision of doc/plane_revision.rst, which lifts flows into
+one OM to 0.9998 at 64 ports in the model.
+
+Blocks are synthesized and timed one at a time on ASAP7 (`make
+synth-block`), and every block of the table in doc/timing.rst meets 480 MHz
+at the slow corner without wires, each leaf of the ingress scheduler, the
+allocator and the output module under the 40,000-cell budget. `make synth`
+measured 18 of the 27 distinct units with the layout SDC: `msf_voq_mgr`
+misses by 320 ps with its RAMs built from macros, and `msf_stats` and
+`msf_clos_xbar` are over the leaf budget. Layout runs unit by unit at
+`CFG_64` from one config (syn/pnr/config.mk) and one SDC
+(syn/constraints.sdc); the 16-port fabric is too large for a flat layout on
+this machine. `msf_isched_launch` passes `make pnr-unit` with every net
+routed, no router violation, and positive setup and hold slack at WC and
+BC; no other unit has been laid out (doc/layout.rst).
+
+`make formal` proves at the proof size that every stage and plane lane is a
+permutation in every slot (unbounded), and, bounded, that cells are
+conserved through the VOMQs and the OM buffer in their computed slots, in
+flow order, and that a designated pair of the age override is granted.
+`make coverage` measured 98.9% of the lines and 96.8% of the branches of
+`rtl/` on the RTL before the last merges (doc/verification.rst).
 
 ## Status
 
