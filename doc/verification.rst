@@ -825,10 +825,12 @@ every excluded line. No other source line is excluded.
 Results
 ~~~~~~~
 
-``make coverage`` was run in parts on the RTL of this release: the unit
-tests with ``COVERAGE=1``, the twelve harness tests on one coverage build of
-the 16-port model, and then the report over the 24 databases. Every test
-passed.
+``make coverage`` was run in parts on the RTL before the eligibility
+tables, the output module leaves, the age override and the plane fixes: the
+unit tests with ``COVERAGE=1``, the twelve harness tests of that time on one
+coverage build of the 16-port model, and then the report over the 24
+databases. Every test passed. The figures have not been measured again on
+this release's RTL.
 
 .. list-table::
    :header-rows: 1
