@@ -209,6 +209,10 @@ module tb_gate;
     bit done;
 
     // Start from unknown inputs in reset
+    // Drop the reset before the first edge, so that its falling edge
+    // resets the flops.
+    rst_n = 1'b1;
+    #0.25;
     rst_n = 1'b0;
     $display("tb_gate: reset with unknown inputs");
     repeat (ResetCycles / 2) @(posedge clk);
