@@ -118,10 +118,11 @@ Not built
        synth-block`` (doc/timing.rst).
    * - ``make gate``
      - Not run, because the 16-port netlist did not finish. Its testbench
-       (``dv/gate/tb_gate.sv``) holds ``rst_ni`` low from time zero, so with
+       (``dv/gate/tb_gate.sv``) held ``rst_ni`` low from time zero, so with
        random initial state the assertion ``a_idle_zero`` of
-       ``msf_isched_req`` fires at the first edge. It must drive the reset
-       high and then low before the first clock edge.
+       ``msf_isched_req`` fired at the first edge in a run on the RTL. It now
+       drops the reset before the first edge, and that version has not been
+       run.
 
 Tests failing or not run
 ------------------------
