@@ -67,8 +67,10 @@ Targets missed
        from synthesis without wires.
    * - CI time
      - ``.ci/run`` builds every unit test and the 16-port harness with
-       coverage, runs the mutants, the proofs and the coverage report. Its
-       time on a two-core machine has not been measured. Coverage adds about
+       coverage, runs the mutants, the proofs and the coverage report. It took
+       1,512 s on a fresh clone with an empty HOME on an eight-core machine
+       (``make -k -j4 JOBS=2``), and its time on a two-core machine has not
+       been measured against the half-hour aim. Coverage adds about
        47 percent CPU to the harness build and about 1.8 times to its run
        time. ``make formal`` alone took 6 minutes 52 seconds to 9 minutes
        19 seconds on a loaded host (``make -j2 formal JOBS=2``).
@@ -141,6 +143,15 @@ Tests failing or not run
        generates 12.3 MB of C++ (16.8 MB before) and ``msf_isched_req``
        (6.6 MB) is now its largest part, but the 64-port model has not been
        built. ``make lint-64`` and ``make elab-64`` have not completed.
+   * - No credit-hold return at the top level
+     - On the RTL with the age override no hold return fires in
+       ``harness-starvation`` or ``harness-return-wrap`` (cover point
+       ``cp_hold_return`` missed in ``make coverage``). Both tests pass, but
+       neither now exercises the return of held credits, nor a return past
+       the counter wrap. The likely cause, not checked, is that the override
+       grants the class-3 flow in the slots that class 0 leaves. The hold
+       cases of ``make unit-ingress_sched`` and the bound wrap case of
+       ``make unit-credit_sched`` still cover the two rules at unit level.
    * - ``harness-lone-flow`` does not show a hang without the age override
      - The test passes, but its background cannot hold every VOMQ of OM 1 at
        two cells or more, because each output issues one credit per slot.
@@ -187,10 +198,9 @@ Tests failing or not run
        exercises it, and ``clash_cover`` in ``dv/formal/om_bank`` was
        undecided after 20 minutes.
    * - Cover points missed
-     - ``cp_idle_return``, ``cp_vomq_full``, ``cp_out_disabled_loaded``,
-       ``cp_thr_drop``, ``cp_full_drop`` and the nine error-event points are
-       listed in ``dv/coverage/missed.tsv``, because no test in ``make test``
-       reaches them or no error is injected at the top level.
+     - ``cp_hold_return``, ``cp_full_drop`` and the nine error-event points
+       are listed in ``dv/coverage/missed.tsv``, because no test in ``make
+       test`` reaches them or no error is injected at the top level.
    * - Hold states set directly by a pick
      - The pick-only hold states that a pick sets when k q is 1 or 2 occur
        only at k = 2. ``CFG_PROOF`` is not simulated, so

@@ -347,7 +347,7 @@ does not fail the target. Remove it from the list once it passes.
        within 80 cycles, and at cap 1 no two deliveries at one output closer
        than 24 cycles
    * - ``harness-return-wrap``
-     - yes, known to fail
+     - yes
      - four class-3 flows from inputs 4 to 7 to outputs 8, 10, 12 and 14
        deliver 4,095, 4,070, 4,040 and 4,010 cells, then each input sends
        100 more class-3 cells and class 0 at 0.98 to the next output, while
@@ -453,7 +453,10 @@ from it, and then has their credits hold-returned as in
 wrapped bound is counted as an OM plane error, which the reconciliation
 reports. The cap-1 probe of ``harness-resync-race`` then shows whether the
 discarded credit stays outstanding. You can set the four counts with
-``+count0`` to ``+count3``.
+``+count0`` to ``+count3``. On the RTL with the age override no hold return
+fires in this test or in ``harness-starvation`` (``cp_hold_return`` is
+missed), so the test passes without exercising a return past the wrap. The
+wrap-safe bound rests on the bound wrap case of ``make unit-credit_sched``.
 
 Lone flow test
 ~~~~~~~~~~~~~~
@@ -674,11 +677,11 @@ database.
    * - granted credits returned after CREDIT_HOLD_TIME
      - ``cp_hold_return``
      - ``harness-starvation``
-     - hit by ``harness-starvation``
+     - missed, listed
    * - idle credit returned after IDLE_RET_TIME
      - ``cp_idle_return``
      - ``harness-starvation``
-     - missed, listed
+     - hit by ``harness-return-wrap``
    * - request absolute value right after an increment on its lane
      - ``cp_req_resync_race``
      - ``harness-random``
@@ -698,7 +701,7 @@ database.
    * - VOMQ at its limit
      - ``cp_vomq_full``
      - ``harness-random``
-     - missed, listed
+     - hit by ``harness-lone-flow``
    * - slot counter wraps with cells in the VOMQs
      - ``cp_slot_wrap_loaded``
      - ``harness-random``
@@ -713,12 +716,12 @@ database.
      - hit by ``harness-random`` and 3 other runs
    * - output disabled with cells queued for it
      - ``cp_out_disabled_loaded``
-     - none
-     - missed, listed
+     - ``harness-output-disable``
+     - hit by ``harness-output-disable``
    * - threshold drop at an oversubscribed input
      - ``cp_thr_drop``
      - ``isolation``
-     - missed, listed
+     - hit by ``harness-lone-flow``
    * - buffer-full drop
      - ``cp_full_drop``
      - none
@@ -825,12 +828,11 @@ every excluded line. No other source line is excluded.
 Results
 ~~~~~~~
 
-``make coverage`` was run in parts on the RTL before the eligibility
-tables, the output module leaves, the age override and the plane fixes: the
-unit tests with ``COVERAGE=1``, the twelve harness tests of that time on one
-coverage build of the 16-port model, and then the report over the 24
-databases. Every test passed. The figures have not been measured again on
-this release's RTL.
+``make coverage`` was run by ``.ci/run`` on a fresh clone of this
+release's RTL (commit cfce497, whose RTL is that of the release), over the
+twelve unit tests and the nineteen harness tests of ``make test``. Every
+test passed. The cover points were read before ``cp_hold_return`` was
+listed as missed.
 
 .. list-table::
    :header-rows: 1
@@ -841,28 +843,21 @@ this release's RTL.
      - Measured by
    * - lines of ``rtl/``
      - at least 90%
-     - 98.9% (1,792 of 1,812)
+     - 98.9%
      - ``make coverage``
    * - branches of ``rtl/``
      - at least 90%
-     - 96.8% (748 of 773)
+     - 97.2%
      - ``make coverage``
    * - cover points
      - every point hit or listed
-     - 32 of 46 rows hit in full, 14 missed and listed
+     - 35 of 46 rows hit in full, 11 missed and listed
      - ``make coverage``
 
-The lowest files are ``msf_stats`` (70.6% of branches), ``msf_clos_xbar``
-(78.6% of branches) and ``msf_slot_alloc`` (72.0% of lines). Line coverage
+The lowest files are ``msf_stats`` (70.6% of branches) and ``msf_slot_alloc``
+(72.5% of lines). Line coverage
 counts the lines of a block once the block runs, so it is the weaker of the
 two figures.
-
-That harness build predates one fix in ``msf_cover_fabric``. Its beat
-trackers had no reset and started from random state, so ``cp_three_beat``
-and ``cp_in_valid_gap`` were also counted once per port at the start of runs
-that send no such cells. Both are hit by their planned tests as well. The
-trackers are now cleared in reset, and the figures have not been measured
-again since.
 
 Cost of the coverage builds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
