@@ -626,6 +626,11 @@ took about four minutes instead of about one.
        return must come at least ``credit_hold_time`` - 2 slots (the model
        applies a grant two slots after the port) and at most the limit
        rounded up to NV, plus NV and 64 slots, after the first credit
+   * - hold spread
+     - the hold case with the three cells enqueued 300 slots apart, so that
+       their credits arrive one by one; the return must come within the
+       same window after the first credit, because a later credit does not
+       restart the age of a VOQ that already holds one
    * - hold meet
      - 8,000 slots on two VOQs of different OMs, q of 0 or 1 (every hold
        of q = 1 goes through the calendar), a grant in every feasible slot,
@@ -704,20 +709,26 @@ The figures below were measured by ``make unit-ingress_sched`` (seed 1).
      - 0
      - 0 (0)
      - returns seen 1,035 to 1,227 slots after the first credit
-   * - hold meet
-     - 5,652
+   * - hold spread
+     - 3
      - 0 (0)
      - 0
-     - 7 (7)
-     - 945 picks in the first slot after a calendar hold, 24 of them with
-       an enqueue and a credit message on the VOQ, 76 long holds started
+     - 0 (0)
+     - returned 1,227 slots after the first credit
+   * - hold meet
+     - 5,574
+     - 0 (0)
+     - 0
+     - 15 (15)
+     - 979 picks in the first slot after a calendar hold, 33 of them with
+       an enqueue and a credit message on the VOQ, 92 long holds started
        in the slot of a row release
    * - ecc
-     - 605
+     - 610
      - 0 (0)
      - 0
-     - 4 (4)
-     - 33 calendar and 8 credit-table errors, 39 corrections, no fatal
+     - 5 (5)
+     - 35 calendar and 8 credit-table errors, 42 corrections, no fatal
        error; the double-bit error counted once as fatal
 
 Of the 63 voids in the random case, 62 replace cells with a bad status and

@@ -1334,6 +1334,46 @@ module tb_ingress_sched;
     check_counters_settled();
     report("hold timing");
 
+    // Credits granted one by one keep the age of the first credit
+    $display("test hold spread: three credits granted 300 slots apart, credit_hold_time 1024");
+    begin
+      int     v;
+      int     limit;
+      longint first_at;
+      do_reset();
+      clear_stats();
+      cfg.credit_hold_time = 16'd1024;
+      limit = ((1024 + NV - 1) / NV) * NV;
+      v = voq_in_group(6, 3, 4);
+      blocked_grp = 6 * NUM_CLS + 3;
+      voq_set.delete();
+      voq_set.push_back(v);
+      p_enq = 1.0;
+      first_at = -1;
+      allow_hold = 1;
+      hold_seen_slot = -1;
+      for (int n = 0; n < 3000 && hold_seen_slot < 0; n++) begin
+        traffic_on = n < 900 && n % 300 == 0;
+        run_slot();
+        if (first_at < 0 && cred[v] > 0) first_at = slot_idx;
+      end
+      traffic_on = 0;
+      allow_hold = 0;
+      if (hold_seen_slot < 0) begin
+        fail("spread credits never returned");
+      end else begin
+        $display("  %0d credits returned %0d slots after the first credit", hold_seen_n,
+                 hold_seen_slot - first_at);
+        if (hold_seen_slot - first_at < 1024 - 2) fail("spread credit hold return too early");
+        if (hold_seen_slot - first_at > limit + NV + 64) fail("spread credit hold return too late");
+      end
+      blocked_grp = -1;
+      cfg.credit_hold_time = 16'hffff;
+      drain(2000);
+    end
+    check_counters_settled();
+    report("hold spread");
+
     // Holds that end in the slot of a pick, an enqueue and a credit message
     $display(
         "test hold meet: picks at the end of their holds, with enqueues and credits on the VOQ");
