@@ -1058,7 +1058,11 @@ The table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, drawn
 once by ``dv/mutants/draw.py`` across the units, half in control logic, each
 with the unit test that should catch it. ``make mutants`` applies each row
 to a copy of the tree, never to the product, and runs that test once the
-unmutated unit test has passed. A mutant is killed only when its test builds
+unmutated unit test has passed. Rows M05 and M17 left the table when the
+output module was split into leaves, because their lines are gone, and M31
+and M32 were drawn to replace them with ``draw.py --add``. M32 survived the
+unit test as it stood, and the hold spread case of ``make
+unit-ingress_sched`` was added to kill it. A mutant is killed only when its test builds
 and then fails, by a check, an assertion or the testbench's cycle watchdog.
 A build error, a wall-clock time-out or a line that can no longer be found
 fails the run. A survivor fails it too, unless ``dv/mutants/waivers.tsv``
