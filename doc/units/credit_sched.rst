@@ -69,6 +69,11 @@ Ports
      - in
      - per output, held for a slot: ``freed`` (sampled once, in phase 1)
        and ``stop``
+   * - ``pace_i[n]``
+     - in
+     - per output, from its egress port (``eg_pace_t``), registered there:
+       ``level``, the cells the egress holds, and ``drain``, one cycle per
+       cell that left the port
    * - ``plane_err_o``
      - out
      - request words discarded and words with a change out of range, per
@@ -296,8 +301,22 @@ Issuing credits
 
 Each output issues at most one credit per slot, in phase 1, and only while
 its outstanding count is below ``credit_cap`` (clamped to
-``CFG.credit_cap_max``), ``stop`` is low and the stores are not being
-cleared.
+``CFG.credit_cap_max``), ``stop`` is low, the stores are not being
+cleared and the output holds a pacing token.
+
+Pacing tokens follow the egress port of the output (see Output module,
+section Throughput under egress backpressure). Each output keeps a count of
+0 to 2 tokens, which is 2 after reset. At the end of phase 1 of every slot
+the count loses the credit or idle credit issued in the slot and gains one
+token when
+
+* ``level`` sampled in phase 1 is at most ``CFG.eg_fifo_cells`` / 4 (4),
+  or
+* ``level`` is at most ``CFG.eg_fifo_cells`` / 2 (8) and ``drain`` was
+  high in phase 0 or phase 1 of the slot,
+
+and the count saturates at 2. An egress that holds few cells therefore lets
+the output issue one credit in every slot, as without pacing.
 
 In phase 0 one round-robin arbiter per class picks the next source with a
 non-zero budget. The arbiters (``msf_rr_arb``) pick the lowest request at or

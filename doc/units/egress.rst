@@ -31,6 +31,11 @@ Ports
    * - ``rdy_o``
      - out
      - the port can take at least four more cells than it already holds
+   * - ``pace_o``
+     - out
+     - to the credit scheduler (``eg_pace_t``), registered: ``level``, the
+       cells held at the end of the cycle before, and ``drain``, high for
+       one cycle after the last beat of a cell was taken
    * - ``m_axis_*``
      - out, in
      - AXI4-Stream master (``tvalid``, ``tready``, ``tdata``, ``tuser``,
@@ -78,7 +83,7 @@ of one flow are checked correctly.
 
 Delivered cells wait in a queue of ``CFG.eg_fifo_cells`` cells. The beats
 are kept as received, under their SECDED code, in a 1R1W beat RAM
-(``msf_ram_1r1w``, two entries per cell, 16 x 288 bits for ``CFG_64``),
+(``msf_ram_1r1w``, two entries per cell, 32 x 288 bits for ``CFG_64``),
 and the tuser fields in a small ``msf_fifo`` of the same depth. Each beat
 is written in the cycle it arrives, the first one into the free cell slot
 at the write pointer before the sequence check, and the slot is taken only
@@ -123,8 +128,14 @@ The port counts every cell from its first beat until the cell is dropped or
 its last beat is taken. ``rdy_o`` is registered and is high when that count
 plus four fits in the queue. Because the OM keeps at most three reads in
 flight and reads only while ``rdy_o`` is high, the queue never overflows. With
-``CFG_64`` (eight cells) the port can hold four cells before ``rdy_o``
-falls.
+``CFG_64`` and ``CFG_16`` (16 cells) the port can hold 12 cells before
+``rdy_o`` falls.
+
+The same count goes to the credit scheduler of the output as
+``pace_o.level``, one cycle after it changes, and ``pace_o.drain`` marks
+each cell whose last beat left the port. The credit scheduler paces the
+output's credits by them, so that the queue stays between a quarter and a
+half full while the port takes fewer cells than the plan reads.
 
 Reset
 -----

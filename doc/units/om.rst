@@ -561,270 +561,72 @@ quarters of the simulated slots.
 Throughput under egress backpressure
 ------------------------------------
 
-An output whose sources hold waiting requests is fed at one cell per slot.
-Its credit scheduler issues a credit in every slot that it may, and the plan
-reads the cells in consecutive slots. An egress port that takes fewer cells
-falls behind the plan. A cell is two beats in a two-cycle slot, so with
-``m_axis_tready_i`` high on 97% of cycles the port takes 0.97 cells per slot
-and loses about 0.03 cells per slot against the plan. The egress FIFO holds
-8 cells and drops ``rdy`` while fewer than 4 of them are free. At ready 1.0
-and load 0.9 it never held more than 2, so the egress can fall about 3 cells
-behind before a planned read finds ``rdy`` low. The output then leaves the
-plan and ``stop`` holds back its credits until its queue is empty.
+The plan reads a backlogged output at one cell per slot, while an egress
+port whose ``m_axis_tready_i`` is high on a fraction r of cycles takes r
+cells per slot. Left alone, the egress queue of such an output grows by
+1 - r cells per slot of backlog until a planned read finds ``rdy`` low, and
+the output leaves the plan. The off-plan stop then withholds the output's
+credits until its queue is empty, which takes about 60 slots, and the credit
+scheduler cannot make those slots up, because it issues at most one credit
+per slot. The output would settle well below its egress rate (about 0.80
+cells per slot at r = 0.97 and 0.87 cells per slot offered, with an egress
+queue of eight cells).
 
-A stop costs far more than the missed read. Before the output can return,
-every credited cell still in the network must reach the OM and be read in
-spare bank cycles, at about 0.64 cells per slot, so a stop lasts about 60
-slots. Meanwhile the requests of the sources pile up. The credit scheduler
-cannot make up the lost slots, because it issues at most one credit per
-slot, so after the return it issues one in every slot. The output is fed at
-one cell per slot again, falls behind the egress again and leaves again.
-Once this cycle has started it repeats for as long as requests wait, and the
-rate of the output is set by the share of slots in which its credits are
-stopped, not by the egress. At 0.873 cells per slot offered and ready 0.97
-the cycle starts within the first 1,000 slots of traffic and holds each
-output at about 0.80 cells per slot for the rest of the run, so the ingress
-backlog grows until the ingress drops cells for congestion. At load 0.8, or
-at ready 0.99, leaves are rare and the cycle does not take hold.
+Credits are therefore paced by the egress. Each egress port reports the
+cells it holds and every cell that leaves it (``pace_o``), and the credit
+scheduler of the output issues a credit only when it holds a pacing token
+(Credit scheduler, section Issuing credits). While the egress holds few
+cells the output is not paced at all. Once it holds more than a quarter of
+its queue, a token comes only for each cell that leaves the port, so the
+credit rate follows the egress rate, and above half of its queue no token
+comes. The cells that an output cannot take therefore wait at their ingress
+ports, as requests, and not in the egress queue or on the plan. The egress
+queue holds 16 cells, so that the cells credited before the pacing took
+hold still fit below the point where ``rdy`` falls. About 50 slots pass
+from a credit to the read of its cell, and the egress gains 1 - r cells in
+each of them, which is 5 cells at r = 0.9 on top of the high mark of 8.
 
-Measured figures
-~~~~~~~~~~~~~~~~
+At r = 1 the egress never holds more than two cells, so a token comes in
+every slot and the fabric runs exactly as without pacing. Pacing refuses no
+cell and adds no credit beyond the cap, so every arrival still finds a bank
+by the argument above, and no stage after the VOMQs ever stalls. Reads stay
+in queue order and planned reads keep their reserved banks, so pacing
+changes neither flow order nor the plan.
 
-The figures below come from ``make harness-sweep SWEEP_TESTS=random
-SEEDS=101 HARNESS_ARGS="+load=L +ready=R +slots=20000"`` on the 16-port
-fabric, built from a copy of the RTL with counters added to ``msf_om_ctrl``,
-``msf_credit_out`` and ``msf_egress``. The counters are not part of the
-repository, so you reproduce the delivered rate, the drops and the pass or
-fail from the same command, and the other rows only with your own counters.
-Every figure is the mean over the 16 outputs from about slot 2,000 to slot
-20,000 of the traffic. The offered rate per output is 0.97 of the load, because the
-test makes 3% of its cells receiver errors.
+The off-plan stop is kept for stalls. An egress port that stops taking cells
+stops the tokens at once, the cells already credited arrive and fill the
+egress queue, the next planned read finds ``rdy`` low and the output leaves
+the plan. When the port takes cells again, the egress queue drains, the
+queued cells are read in spare bank cycles, and once the queue is empty the
+output returns to the plan and credits flow again. A return before the
+queue is empty would gain nothing while credits are stopped, because every
+queued cell is then already past its planned slot.
 
-.. list-table:: ``harness-random``, seed 101, 16-port fabric
+.. list-table:: Egress backpressure figures
    :header-rows: 1
 
-   * - Figure
-     - load 0.9, ready 0.97
-     - load 0.9, ready 0.99
-     - load 0.9, ready 1.0
-     - load 0.8, ready 0.97
-   * - cells delivered per output and slot
-     - 0.804
-     - 0.872
-     - 0.871
-     - 0.776
-   * - slots off the plan
-     - 19.5%
-     - 0.2%
-     - 0
-     - 0.7%
-   * - leaves per output and 1,000 slots
-     - 3.33
-     - 0.04
-     - 0
-     - 0.14
-   * - leaves caused by ``rdy`` low at a planned read
-     - all 960
-     - all 11
-     - none occurred
-     - all 40
-   * - mean and longest time off the plan, in slots
-     - 58.6 and 94
-     - 58.7
-     - none occurred
-     - 47.5
-   * - cells read per slot while off the plan
-     - 0.64
-     - 0.62
-     - none occurred
-     - 0.69
-   * - off-plan slots lost to a planned read in the head's bank
-     - 31%
-     - 32%
-     - none occurred
-     - 21%
-   * - credits issued per output and slot
-     - 0.804
-     - 0.872
-     - 0.871
-     - 0.776
-   * - stopped slots with requests waiting
-     - all
-     - all
-     - none occurred
-     - all
-   * - credits issued while stopped
-     - 0
-     - 0
-     - none occurred
-     - 0
-   * - credits outstanding, mean overall and while stopped (largest)
-     - 30.3 and 20.2 (47)
-     - 35.3 and 20.9
-     - 35.3
-     - 31.7 and 20.1
-   * - OM cells held per output, mean overall and while off the plan
-     - 7.5 and 12.8
-     - 5.1 and 11.1
-     - 5.1
-     - 4.0 and 8.4
-   * - egress cycles with ``rdy`` low
-     - 3.7%
-     - 0.1%
-     - 0
-     - 0.1%
-   * - congestion drops, whole run
-     - 5,214
-     - 0
-     - 0
-     - 0
+   * - Case
+     - Required behaviour
+   * - every egress port ready on a fraction r of cycles, r in {0.90, 0.97,
+       0.99, 1.0}, uniform load L in {0.8, 0.9, 0.95} with L at most r - 0.02
+     - no congestion drop, delivered within 1% of offered over 20,000 slots
+       after warm-up
+   * - L above r
+     - every output delivers within 1% of its egress rate, and outputs whose
+       ports are always ready deliver as in the same run without the slow
+       ports
+   * - one egress port held not ready for 1,000 slots under full load to its
+       output, then released
+     - no cell lost or reordered, every other output keeps its rate
+       throughout, and from 400 slots after the release on, the held output
+       delivers at least 99% of its egress rate in every window of 200 slots
+       while cells for it wait
 
-At load 0.9 and ready 0.97 the 16 outputs range from 0.794 to 0.821 cells
-per slot and from 13.2% to 20.9% of slots off the plan. Seed 1, which is
-the long random run of ``make harness-long``, gives 0.804 cells per slot,
-19.9% of slots off the plan and 978 leaves, all for ``rdy``. The drops of
-both seeds (5,214 and 5,643) equal those of the unmodified RTL, so the
-counters do not change the runs. No credit was held back by the cap in any
-run, and no output left the plan for a clash. Delivered rate and credit rate agree to the third digit, and
-at ready 0.97 and load 0.9 the credit scheduler issued a credit in 99.5% of
-the slots in which it was not stopped.
-
-Options
-~~~~~~~
-
-None of the options below is built. Each keeps the no-stall rule after the
-VOMQs, because none of them refuses a cell, and each keeps the 1,024-cell
-bound, because none of them adds a credit beyond the cap. Order per flow is
-kept too, because every output is still read in queue order and the
-hold-down at the ingress is not touched.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Option
-     - Effect
-     - Cost
-     - Hazard
-   * - Deeper egress FIFO (``eg_fifo_cells`` of 16)
-     - Raises the lag that the egress can absorb from about 3 cells to
-       about 11, so it takes a longer run at one cell per slot to fill it.
-       Measured below, it holds load 0.9 at ready 0.97 but not load 0.95.
-       A FIFO of 32 cells holds load 0.95.
-     - 16 more beats of 288 bits per port (4.6 kbit) and a wider count,
-       about 295 kbit of RAM at 64 ports. A FIFO of 32 cells adds 13.8 kbit
-       per port, about 885 kbit at 64 ports.
-     - None for order or the buffer bound. The FIFO sits after the read
-       that frees the credit. The lag still grows without limit when the
-       egress takes less than the credit rate for long enough.
-   * - Credits paced by the egress: the credit scheduler skips a slot while
-       the egress holds 3 or more cells
-     - In the saturated case the credit rate follows the egress, and the
-       plan is fed no faster than the egress drains after the credit loop.
-       That loop is about 40 slots from credit to read (35 credits
-       outstanding at 0.87 cells per slot at ready 1.0). The lag gained in
-       it, about 1.2 cells at ready 0.97, fits the FIFO only just, so a
-       FIFO of 12 or 16 cells should come with it. At ready 1.0 and load
-       0.9 the egress never held 3 cells, so the pacing would not touch the
-       throughput target. That must be checked at 0.98 load on every
-       pattern.
-     - One registered wire per port from ``msf_egress`` to the credit
-       scheduler of its OM, and one term in the room test of
-       ``msf_credit_out``
-     - Idle credits are held back with the others while the egress is
-       backed up. The stop stays for stalls longer than the loop.
-   * - Return to the plan once the head is no longer late (its planned slot
-       still ahead and no clash), instead of at an empty queue
-     - Shortens a stop only by the slots in which the head is already on
-       time. With credits stopped that happens only as the queue empties,
-       and none of the 350 stops measured below had such a slot. It pays
-       only together with the next option.
-     - One ``PLAN_W``-bit compare per output
-     - Sound because a reservation is kept until its slot passes, whether
-       or not the cell was read early, and the plans of one output rise
-       along its queue. Cells still in the write pipeline are planned after
-       the head. Order per flow is unchanged, because reads stay in queue
-       order.
-   * - Credits issued while off the plan, at most one for every two cells
-       read off the plan
-     - Gives back part of the stopped slots, which are the whole loss when
-       the credit scheduler is the bottleneck.
-     - A counter per output in ``msf_credit_out``
-     - Off-plan reads depend on spare bank cycles (0.64 cells per slot
-       measured, 31% of off-plan slots lost to a planned read), so credits
-       at the egress rate would keep the queue from ever emptying, which is
-       the fault that the stop was added to cure. The rate must stay below
-       the off-plan read rate, and the return rule above should come with
-       it.
-
-The deeper FIFO was measured by setting ``eg_fifo_cells`` in ``CFG_16`` to
-16 and to 32 in the same instrumented copy, with the same command and seed.
-At ready 1.0 the run with 16 cells is the same as with 8, cell for cell.
-
-.. list-table:: ``harness-random``, seed 101, deeper egress FIFO
-   :header-rows: 1
-
-   * - Figure
-     - 16 cells, load 0.9, ready 0.97
-     - 16 cells, load 0.95, ready 0.97
-     - 16 cells, load 0.9, ready 1.0
-     - 32 cells, load 0.95, ready 0.97
-   * - cells offered per output and slot
-     - 0.873
-     - 0.922
-     - 0.873
-     - 0.922
-   * - cells delivered per output and slot
-     - 0.872
-     - 0.897
-     - 0.871
-     - 0.921
-   * - slots off the plan
-     - 0.1%
-     - 8.4%
-     - 0
-     - 0.2%
-   * - leaves per output and 1,000 slots
-     - 0.02
-     - 1.16
-     - 0
-     - 0.03
-   * - most cells held by one egress in the whole run
-     - 14
-     - 14
-     - 2
-     - 30
-   * - drain after the traffic, in cycles
-     - 117
-     - 1,719
-     - 103
-     - 200
-   * - congestion drops, whole run
-     - 0
-     - 0
-     - 0
-     - 0
-   * - result
-     - pass
-     - pass, backlog growing
-     - pass
-     - pass
-
-With 16 cells at load 0.95 the cycle of stops has taken hold again. The run
-passes only because 20,000 slots are too short for the backlog to reach the
-VOQ thresholds. With 32 cells the same load is carried, but an egress that
-held 30 of its 32 cells shows how little margin is left. In the 350 stops of
-the deeper-FIFO runs the head of the queue was late in every slot off the
-plan, so the return rule in the table above would not have shortened them.
-
-A larger tolerance in the plan is not available as such. A planned read
-cannot move to a later slot, because the banks of that slot are reserved
-for other outputs, and a search for a free slot would be a loop over the
-reservations. The tolerance that exists is the egress room before ``rdy``
-drops, which is the first option.
-
-The pacing of the credits with an egress FIFO of 12 or 16 cells should
-remove the cause. That follows from the figures above and was not built or
-measured. A deeper FIFO alone only moves the load at which the cycle takes
-hold. Whichever is built must be checked with
-``harness-random`` at ready 0.97 and load 0.9 for 20,000 slots, with
-``harness-egress-stall``, and with ``make throughput`` at ready 1.0.
+The bound of 400 slots is the sum of the egress drain (16 cells), the
+off-plan reads of the queued cells and the credit loop. The cells queued at
+the OM are those credited before the stall, at most ``credit_cap`` (128)
+and about 50 at full load, and are read in spare bank cycles at about
+0.6 cells per slot when the other outputs run at full load. After the queue
+empties, the first newly credited cell reaches the egress about 50 slots
+later. Spare bank cycles are not guaranteed, so the bound rests on the
+allocator's spreading of cells over the banks, and the test checks it.

@@ -20,14 +20,14 @@ package msf_pkg;
     n: 8, k: 8, m: 8,
     ibuf_cells: 1024, vomq_depth: 32,
     om_banks: 16, om_bank_rows: 64,
-    credit_cap_max: 128, eg_fifo_cells: 8, slot_w: 10
+    credit_cap_max: 128, eg_fifo_cells: 16, slot_w: 10
   };
 
   localparam cfg_t CFG_16 = '{
     n: 4, k: 4, m: 4,
     ibuf_cells: 1024, vomq_depth: 32,
     om_banks: 8, om_bank_rows: 64,
-    credit_cap_max: 128, eg_fifo_cells: 8, slot_w: 10
+    credit_cap_max: 128, eg_fifo_cells: 16, slot_w: 10
   };
 
   localparam cfg_t CFG_PROOF = '{
@@ -326,6 +326,14 @@ package msf_pkg;
     logic       stop;    // output off the plan with cells queued
     logic       empty;   // arrival-order queue empty
   } om_out_status_t;
+
+  // Egress fill level and drained cells, for credit pacing
+  localparam int unsigned EG_LEVEL_W = 6;
+
+  typedef struct packed {
+    logic [EG_LEVEL_W-1:0] level;  // cells held by the egress
+    logic                  drain;  // a cell left the port in the cycle before
+  } eg_pace_t;
 
   // AXI4-Stream sideband
   localparam int unsigned S_TUSER_W = 16;  // [7:0] destination, [10:8] class

@@ -5,6 +5,7 @@ module msf_credit_out
 #(
     parameter  cfg_t        CFG      = CFG_64,
     parameter  int unsigned BUDGET_W = 4,
+    parameter  type         pace_t   = msf_pkg::eg_pace_t,
     localparam int unsigned P        = CFG.n * CFG.k,
     localparam int unsigned SRC_W    = $clog2(P),
     localparam int unsigned LANES    = CFG.n,
@@ -20,6 +21,7 @@ module msf_credit_out
     input  logic [      P-1:0]                            park_en_i,
     input  logic [        3:0]                            freed_i,
     input  logic                                          stop_i,
+    input  pace_t                                         pace_i,
     input  logic                                          fold_vld_i,
     input  logic [  MOD_W-1:0]                            fold_im_i,
     input  logic                                          topup_vld_i,
@@ -45,6 +47,9 @@ module msf_credit_out
   localparam int unsigned SumW = CTR_W + 4;
   localparam int unsigned HoldCntW = $clog2(P + 1);
   localparam logic [BUDGET_W-1:0] BudgetMax = '1;
+  localparam int unsigned PaceLow = CFG.eg_fifo_cells / 4;
+  localparam int unsigned PaceHigh = CFG.eg_fifo_cells / 2;
+  localparam logic [1:0] TokenMax = 2'd2;
 
   logic [ NUM_CLS-1:0][    P-1:0][BUDGET_W-1:0] budget_q;
   logic [ NUM_CLS-1:0][    P-1:0][BUDGET_W-1:0] budget_next;
@@ -82,6 +87,10 @@ module msf_credit_out
   logic [HoldCntW-1:0]                          hold_count_q;
   logic [         6:0]                          idle_cap;
   logic                                         starved_q;
+
+  logic         [1:0]                           token_q;
+  logic                                         drained_q;
+  logic                                         earn;
 
   logic [    SumW-1:0]                          ret_sum;
   logic [    SumW-1:0]                          out_rise;
@@ -158,8 +167,34 @@ module msf_credit_out
     end
   end
 
+  // Earn pacing tokens from the egress
+  // Up to the low mark the egress is short of cells and a token comes every
+  // slot, so the output runs unpaced. Up to the high mark a token comes for
+  // each cell that left the port, so credits follow the egress rate. Above
+  // it none comes until the egress has drained.
+  always_comb begin
+    earn = 32'(pace_i.level) <= PaceLow
+        || (32'(pace_i.level) <= PaceHigh && (drained_q || pace_i.drain));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_q   <= TokenMax;
+      drained_q <= 1'b0;
+    end else if (!ph_i) begin
+      drained_q <= pace_i.drain;
+    end else begin
+      drained_q <= 1'b0;
+      if (token_q - 2'(issue_grant || issue_park) + 2'(earn) > TokenMax) begin
+        token_q <= TokenMax;
+      end else begin
+        token_q <= token_q - 2'(issue_grant || issue_park) + 2'(earn);
+      end
+    end
+  end
+
   // Issue at most one credit per slot
-  assign room = run_i && !stop_i && 32'(outstanding_q) < 32'(cap_i);
+  assign room = run_i && !stop_i && token_q != '0 && 32'(outstanding_q) < 32'(cap_i);
   assign issue_grant = ph_i && room && pick_any;
   assign grant_src = cls_idx_q[pick_cls];
 
@@ -310,6 +345,14 @@ module msf_credit_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (grant_o || park_o) |-> 32'(outstanding_q) < 32'(cap_i))
   else $error("msf_credit_out: credit issued at the cap");
+
+  a_paced :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o || park_o) |-> token_q != '0)
+  else $error("msf_credit_out: credit issued without a pacing token");
+
+  a_token_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_q <= TokenMax)
+  else $error("msf_credit_out: %0d pacing tokens", token_q);
 
   a_cap_max :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(outstanding_q) <= CFG.credit_cap_max)

@@ -6,7 +6,8 @@ module msf_credit_sched
     parameter cfg_t CFG             = CFG_64,
     parameter type  req_word_t      = msf_pkg::req_word_t,
     parameter type  crd_word_t      = msf_pkg::crd_word_t,
-    parameter type  om_out_status_t = msf_pkg::om_out_status_t
+    parameter type  om_out_status_t = msf_pkg::om_out_status_t,
+    parameter type  eg_pace_t       = msf_pkg::eg_pace_t
 ) (
     input  logic                       clk_i,
     // Assertions sample rst_ni through disable iff
@@ -19,6 +20,7 @@ module msf_credit_sched
     input  req_word_t      [CFG.n-1:0] req_i,
     output crd_word_t      [CFG.n-1:0] crd_o,
     input  om_out_status_t [CFG.n-1:0] status_i,
+    input  eg_pace_t       [CFG.n-1:0] pace_i,
     output logic           [      3:0] plane_err_o,
     output logic           [      3:0] plane_corr_o
 );
@@ -496,7 +498,8 @@ module msf_credit_sched
 
     msf_credit_out #(
         .CFG     (CFG),
-        .BUDGET_W(BudgetW)
+        .BUDGET_W(BudgetW),
+        .pace_t  (eg_pace_t)
     ) u_out (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -508,6 +511,7 @@ module msf_credit_sched
         .park_en_i    (cfg_i.port_en_in[P-1:0] & {P{cfg_i.fabric_en}}),
         .freed_i      (status_i[d].freed),
         .stop_i       (status_i[d].stop),
+        .pace_i       (pace_i[d]),
         .fold_vld_i   (fold_vld[0]),
         .fold_im_i    (fold_im[0]),
         .topup_vld_i  (topup_vld[0]),

@@ -5,7 +5,8 @@ module msf_egress
 #(
     parameter cfg_t CFG     = CFG_64,
     parameter type  link_t  = msf_pkg::link_t,
-    parameter type  eg_ev_t = msf_pkg::eg_ev_t
+    parameter type  eg_ev_t = msf_pkg::eg_ev_t,
+    parameter type  pace_t  = msf_pkg::eg_pace_t
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -13,6 +14,7 @@ module msf_egress
     input  logic                     port_en_i,
     input  link_t                    om_i,
     output logic                     rdy_o,
+    output pace_t                    pace_o,
     output logic                     m_axis_tvalid_o,
     input  logic                     m_axis_tready_i,
     output logic   [BEAT_DATA_W-1:0] m_axis_tdata_o,
@@ -115,6 +117,7 @@ module msf_egress
   logic        [     CountW-1:0] held_q;
   logic        [     CountW-1:0] held_next;
   logic                          rdy_q;
+  pace_t                         pace_q;
 
   logic                          second_sel_q;
   logic                          tvalid;
@@ -307,6 +310,18 @@ module msf_egress
 
   assign rdy_o = rdy_q;
 
+  // Report the fill level and each drained cell to the credit scheduler
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pace_q <= '0;
+    end else begin
+      pace_q.level <= $bits(pace_q.level)'(held_next);
+      pace_q.drain <= fifo_pop;
+    end
+  end
+
+  assign pace_o = pace_q;
+
   // Drive the stream, one beat at a time
   // A beat once offered stays offered until taken, even if the port is
   // disabled meanwhile, as AXI4-Stream requires.
@@ -379,6 +394,8 @@ module msf_egress
   initial begin
     assert (FlowCount <= INIT_CYCLES)
     else $fatal(1, "msf_egress: table clear longer than INIT_CYCLES");
+    assert (FifoDepth < (1 << $bits(pace_o.level)))
+    else $fatal(1, "msf_egress: pace level too narrow for the FIFO");
   end
 
   a_second_beat_follows :
@@ -420,6 +437,10 @@ module msf_egress
       m_axis_tlast_o
   ))
   else $error("%m: beat changed before it was taken");
+
+  a_pace_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pace_o.level) == 32'(held_q))
+  else $error("%m: pace level differs from the cells held");
 
   a_rdy_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

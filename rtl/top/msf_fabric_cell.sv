@@ -60,6 +60,7 @@ module msf_fabric_cell
   link_t     [CFG.k-1:0][CFG.m-1:0] om_in;
   link_t     [CFG.k-1:0][CFG.n-1:0] om_eg;
   logic      [CFG.k-1:0][CFG.n-1:0] eg_rdy;
+  eg_pace_t  [CFG.k-1:0][CFG.n-1:0] eg_pace;
   om_out_status_t [CFG.k-1:0][CFG.n-1:0] om_status;
   om_ev_t    [CFG.k-1:0]          om_unit_ev;
   om_ev_t    [CFG.k-1:0]          om_ev;
@@ -233,6 +234,7 @@ module msf_fabric_cell
       .port_en_i      (cfg.fabric_en & cfg.port_en_out[port]),
       .om_i           (om_eg[port/CFG.n][port%CFG.n]),
       .rdy_o          (eg_rdy[port/CFG.n][port%CFG.n]),
+      .pace_o         (eg_pace[port/CFG.n][port%CFG.n]),
       .m_axis_tvalid_o(m_axis_tvalid_o[port]),
       .m_axis_tready_i(m_axis_tready_i[port]),
       .m_axis_tdata_o (m_axis_tdata_o[port]),
@@ -286,6 +288,7 @@ module msf_fabric_cell
       .req_i       (om_req[om]),
       .crd_o       (om_crd[om]),
       .status_i    (om_status[om]),
+      .pace_i      (eg_pace[om]),
       .plane_err_o (crd_plane_err[om]),
       .plane_corr_o(crd_plane_corr_unused[om])
     );
