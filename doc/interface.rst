@@ -160,10 +160,10 @@ The egress drives a cell as two beats with ``tlast`` on the second and holds
 each beat until ``tready`` is high. It may insert idle cycles between cells
 and between the beats of a cell.
 
-An egress port may hold ``m_axis_tready_i`` low for any time. Each output
-holds up to 16 cells at its port and keeps the rest of its traffic waiting
-at the ingress ports, so an output runs at the rate its port takes, and a
-slow or stalled port does not slow the other outputs. Cells that a slow
+An egress port may hold ``m_axis_tready_i`` low for any time. An output
+whose port takes fewer cells than are offered to it is given credits only as
+fast as its port drains, so the rest of its traffic waits at the ingress
+ports, and a slow or stalled port does not slow the other outputs. Cells that a slow
 port cannot take fill their ingress VOQs and are dropped there by the
 thresholds, like any congestion. The Output module chapter, section
 Throughput under egress backpressure, gives the figures that the fabric

@@ -502,13 +502,13 @@ scheduler issues nothing in that time. When the queue empties the output
 returns to the plan.
 
 The credit scheduler paces each output by its egress port, which reports the
-cells it holds and every cell that leaves it. While the egress holds up to a
-quarter of its 16-cell queue the output issues a credit in every slot it
-may. Above that it earns one credit for each cell that leaves the port, and
-above half of the queue none, so the credit rate follows the egress rate and
-the plan is fed no faster than the port drains. Cells that a slow port
-cannot take wait at their ingress ports. The OM unit chapter, section
-Throughput under egress backpressure, gives the figures that follow.
+cells it holds and every cell that leaves it. While the egress holds at most
+4 cells the output issues a credit in every slot it may. Above that it
+earns one credit for each cell that leaves the port, so the credit rate
+follows the egress rate and the plan is fed no faster than the port drains.
+Cells that a slow port cannot take wait at their ingress ports. The OM unit
+chapter, section Throughput under egress backpressure, gives the figures
+that follow.
 
 Egress
 ------

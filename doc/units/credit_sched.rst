@@ -308,15 +308,11 @@ Pacing tokens follow the egress port of the output (see Output module,
 section Throughput under egress backpressure). Each output keeps a count of
 0 to 2 tokens, which is 2 after reset. At the end of phase 1 of every slot
 the count loses the credit or idle credit issued in the slot and gains one
-token when
-
-* ``level`` sampled in phase 1 is at most ``CFG.eg_fifo_cells`` / 4 (4),
-  or
-* ``level`` is at most ``CFG.eg_fifo_cells`` / 2 (8) and ``drain`` was
-  high in phase 0 or phase 1 of the slot,
-
-and the count saturates at 2. An egress that holds few cells therefore lets
-the output issue one credit in every slot, as without pacing.
+token when ``level`` sampled in phase 1 is at most 4 (``EG_PACE_LOW``), or
+when ``drain`` was high in phase 0 or phase 1 of the slot, and it saturates
+at 2. An egress that holds few cells therefore lets the output issue one
+credit in every slot, as without pacing, and otherwise the output issues
+one credit for each cell that leaves its port.
 
 In phase 0 one round-robin arbiter per class picks the next source with a
 non-zero budget. The arbiters (``msf_rr_arb``) pick the lowest request at or

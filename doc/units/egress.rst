@@ -83,7 +83,7 @@ of one flow are checked correctly.
 
 Delivered cells wait in a queue of ``CFG.eg_fifo_cells`` cells. The beats
 are kept as received, under their SECDED code, in a 1R1W beat RAM
-(``msf_ram_1r1w``, two entries per cell, 32 x 288 bits for ``CFG_64``),
+(``msf_ram_1r1w``, two entries per cell, 48 x 288 bits for ``CFG_64``),
 and the tuser fields in a small ``msf_fifo`` of the same depth. Each beat
 is written in the cycle it arrives, the first one into the free cell slot
 at the write pointer before the sequence check, and the slot is taken only
@@ -128,14 +128,14 @@ The port counts every cell from its first beat until the cell is dropped or
 its last beat is taken. ``rdy_o`` is registered and is high when that count
 plus four fits in the queue. Because the OM keeps at most three reads in
 flight and reads only while ``rdy_o`` is high, the queue never overflows. With
-``CFG_64`` and ``CFG_16`` (16 cells) the port can hold 12 cells before
+``CFG_64`` and ``CFG_16`` (24 cells) the port can hold 20 cells before
 ``rdy_o`` falls.
 
 The same count goes to the credit scheduler of the output as
 ``pace_o.level``, one cycle after it changes, and ``pace_o.drain`` marks
 each cell whose last beat left the port. The credit scheduler paces the
-output's credits by them, so that the queue stays between a quarter and a
-half full while the port takes fewer cells than the plan reads.
+output's credits by them, so that the plan is fed no faster than the port
+drains.
 
 Reset
 -----

@@ -456,7 +456,7 @@ Verification
 ``make unit-om`` runs ``tb_om`` at ``CFG_64`` with OM index 2 against a
 model in the testbench. The model keeps a queue per output, the credit
 invariant (one new credit per output and slot, at most 128 outstanding,
-none while ``stop`` is high), an egress of 8 cells that raises ``rdy``
+none while ``stop`` is high), an egress of 24 cells that raises ``rdy``
 while 4 are free, and the plan rule. For every cell delivered while the
 model knows the output to be on its plan it checks the exact delivery slot,
 so a planned output that is backlogged must deliver one cell per slot. It
@@ -575,16 +575,24 @@ queue of eight cells).
 Credits are therefore paced by the egress. Each egress port reports the
 cells it holds and every cell that leaves it (``pace_o``), and the credit
 scheduler of the output issues a credit only when it holds a pacing token
-(Credit scheduler, section Issuing credits). While the egress holds few
-cells the output is not paced at all. Once it holds more than a quarter of
-its queue, a token comes only for each cell that leaves the port, so the
-credit rate follows the egress rate, and above half of its queue no token
-comes. The cells that an output cannot take therefore wait at their ingress
-ports, as requests, and not in the egress queue or on the plan. The egress
-queue holds 16 cells, so that the cells credited before the pacing took
-hold still fit below the point where ``rdy`` falls. About 50 slots pass
-from a credit to the read of its cell, and the egress gains 1 - r cells in
-each of them, which is 5 cells at r = 0.9 on top of the high mark of 8.
+(Credit scheduler, section Issuing credits). While the egress holds at most
+4 cells a token comes every slot, so the output is not paced at all. Once
+it holds more, a token comes only for each cell that leaves the port. The
+number of cells between the credit scheduler and the egress port (credits
+outstanding, cells queued at the OM and cells held by the egress) then stays
+constant, so the credit rate follows the egress rate with no loop to settle,
+and the cells that an output cannot take wait at their ingress ports as
+requests. A short pause of the port stops the tokens for as long as it
+lasts, and the cells already credited fill the egress queue and drain again
+afterwards.
+
+The egress queue holds 24 cells, and ``rdy`` falls when fewer than 4 cells
+of room remain, so the egress can hold 20 cells before a planned read is
+refused. It must absorb the cells credited at one per slot before pacing
+took hold. About 50 to 60 slots pass from a credit to the read of its cell,
+and the egress gains 1 - r cells in each of them, so at r = 0.9 the queue
+rises by up to 6 cells above the 4 at which pacing starts, plus the two
+tokens in hand, and changes of the loop delay move it by a few cells more.
 
 At r = 1 the egress never holds more than two cells, so a token comes in
 every slot and the fabric runs exactly as without pacing. Pacing refuses no
@@ -593,22 +601,27 @@ by the argument above, and no stage after the VOMQs ever stalls. Reads stay
 in queue order and planned reads keep their reserved banks, so pacing
 changes neither flow order nor the plan.
 
-The off-plan stop is kept for stalls. An egress port that stops taking cells
-stops the tokens at once, the cells already credited arrive and fill the
-egress queue, the next planned read finds ``rdy`` low and the output leaves
-the plan. When the port takes cells again, the egress queue drains, the
-queued cells are read in spare bank cycles, and once the queue is empty the
-output returns to the plan and credits flow again. A return before the
-queue is empty would gain nothing while credits are stopped, because every
-queued cell is then already past its planned slot.
+The off-plan stop is kept for long stalls. An egress port that stops taking
+cells stops the tokens at once, the cells already credited arrive and fill
+the egress queue, the next planned read finds ``rdy`` low and the output
+leaves the plan. When the port takes cells again, the egress queue drains,
+the queued cells are read in spare bank cycles, and once the queue is empty
+the output returns to the plan and credits flow again. The output does not
+return to the plan earlier, because every queued cell is then past its
+planned slot, and the cells credited after the return would wait behind
+them. A port that stalls for longer than its egress queue can cover (about
+20 slots) therefore costs its output about one credit loop beyond the
+stall. Ready patterns of long on and off periods, such as 100 slots on and
+100 off, run well below their egress rate for that reason (known issues).
 
 .. list-table:: Egress backpressure figures
    :header-rows: 1
 
    * - Case
      - Required behaviour
-   * - every egress port ready on a fraction r of cycles, r in {0.90, 0.97,
-       0.99, 1.0}, uniform load L in {0.8, 0.9, 0.95} with L at most r - 0.02
+   * - every egress port ready on a fraction r of cycles, drawn at random
+       for each cycle, r in {0.90, 0.97, 0.99, 1.0}, uniform load L in
+       {0.8, 0.9, 0.95} with L at most r - 0.02
      - no congestion drop, delivered within 1% of offered over 20,000 slots
        after warm-up
    * - L above r
@@ -616,13 +629,15 @@ queued cell is then already past its planned slot.
        ports are always ready deliver as in the same run without the slow
        ports
    * - one egress port held not ready for 1,000 slots under full load to its
-       output, then released
+       output, spread evenly over all sources, then released and always
+       ready
      - no cell lost or reordered, every other output keeps its rate
        throughout, and from 400 slots after the release on, the held output
-       delivers at least 99% of its egress rate in every window of 200 slots
-       while cells for it wait
+       delivers at least 99% of its egress rate (the ready cycles of the
+       window over two) in every window of 200 slots while cells for it
+       wait
 
-The bound of 400 slots is the sum of the egress drain (16 cells), the
+The bound of 400 slots is the sum of the egress drain (24 cells), the
 off-plan reads of the queued cells and the credit loop. The cells queued at
 the OM are those credited before the stall, at most ``credit_cap`` (128)
 and about 50 at full load, and are read in spare bank cycles at about

@@ -20,14 +20,14 @@ package msf_pkg;
     n: 8, k: 8, m: 8,
     ibuf_cells: 1024, vomq_depth: 32,
     om_banks: 16, om_bank_rows: 64,
-    credit_cap_max: 128, eg_fifo_cells: 16, slot_w: 10
+    credit_cap_max: 128, eg_fifo_cells: 24, slot_w: 10
   };
 
   localparam cfg_t CFG_16 = '{
     n: 4, k: 4, m: 4,
     ibuf_cells: 1024, vomq_depth: 32,
     om_banks: 8, om_bank_rows: 64,
-    credit_cap_max: 128, eg_fifo_cells: 16, slot_w: 10
+    credit_cap_max: 128, eg_fifo_cells: 24, slot_w: 10
   };
 
   localparam cfg_t CFG_PROOF = '{
@@ -329,6 +329,7 @@ package msf_pkg;
 
   // Egress fill level and drained cells, for credit pacing
   localparam int unsigned EG_LEVEL_W = 6;
+  localparam int unsigned EG_PACE_LOW = 4;  // cells held below which credits run unpaced
 
   typedef struct packed {
     logic [EG_LEVEL_W-1:0] level;  // cells held by the egress

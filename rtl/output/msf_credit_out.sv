@@ -47,8 +47,6 @@ module msf_credit_out
   localparam int unsigned SumW = CTR_W + 4;
   localparam int unsigned HoldCntW = $clog2(P + 1);
   localparam logic [BUDGET_W-1:0] BudgetMax = '1;
-  localparam int unsigned PaceLow = CFG.eg_fifo_cells / 4;
-  localparam int unsigned PaceHigh = CFG.eg_fifo_cells / 2;
   localparam logic [1:0] TokenMax = 2'd2;
 
   logic [ NUM_CLS-1:0][    P-1:0][BUDGET_W-1:0] budget_q;
@@ -168,13 +166,12 @@ module msf_credit_out
   end
 
   // Earn pacing tokens from the egress
-  // Up to the low mark the egress is short of cells and a token comes every
-  // slot, so the output runs unpaced. Up to the high mark a token comes for
-  // each cell that left the port, so credits follow the egress rate. Above
-  // it none comes until the egress has drained.
+  // While the egress holds few cells a token comes every slot, so the output
+  // runs unpaced. Otherwise a token comes only for a cell that left the port,
+  // which keeps the cells between credit and egress constant, so credits
+  // follow the egress rate without a loop to settle.
   always_comb begin
-    earn = 32'(pace_i.level) <= PaceLow
-        || (32'(pace_i.level) <= PaceHigh && (drained_q || pace_i.drain));
+    earn = 32'(pace_i.level) <= EG_PACE_LOW || drained_q || pace_i.drain;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

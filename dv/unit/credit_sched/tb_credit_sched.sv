@@ -39,6 +39,7 @@ module tb_credit_sched;
   req_word_t      [N-1:0] req;
   crd_word_t      [N-1:0] crd;
   om_out_status_t [N-1:0] status;
+  eg_pace_t       [N-1:0] pace;
   logic           [  3:0] plane_err;
   logic           [  3:0] plane_corr;
 
@@ -53,6 +54,7 @@ module tb_credit_sched;
       .req_i       (req),
       .crd_o       (crd),
       .status_i    (status),
+      .pace_i      (pace),
       .plane_err_o (plane_err),
       .plane_corr_o(plane_corr)
   );
@@ -227,6 +229,18 @@ module tb_credit_sched;
   int unsigned flight_arrive[$];
   int unsigned flight_out[$];
   int unsigned out_queue[N];
+
+  // Egress ports, and the pacing tokens the specification predicts
+  localparam int unsigned EgCells = CFG.eg_fifo_cells;
+  localparam int unsigned TokenMax = 2;
+  int unsigned eg_held[N];
+  int unsigned eg_ready_pct[N];
+  int unsigned eg_drained[N];
+  int unsigned out_issued[N];
+  int unsigned tok_model[N];
+  bit drain_phase0[N];
+  int unsigned token_checks;
+  int unsigned token_empty_slots;
   int model_out[N];
   int unsigned cells_made;
   int unsigned cells_freed;
@@ -304,6 +318,8 @@ module tb_credit_sched;
     end
     for (int d = 0; d < num_outs; d++) begin
       out_queue[d] = 0;
+      eg_held[d] = 0;
+      tok_model[d] = TokenMax;
       model_out[d] = 0;
     end
     flight_arrive.delete();
@@ -787,14 +803,27 @@ module tb_credit_sched;
       void'(flight_arrive.pop_front());
       out_queue[flight_out.pop_front()]++;
     end
+    // The OM reads into the egress only while it has room for four cells
     for (int d = 0; d < num_outs; d++) begin
       status[d] = '0;
       status[d].stop = stop_out[d];
-      if (out_queue[d] != 0) begin
+      if (out_queue[d] != 0 && eg_held[d] + 4 <= EgCells) begin
         out_queue[d]--;
         status[d].freed = 4'd1;
         model_out[d]--;
         cells_freed++;
+        eg_held[d]++;
+      end
+    end
+
+    // each egress port sends at most one cell per slot, drained in phase 0
+    for (int d = 0; d < num_outs; d++) begin
+      pace[d].level = EG_LEVEL_W'(eg_held[d]);
+      pace[d].drain = eg_held[d] != 0 && rnd(100) < eg_ready_pct[d];
+      drain_phase0[d] = pace[d].drain;
+      if (pace[d].drain) begin
+        eg_held[d]--;
+        eg_drained[d]++;
       end
     end
 
@@ -802,6 +831,10 @@ module tb_credit_sched;
     @(posedge clk);
     #1;
     for (int r = 0; r < num_outs; r++) req[r] = lane_word[1][r];
+    for (int d = 0; d < num_outs; d++) begin
+      pace[d].level = EG_LEVEL_W'(eg_held[d]);
+      pace[d].drain = 1'b0;
+    end
   endtask
 
   // Watch credits issued at the end of each slot, mid-cycle so that nothing moves
@@ -816,6 +849,7 @@ module tb_credit_sched;
           end
           if (status[d].stop) $fatal(1, "output %0d issued while stopped", d);
           model_out[d]++;
+          out_issued[d]++;
         end
         if (u_dut.grant_vld[d]) begin
           src = u_dut.grant_src[d];
@@ -850,6 +884,36 @@ module tb_credit_sched;
     if (rst_n && armed && tb.ph) slot_abs <= slot_abs + 1;
   end
 
+  // Follow the pacing tokens of every output from the egress reports
+  logic [N-1:0][1:0] dut_tokens;
+
+  for (genvar d = 0; d < N; d++) begin : g_tokens
+    assign dut_tokens[d] = u_dut.g_out[d].u_out.token_q;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && armed && tb.ph) begin
+      for (int d = 0; d < num_outs; d++) begin
+        int issued;
+        bit earn;
+        if (int'(dut_tokens[d]) != int'(tok_model[d])) begin
+          $fatal(1, "slot %0d output %0d holds %0d pacing tokens, %0d expected", slot_abs, d,
+                 dut_tokens[d], tok_model[d]);
+        end
+        token_checks++;
+        if (tok_model[d] == 0) token_empty_slots++;
+        issued = int'(u_dut.grant_vld[d] || u_dut.park_vld[d]);
+        if (issued != 0 && tok_model[d] == 0) begin
+          $fatal(1, "slot %0d output %0d issued without a pacing token", slot_abs, d);
+        end
+        earn = int'(pace[d].level) <= 4 || drain_phase0[d] || pace[d].drain;
+        tok_model[d] = tok_model[d] - issued + int'(earn);
+        if (tok_model[d] > TokenMax) tok_model[d] = TokenMax;
+        drain_phase0[d] = 1'b0;
+      end
+    end
+  end
+
   // Report each range error with the word that caused it
   for (genvar s = 0; s < N; s++) begin : g_range_log
     always @(negedge clk) begin
@@ -880,6 +944,7 @@ module tb_credit_sched;
     armed = 1'b1;
     req = '0;
     status = '0;
+    pace = '0;
     fault_armed = 1'b0;
     for (int d = 0; d < num_outs; d++) status[d].stop = stop_out[d];
     repeat (3) @(posedge clk);
@@ -904,7 +969,7 @@ module tb_credit_sched;
     for (int d = 0; d < num_outs; d++)
     for (int c = 0; c < num_cls; c++)
     total += wait_cells[p][d][c] + ready_cells[p][d][c] + idle_cells[p][d][c];
-    for (int d = 0; d < num_outs; d++) total += out_queue[d];
+    for (int d = 0; d < num_outs; d++) total += out_queue[d] + eg_held[d];
     return total;
   endfunction
 
@@ -915,6 +980,7 @@ module tb_credit_sched;
     crd_drop_pct = 0;
     ret_pct = 0;
     stop_out = '0;
+    foreach (eg_ready_pct[d]) eg_ready_pct[d] = 100;
     run_slots(slots);
     if (cells_waiting() != 0) $fatal(1, "%s: %0d cells still waiting", name, cells_waiting());
     for (int p = 0; p < num_ports; p++)
@@ -1158,6 +1224,10 @@ module tb_credit_sched;
     fault_kind = F_NONE;
     fault_all = 1'b0;
     traffic_on = 1'b0;
+    {token_checks, token_empty_slots} = '0;
+    foreach (eg_ready_pct[d]) eg_ready_pct[d] = 100;
+    foreach (eg_drained[d]) eg_drained[d] = 0;
+    foreach (out_issued[d]) out_issued[d] = 0;
     flow_cells = 0;
     stop_out = '0;
     policy_log_out = N;
@@ -1315,6 +1385,53 @@ module tb_credit_sched;
     end
     settle("cap 32 flow", 1500);
 
+    // Credits follow a slow egress
+    // Outputs 0 to 2 drain at 30, 60 and 90 percent against 0.88 cells per
+    // slot offered, so their credits must settle at the drain rate, while
+    // the others run unpaced.
+    cfg.credit_cap = 8'd128;
+    do_reset();
+    eg_ready_pct[0] = 30;
+    eg_ready_pct[1] = 60;
+    eg_ready_pct[2] = 90;
+    traffic_on = 1'b1;
+    load_pct = 110;
+    run_slots(1000);
+    begin
+      int unsigned issued_start[N];
+      int unsigned drained_start[N];
+      int unsigned slots_paced;
+      slots_paced = 3000;
+      for (int d = 0; d < num_outs; d++) begin
+        issued_start[d]  = out_issued[d];
+        drained_start[d] = eg_drained[d];
+      end
+      run_slots(slots_paced);
+      for (int d = 0; d < num_outs; d++) begin
+        int issued_window;
+        int drained_window;
+        issued_window  = int'(out_issued[d] - issued_start[d]);
+        drained_window = int'(eg_drained[d] - drained_start[d]);
+        $display("tb_credit_sched: output %0d at %0d percent egress: %0d credits, %0d cells drained in %0d slots",
+                 d, eg_ready_pct[d], issued_window, drained_window, slots_paced);
+        if (d < 3) begin
+          if (issued_window > drained_window + 2 * int'(EgCells) ||
+              issued_window + 2 * int'(EgCells) < drained_window) begin
+            $fatal(1, "output %0d credits do not follow its egress", d);
+          end
+          if (drained_window * 100 < int'(slots_paced * eg_ready_pct[d]) * 97 / 100) begin
+            $fatal(1, "output %0d egress starved: %0d cells in %0d slots", d, drained_window,
+                   slots_paced);
+          end
+        end else if (issued_window * 100 < int'(slots_paced) * 80) begin
+          $fatal(1, "unpaced output %0d issued only %0d credits", d, issued_window);
+        end
+      end
+    end
+    settle("egress pacing", 3000);
+    $display("tb_credit_sched: pacing tokens checked %0d times, empty in %0d", token_checks,
+             token_empty_slots);
+
     // Random traffic with corrupted and lost words, returns, stops and cap changes
     cfg.credit_cap = 8'd128;
     cfg.credit_weight = {8'd2, 8'd5, 8'd1};
@@ -1325,6 +1442,8 @@ module tb_credit_sched;
     req_err_pct = 2;
     crd_drop_pct = 1;
     ret_pct = 2;
+    eg_ready_pct[1] = 50;
+    eg_ready_pct[6] = 80;
     for (int phase = 0; phase < 8; phase++) begin
       run_slots(500);
       case (phase)

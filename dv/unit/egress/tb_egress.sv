@@ -39,6 +39,7 @@ module tb_egress;
   logic   [  M_TUSER_W-1:0] tuser;
   logic                     tlast;
   eg_ev_t                   ev;
+  eg_pace_t                 pace;
 
   msf_egress #(
       .CFG(CFG)
@@ -49,6 +50,7 @@ module tb_egress;
       .port_en_i      (port_en),
       .om_i           (om),
       .rdy_o          (rdy),
+      .pace_o         (pace),
       .m_axis_tvalid_o(tvalid),
       .m_axis_tready_i(tready),
       .m_axis_tdata_o (tdata),
@@ -274,6 +276,31 @@ module tb_egress;
     end
   end
 
+  // Check the pace report against the cells the port holds
+  // The count follows the cells at the port: each first beat adds one, and a
+  // drop or a last beat taken removes one. The report lags it by a cycle.
+  int  port_held;
+  int  pace_max;
+  int  pace_drains;
+  logic drain_due;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_held <= 0;
+      drain_due <= 1'b0;
+    end else begin
+      if (32'(pace.level) != port_held || pace.drain !== drain_due) begin
+        $fatal(1, "pace level %0d drain %0b, expected %0d and %0b", pace.level, pace.drain,
+               port_held, drain_due);
+      end
+      if (int'(pace.level) > pace_max) pace_max = int'(pace.level);
+      pace_drains += int'(pace.drain);
+      port_held <= port_held + int'(om.vld && om.sop) - int'(tvalid && tready && tlast)
+          - int'(ev.hdr_drop) - int'(ev.seq_repeat);
+      drain_due <= tvalid && tready && tlast;
+    end
+  end
+
   // Check the ready contract against the model occupancy
   always @(negedge clk) begin
     if (rst_n && driving) begin
@@ -347,6 +374,7 @@ module tb_egress;
     {exp_tx, exp_gap, exp_repeat, exp_err, exp_hdr} = '0;
     {got_tx, got_gap, got_repeat, got_err, got_hdr} = '0;
     beats_seen = 0;
+    {pace_max, pace_drains} = '0;
     do_reset();
 
     // In-order flows
@@ -460,6 +488,11 @@ module tb_egress;
     for (int n = 0; n < 60; n++) stim_q.push_back(make_cell(n % 3, 1, n / 3));
     drain("after reset");
 
+    if (pace_max + 4 < int'(FifoDepth) || pace_max > int'(FifoDepth) || pace_drains == 0) begin
+      $fatal(1, "pace reports reached %0d cells and %0d drains", pace_max, pace_drains);
+    end
+    $display("tb_egress: pace reports checked, up to %0d cells held, %0d drains", pace_max,
+             pace_drains);
     $display("PASS tb_egress: %0d beats checked", beats_seen);
     $finish;
   end
