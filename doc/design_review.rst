@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before any RTL was written, by reviewers who
 worked concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the budgets. A second
-reading of the plan added cases R1 to R5. Each row gives the failing case,
+reading of the plan added cases R1 to R5. Rows B1 to B5 come from the
+review of the credit pacing by the egress, before its RTL changed. Each row gives the failing case,
 its severity, the fix now in the design or the reason for none, and the test
 or run that covers it. A covering entry marked *planned* names a test that
 is written down in the test plan but not yet run, and the known-issues list
@@ -337,3 +338,49 @@ yet, and the known-issues list carries it.
      - None in this revision. The misses are listed, and the text no longer
        puts the bursts of 30 loss down to the buffer alone.
      - ``make perf`` (performance model chapter); ``make throughput``
+   * - B1
+     - With tokens earned only while the egress holds at most 8 cells, a
+       saturated output at ready 0.9 oscillates: pacing starts at 4 cells
+       with a loop of rate-1 credits still in flight, the level passes 8,
+       no token comes for a whole loop and the port then idles. A model of
+       one output gave 0.67 to 0.78 of the egress rate, and at load 0.8 a
+       growing backlog.
+     - critical
+     - A token for every drained cell at any level, so the cells between
+       credit and egress stay constant while the port drains, and an egress
+       queue of 24 cells with ``rdy`` falling at 20 to hold the overshoot of
+       the first loop.
+     - ``make unit-credit_sched`` (token count against a model every slot,
+       credits follow egress rates of 30, 60 and 90 percent); the
+       egress-rate runs of ``make harness-egress-sweep``
+   * - B2
+     - A pause of the port of 8 to 12 slots at full load pushed the level
+       past the high mark and cost a whole loop of output each time.
+     - major
+     - Fixed with B1. The figures are stated for ready drawn at random in
+       every cycle.
+     - ``make harness-egress-sweep``
+   * - B3
+     - The output returns to the plan only with an empty queue, so a port
+       whose ready comes in long on and off periods (100 slots each) runs at
+       about 0.6 of its egress rate.
+     - major
+     - None. A return before the queue is empty would need the late cells
+       planned again into free read slots, which the reservation window and
+       bank rule do not provide. Listed as a known issue.
+     - not covered; the sweep uses ready drawn per cycle
+   * - B4
+     - Several sentences of the specification claimed more than the rules
+       give (cells held at the port after a stall, the level band, the
+       overshoot budget against the ``rdy`` room).
+     - minor
+     - Corrected in the OM, egress and interface chapters.
+     - none needed
+   * - B5
+     - The stall case did not say how the load to the held output is
+       spread, and a 1% window on a randomly ready port fails by chance.
+     - minor
+     - The stall case spreads the load over all sources and is released to
+       an always ready port, and each window is measured against its own
+       ready cycles.
+     - the egress hold case of ``make harness-egress-sweep``

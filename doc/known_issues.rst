@@ -361,28 +361,18 @@ Weaknesses found by reasoning
 
    * - Item
      - Reason
-   * - Throughput under light egress backpressure
-     - With egress ready 0.97 per cycle and 0.873 cells per slot offered to
-       every output (``harness-random`` at load 0.9), each output of the
-       16-port fabric delivers about 0.80 cells per slot against the 0.97
-       that the egress port takes, and the ingress drops cells for
-       congestion (5,214 on seed 101 and 5,643 on seed 1 over 20,000
-       slots, ``make harness-sweep SWEEP_TESTS=random SEEDS=101
-       HARNESS_ARGS="+load=0.9 +ready=0.97 +slots=20000"``). The plan and the
-       credit scheduler feed a backlogged output one cell per slot, so its
-       egress FIFO falls behind until a planned read finds ``rdy`` low,
-       which caused every leave of the plan (3.3 per output and 1,000
-       slots). The off-plan stop then holds back all credits for about 59
-       slots until the queue is empty. The credit scheduler issues at most
-       one credit per slot and cannot make up these slots, about 20 percent
-       of all slots, so the cycle repeats while requests wait. At load 0.8
-       or at ready 0.99 it does not take hold and nothing is lost. An
-       egress FIFO of 16 cells carries load 0.9 at ready 0.97 but not load
-       0.95. The OM unit chapter, section "Throughput under egress
-       backpressure", gives the figures and the options, of which credits
-       paced by the egress fill level with a FIFO of 12 or 16 cells should
-       remove the cause. None is built. The specification sets no figure
-       for this case.
+   * - Return to the plan only with an empty queue
+     - An output that leaves its plan issues no credits until its OM queue
+       is empty, so every stall longer than its egress queue covers (about
+       20 slots) costs it about one credit loop of output beyond the stall
+       (review row B3). The egress-paced credits keep ports whose ready is
+       drawn at random in every cycle on their plan, but a port whose ready
+       comes in long on and off periods, such as 100 slots each, runs at
+       about 0.6 of its egress rate in a model of one output, and no
+       harness run measures it. The architecture asks for a return before
+       the queue is empty. It is not built, because the late cells would
+       have to be planned again into free read slots, which the reservation
+       window and the bank rule do not provide.
    * - Return bound of the credit scheduler
      - The OM status does not name the source of a freed cell, so ``RET``
        and ``IRET`` are bounded by the output's outstanding count, not by
