@@ -57,6 +57,24 @@ module msf_ram_1r1w
       assign write_row = '0;
     end
 
+    // Launch the write port on the falling edge
+    // The clock tree reaches the macro clock pins up to 120 ps after the
+    // flops that drive them, and the macro wires do not speed up at the fast
+    // corner, so a write port driven from the rising edge misses hold. These
+    // flops move every write pin half a cycle away from the macro edge, and
+    // the word is still written at the same rising edge as before.
+    logic [           Rows-1:0] wen_fall;
+    logic [     MacroAddrW-1:0] waddr_fall;
+    logic [Cols*MacroWidth-1:0] wdata_fall;
+
+    always_ff @(negedge clk_i) begin
+      for (int unsigned r = 0; r < Rows; r++) begin
+        wen_fall[r] <= we_i && write_row == RowW'(r);
+      end
+      waddr_fall <= macro_waddr;
+      wdata_fall <= wdata_wide;
+    end
+
     // Tile the array by rows and columns
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
@@ -67,9 +85,9 @@ module msf_ram_1r1w
               .raddr_in (macro_raddr),
               .rdata_out(rdata_wide[r][c*MacroWidth+:MacroWidth]),
               .wclk     (clk_i),
-              .wen_in   (we_i && write_row == RowW'(r)),
-              .waddr_in (macro_waddr),
-              .wdata_in (wdata_wide[c*MacroWidth+:MacroWidth]),
+              .wen_in   (wen_fall[r]),
+              .waddr_in (waddr_fall),
+              .wdata_in (wdata_fall[c*MacroWidth+:MacroWidth]),
               .wmask_in ({MacroWidth{1'b1}})
           );
         end else if (MacroDepth == 64) begin : g_d64
@@ -79,9 +97,9 @@ module msf_ram_1r1w
               .raddr_in (macro_raddr),
               .rdata_out(rdata_wide[r][c*MacroWidth+:MacroWidth]),
               .wclk     (clk_i),
-              .wen_in   (we_i && write_row == RowW'(r)),
-              .waddr_in (macro_waddr),
-              .wdata_in (wdata_wide[c*MacroWidth+:MacroWidth]),
+              .wen_in   (wen_fall[r]),
+              .waddr_in (waddr_fall),
+              .wdata_in (wdata_fall[c*MacroWidth+:MacroWidth]),
               .wmask_in ({MacroWidth{1'b1}})
           );
         end else begin : g_d128
@@ -91,9 +109,9 @@ module msf_ram_1r1w
               .raddr_in (macro_raddr),
               .rdata_out(rdata_wide[r][c*MacroWidth+:MacroWidth]),
               .wclk     (clk_i),
-              .wen_in   (we_i && write_row == RowW'(r)),
-              .waddr_in (macro_waddr),
-              .wdata_in (wdata_wide[c*MacroWidth+:MacroWidth]),
+              .wen_in   (wen_fall[r]),
+              .waddr_in (waddr_fall),
+              .wdata_in (wdata_fall[c*MacroWidth+:MacroWidth]),
               .wmask_in ({MacroWidth{1'b1}})
           );
         end

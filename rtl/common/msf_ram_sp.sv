@@ -51,6 +51,18 @@ module msf_ram_sp
       assign row = '0;
     end
 
+    // Launch the write data on the falling edge
+    // The clock tree reaches the macro clock pins up to 120 ps after the
+    // flops that drive them, and the macro wires do not speed up at the fast
+    // corner, so write data driven from the rising edge misses hold. These
+    // flops move the data half a cycle away from the macro edge, and the word
+    // is still written at the same rising edge as before.
+    logic [Cols*MacroWidth-1:0] wdata_fall;
+
+    always_ff @(negedge clk_i) begin
+      wdata_fall <= wdata_wide;
+    end
+
     // Tile the array by rows and columns
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
@@ -60,7 +72,7 @@ module msf_ram_sp
               .ce_in  (en_i && row == RowW'(r)),
               .we_in  (we_i),
               .addr_in(macro_addr),
-              .wd_in  (wdata_wide[c*MacroWidth+:MacroWidth]),
+              .wd_in  (wdata_fall[c*MacroWidth+:MacroWidth]),
               .rd_out (rdata_wide[r][c*MacroWidth+:MacroWidth])
           );
         end else begin : g_d256
@@ -69,7 +81,7 @@ module msf_ram_sp
               .ce_in  (en_i && row == RowW'(r)),
               .we_in  (we_i),
               .addr_in(macro_addr),
-              .wd_in  (wdata_wide[c*MacroWidth+:MacroWidth]),
+              .wd_in  (wdata_fall[c*MacroWidth+:MacroWidth]),
               .rd_out (rdata_wide[r][c*MacroWidth+:MacroWidth])
           );
         end
