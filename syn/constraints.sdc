@@ -9,28 +9,46 @@ if {[info exists ::env(IO_FRACTION)]} {
   set io_fraction $::env(IO_FRACTION)
 }
 
-# Port budgets
-# The neighbouring block gets the same share of the cycle at each side. Its
-# flops are clocked through a tree as deep as this block's, about 150 ps at
-# the slow corner, so the earliest input change is taken as 200 ps after
-# the ideal edge. The negative minimum output delay is the hold time of a
-# neighbouring flop, which must balance its own insertion delay.
-set input_max [expr {$io_fraction * $clk_period}]
-set input_min 200
-set output_max [expr {$io_fraction * $clk_period}]
-set output_min -20
-
 # Core clock
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
+# Port budgets
+# A neighbouring block is laid out by the same flow, so its flops are clocked
+# through a tree as deep as this block's own. Every port delay is therefore
+# counted from the clock pin of one rising-edge register of this block, whose
+# latency the timer takes from the built tree at each corner. Before the tree
+# exists that latency is zero. The minimum input delay is the clock-to-output
+# of a neighbouring flop, 40 ps, less a skew margin of 20 ps for a neighbouring
+# flop clocked ahead of the reference. The minimum output delay is minus the
+# hold time of a neighbouring flop, 20 ps, less the same margin.
+set skew_margin 20
+set input_max [expr {$io_fraction * $clk_period}]
+set input_min [expr {40 - $skew_margin}]
+set output_max [expr {$io_fraction * $clk_period}]
+set output_min [expr {-20 - $skew_margin}]
+
+# Pick the reference register
+# The middle one in name order is taken, so the choice does not depend on the
+# tool run. A design without a register of its own is timed from the ideal
+# edge.
+set reference {}
+set register_pins {}
+foreach pin [get_pins -quiet [all_registers -rise_clock clk -edge_triggered -clock_pins]] {
+  lappend register_pins [get_full_name $pin]
+}
+if {[llength $register_pins] > 0} {
+  set register_pins [lsort $register_pins]
+  set reference [list -reference_pin [get_pins [lindex $register_pins [expr {[llength $register_pins] / 2}]]]]
+}
+
 # Data ports
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock clk {*}$reference $data_inputs
+set_input_delay -min $input_min -clock clk {*}$reference $data_inputs
+set_output_delay -max $output_max -clock clk {*}$reference [all_outputs]
+set_output_delay -min $output_min -clock clk {*}$reference [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
