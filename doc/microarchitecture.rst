@@ -190,6 +190,11 @@ multiple of k m, the schedule is continuous across the wrap.
      - a plane message driven in real slot X is at the far end in real slot X + 2
 
 The launch bus of a port carries the cell of logical slot T in real slot T.
+A credit word is built for a phase of real slot X but leaves the credit
+scheduler from a register one cycle later, and the Clos core carries credit
+words in three cycles rather than the four of a request word, so the word
+reaches the port in the phase it was built for and ``LANE_LAT`` holds in
+both directions.
 
 Cell links
 ----------

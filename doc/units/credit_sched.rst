@@ -63,8 +63,9 @@ Ports
        (j - Y + ``LANE_LAT``) mod k in slot Y, in any lane order
    * - ``crd_o[n]``
      - out
-     - ``crd_word_t`` for port s of IM (j - Y) mod k in slot Y, word 0 in
-       phase 0 and word 1 in phase 1, encoded from a registered body
+     - ``crd_word_t`` for port s of IM (j - Y) mod k for the meeting in
+       slot Y, word 0 in phase 1 of slot Y and word 1 in phase 0 of slot
+       Y + 1, from a register
    * - ``status_i[n]``
      - in
      - per output, held for a slot: ``freed`` (sampled once, in phase 1)
@@ -367,11 +368,40 @@ cycle later, at the end of phase 0, where no grant can meet them. Nothing
 reads that port's budgets or allowances for a snapshot before its next
 meeting, so the cycle in between is harmless.
 
-Word 0 drives the lane in phase 0 of the meeting and word 1 in phase 1,
-each from its register in the build, through one
-``msf_secded_enc`` with the check bits inverted. Every word carries
-``starved``, one bit per output, set while the output is at its cap and
-has a candidate.
+Each word is encoded from its register in the build by one
+``msf_secded_enc``, with the check bits inverted, and taken into the lane
+register, which drives ``crd_o``. Word 0 is encoded in phase 0 of the
+meeting and drives the lane in phase 1, and word 1 is encoded in phase 1
+and drives the lane in phase 0 of the slot after. The Clos core carries
+credit words in three cycles rather than four, so both words still reach
+the port in slot Y + ``LANE_LAT``, in the phase they were built for. Every
+word carries ``starved``, one bit per output, set while the output is at
+its cap and has a candidate.
+
+.. list-table:: Credit word pipeline for the meeting in slot M
+   :header-rows: 1
+
+   * - Cycle
+     - Word 0
+     - Word 1
+   * - phase 0 of slot M - 1
+     - snapshot taken and registered in the build
+     - snapshot taken and registered in the build
+   * - phase 1 of slot M - 1
+     - groups picked, filled and registered in the build
+     - groups picked and registered in the build
+   * - phase 0 of slot M
+     - encoded into the lane register
+     - filled from the snapshot registers and registered in the build
+   * - phase 1 of slot M
+     - on ``crd_o``
+     - encoded into the lane register
+   * - phase 0 of slot M + 1
+     - in the Clos core
+     - on ``crd_o``
+   * - phase 0 and 1 of slot M + 2
+     - at the port, in phase 0
+     - at the port, in phase 1
 
 A request applied to the store is topped up at the next snapshot of its
 port, at most k - LANE_LAT - 1 slots later, and not in the apply itself,
@@ -562,8 +592,9 @@ Each leaf is also synthesized alone, with the stores as black boxes and
      - +99.3
      - ``make synth-block BLOCK=msf_credit_out``
 
-The worst path of the lane runs from the word build through the encoder to
-``crd_o``, and every path from an input of the lane to a flop has at least
+These figures were measured before ``crd_o`` was registered, when the
+worst path of the lane ran from the word build through the encoder to
+``crd_o``. Every path from an input of the lane to a flop has at least
 +641.9 ps. No input of the lane reaches a store pin without a flop (see
 the timing chapter for the query). The build and output rows were measured before the last change
 to the lane and the applies, which left both modules as they were.

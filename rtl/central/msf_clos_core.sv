@@ -123,9 +123,9 @@ module msf_clos_core
   localparam int unsigned CIM_DELAY = 1;
   localparam int unsigned COM_DELAY = 1 + 2 * VOMQ_OUT_OFS;
   localparam int unsigned REQ_CIM_DELAY = 2;
-  localparam int unsigned CRD_LANE_DELAY = 0;
-  localparam int unsigned CRD_CIM_DELAY = 1;
-  localparam int unsigned CRD_IM_DELAY = 2;
+  localparam int unsigned CRD_LANE_DELAY = 1;
+  localparam int unsigned CRD_CIM_DELAY = 2;
+  localparam int unsigned CRD_IM_DELAY = 3;
 
   // The lookups count three cycles ahead of the time base, one for their own
   // register and one each for the two select registers of a crossbar.
@@ -201,7 +201,6 @@ module msf_clos_core
   crd_word_t [K-1:0][K-1:0] crd_cim_q;
   crd_word_t [K-1:0][K-1:0] crd_im_in;
   crd_word_t [K-1:0][K-1:0] crd_im_q;
-  crd_word_t [K-1:0][K-1:0] crd_im_dly;
 
   // The lane crossbars carry their word type whole and never read a valid
   // bit, so their valid inputs are tied off and their valid outputs unused.
@@ -374,9 +373,9 @@ module msf_clos_core
   // Look up the shared lane selects two cycles ahead
   // A lane select holds for both cycles of a slot. The first stage of each
   // direction takes the slot's own permutation and the second the one of the
-  // slot before. A credit word crosses the CIM one cycle after the lane
-  // register, so the word of phase 1 crosses in phase 0 of the next slot, and
-  // the credit CIM select changes in the middle of the slot.
+  // slot before. The OM drives each credit word one cycle into its slot, so
+  // the credit lane and IM selects change in the middle of the slot and the
+  // credit CIM select at its start.
   msf_clos_sel_lookup #(
       .PORTS(K),
       .SLOTS(KM),
@@ -412,10 +411,11 @@ module msf_clos_core
 
   // Carry requests through IM and CIM, straight through the COM, and credits
   // back through CIM and IM
-  // Each stage takes two registers, so a word keeps its cycle within the
-  // slot and each stage adds exactly one slot. A request stage is a crossbar
-  // register and a delay register. The first credit stage is the lane
-  // register followed by the CIM crossbar register.
+  // Each request stage takes two registers, a crossbar register and a delay
+  // register, so a word keeps its cycle within the slot and each stage adds
+  // exactly one slot. A credit word leaves the OM from a register one cycle
+  // into its slot and then crosses the lane, CIM and IM crossbar registers,
+  // so it reaches the port in the same cycle of the slot two slots later.
   for (genvar a = 0; a < K; a++) begin : g_lane
     msf_clos_sel_lookup #(
         .PORTS(K),
@@ -480,7 +480,7 @@ module msf_clos_core
         .data_t        (crd_word_t),
         .PORTS         (K),
         .RESET_DATA    (1'b1),
-        .SEL_RESET     (CRD_LANE[0][a]),
+        .SEL_RESET     (CRD_LANE[slot_of(0, CRD_LANE_DELAY)][a]),
         .SEL_NEXT_RESET(CRD_LANE[slot_of(1, CRD_LANE_DELAY)][a])
     ) u_crd_lane (
         .clk_i(clk_i),
@@ -499,7 +499,7 @@ module msf_clos_core
         .data_t        (crd_word_t),
         .PORTS         (K),
         .RESET_DATA    (1'b1),
-        .SEL_RESET     (CIM_FWD[tau_t'(KM-1)]),
+        .SEL_RESET     (CIM_FWD[slot_of(0, CRD_CIM_DELAY)]),
         .SEL_NEXT_RESET(CIM_FWD[slot_of(1, CRD_CIM_DELAY)])
     ) u_crd_cim (
         .clk_i(clk_i),
@@ -517,7 +517,7 @@ module msf_clos_core
         .data_t        (crd_word_t),
         .PORTS         (K),
         .RESET_DATA    (1'b1),
-        .SEL_RESET     (IM_FWD[tau_t'(KM-1)][a]),
+        .SEL_RESET     (IM_FWD[slot_of(0, CRD_IM_DELAY)][a]),
         .SEL_NEXT_RESET(IM_FWD[slot_of(1, CRD_IM_DELAY)][a])
     ) u_crd_im (
         .clk_i(clk_i),
@@ -551,16 +551,6 @@ module msf_clos_core
         .data_i(req_cim_q[a]),
         .data_o(req_cim_dly[a])
     );
-
-    msf_clos_lane_dly #(
-        .data_t(crd_word_t),
-        .PORTS (K)
-    ) u_crd_im_dly (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .data_i(crd_im_q[a]),
-        .data_o(crd_im_dly[a])
-    );
   end
 
   // Deliver lane r of CIM(r) output j to OM(j), and IM(i) output s to port
@@ -569,7 +559,7 @@ module msf_clos_core
     for (int unsigned a = 0; a < K; a++) begin
       for (int unsigned b = 0; b < K; b++) begin
         om_req_o[a][b]   = req_cim_dly[b][a];
-        crd_o[a*CFG.n+b] = crd_im_dly[a][b];
+        crd_o[a*CFG.n+b] = crd_im_q[a][b];
       end
     end
   end
@@ -715,37 +705,39 @@ module msf_clos_core
   ))
   else $error("msf_clos_core: lane select is not a permutation");
 
-  // Lane selects hold for both cycles of a slot
+  // Request lane selects and the credit CIM select hold for both cycles of a
+  // slot
   a_lane_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tb_q.ph |-> lane_im_inv_q == $past(
       lane_im_inv_q
-  ) && lane_crd_sel_q == $past(
-      lane_crd_sel_q
-  ) && lane_im_fwd_q == $past(
-      lane_im_fwd_q
   ) && lane_cim_inv_q == $past(
       lane_cim_inv_q
+  ) && lane_cim_fwd_dly_q == $past(
+      lane_cim_fwd_dly_q
   ))
   else $error("msf_clos_core: lane select changed inside a slot");
 
-  // The delayed credit CIM select takes the slot's select in phase 1 and
-  // holds it into phase 0 of the next slot
+  // The credit CIM select is the one of the slot before
   a_lane_dly_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tb_q.ph |-> lane_cim_fwd_dly_q == CIM_FWD[tau_now])
-  else $error("msf_clos_core: delayed credit CIM select is not the slot's");
+    lane_cim_fwd_dly_q == CIM_FWD[tau_t'(tau_now-1'b1)])
+  else $error("msf_clos_core: credit CIM select is not the one of the slot before");
 
+  // The credit lane and IM selects change between phase 0 and phase 1, and
+  // hold from phase 1 into phase 0 of the next slot
   a_lane_dly_beats :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !tb_q.ph |-> lane_cim_fwd_dly_q == $past(
-      lane_cim_fwd_dly_q
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tb_q.ph |-> lane_crd_sel_q == $past(
+      lane_crd_sel_q
+  ) && lane_im_fwd_q == $past(
+      lane_im_fwd_q
   ))
-  else $error("msf_clos_core: delayed credit CIM select changed between the beats");
+  else $error("msf_clos_core: credit lane or IM select changed between the beats");
 
   // The credit lane of OM(j) and the request crossbar of IM (j - t) use one
   // permutation, so credits reach the port that the schedule names
   a_crd_lane_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lane_crd_sel_q[0] == lane_im_inv_q[sel_t'(32'(K)-32'(tau_now))])
+    tb_q.ph |-> lane_crd_sel_q[0] == lane_im_inv_q[sel_t'(32'(K)-32'(tau_now))])
   else $error("msf_clos_core: credit lane select does not follow the IM rotation");
 
   // Every crossbar holds the same copy of a shared select

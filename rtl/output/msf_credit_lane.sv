@@ -140,6 +140,7 @@ module msf_credit_lane
   logic                                                   ph_q;
   logic     [PLANE_WORD_W-1:0]                            word0_cw;
   logic     [PLANE_WORD_W-1:0]                            word1_cw;
+  logic     [PLANE_WORD_W-1:0]                            crd_q;
   logic                                                   built_q;
   logic                                                   crd_wb_q;
   logic                                                   topup_vld_q;
@@ -440,8 +441,9 @@ module msf_credit_lane
   // Fold the pending parks now and hand the top-ups over in the next cycle
   // The output applies the top-ups at the end of phase 0, when no grant can
   // meet them, and nothing reads this port's budgets again before its next
-  // snapshot.
-  assign fold_vld_o = built_q && tb_i.ph;
+  // snapshot. The build flag is set only in phase 1, so it drives the fold
+  // valid straight from its flop.
+  assign fold_vld_o = built_q;
   assign fold_im_o  = MOD_W'(snap_im_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -460,10 +462,10 @@ module msf_credit_lane
   assign topup_im_o  = MOD_W'(topup_im_q);
   assign topup_o     = topup_q;
 
-  // Encode both words and drive the one of the phase, check bits inverted
+  // Encode both words and register the one of the phase, check bits inverted
   // The select is a local copy of the phase, because the phase input fans
-  // out to every bit of the lane and missed the output budget. The time base
-  // leaves reset in phase 0, so the copy's reset value is exact.
+  // out to every bit of the lane. The time base leaves reset in phase 0, so
+  // the copy's reset value is exact.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ph_q <= 1'b0;
@@ -486,7 +488,21 @@ module msf_credit_lane
       .cw_o  (word1_cw)
   );
 
-  assign crd_o = crd_word_t'((ph_q ? word1_cw : word0_cw) ^ PLANE_WORD_W'({PLANE_CHK_W{1'b1}}));
+  // Drive the lane from a register
+  // The lane leaves the block from a flop, so each word reaches the plane one
+  // cycle after the build hands it over, word 0 in phase 1 of the meeting
+  // and word 1 in phase 0 of the slot after. The Clos core takes one cycle
+  // less on the credit lanes, so the words still reach the ports two slots
+  // after the meeting. The reset value is the word of an all-zero body.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crd_q <= PLANE_WORD_W'({PLANE_CHK_W{1'b1}});
+    end else begin
+      crd_q <= (ph_q ? word1_cw : word0_cw) ^ PLANE_WORD_W'({PLANE_CHK_W{1'b1}});
+    end
+  end
+
+  assign crd_o = crd_word_t'(crd_q);
 
 `ifndef SYNTHESIS
   function automatic logic negative(input logic [CTR_W-1:0] difference);
@@ -583,6 +599,10 @@ module msf_credit_lane
   a_topup_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) built_q && tb_i.ph |-> $past(!busy_q))
   else $error("msf_credit_lane: top-up on a request row read during the clear");
+
+  a_built_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) built_q |-> tb_i.ph)
+  else $error("msf_credit_lane: build flag set in phase 0");
 
   a_phase_copy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ph_q == tb_i.ph)

@@ -37,10 +37,12 @@ module clos_core_env
   link_t [K-1:0][M-1:0] om_in;
   req_msg_t [P-1:0] req;
   req_msg_t [K-1:0][N-1:0] om_req;
+  crd_msg_t [K-1:0][N-1:0] om_crd_next;
   crd_msg_t [K-1:0][N-1:0] om_crd;
   crd_msg_t [P-1:0] crd;
   req_word_t [P-1:0] req_word;
   req_word_t [K-1:0][N-1:0] om_req_word;
+  crd_word_t [K-1:0][N-1:0] om_crd_word_next;
   crd_word_t [K-1:0][N-1:0] om_crd_word;
   crd_word_t [P-1:0] crd_word;
 
@@ -96,6 +98,12 @@ module clos_core_env
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
+  end
+
+  // Drive the credit lanes one cycle into the slot, as the OM register does
+  always @(posedge clk) begin
+    om_crd      <= om_crd_next;
+    om_crd_word <= om_crd_word_next;
   end
 
   // Schedule written out from the slot schedule table
@@ -166,7 +174,7 @@ module clos_core_env
         req_tag_hist[x%HIST][ph][port] = 16'($urandom);
         crd_tag_hist[x%HIST][ph][port] = 16'($urandom);
         req_word[port] <= plane_req_word(x, ph, port, req_tag_hist[x%HIST][ph][port]);
-        om_crd_word[port/N][port%N] <= plane_crd_word(x, ph, port, crd_tag_hist[x%HIST][ph][port]);
+        om_crd_word_next[port/N][port%N] <= plane_crd_word(x, ph, port, crd_tag_hist[x%HIST][ph][port]);
       end
       if (ph == 0) begin
         for (int unsigned port = 0; port < P; port++) begin
@@ -179,10 +187,10 @@ module clos_core_env
         for (int unsigned j = 0; j < K; j++) begin
           for (int unsigned s = 0; s < N; s++) begin
             crd_vld_hist[x%HIST][j][s] = $urandom_range(3) != 0;
-            om_crd[j][s] <= '0;
-            om_crd[j][s].b.vld <= crd_vld_hist[x%HIST][j][s];
-            om_crd[j][s].b.out <= PORT_W'(j * N + s);
-            om_crd[j][s].b.val <= CTR_W'(x);
+            om_crd_next[j][s] <= '0;
+            om_crd_next[j][s].b.vld <= crd_vld_hist[x%HIST][j][s];
+            om_crd_next[j][s].b.out <= PORT_W'(j * N + s);
+            om_crd_next[j][s].b.val <= CTR_W'(x);
           end
         end
       end
@@ -315,8 +323,10 @@ module clos_core_env
     launch = '0;
     cp_out = '0;
     req = '0;
+    om_crd_next = '0;
     om_crd = '0;
     req_word = '0;
+    om_crd_word_next = '0;
     om_crd_word = '0;
     done_o = 0;
     void'($urandom(SEED));

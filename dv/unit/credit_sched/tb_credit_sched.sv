@@ -558,17 +558,21 @@ module tb_credit_sched;
   end
 
   // Check both credit words of every meeting, then apply them at the port
+  // The lane register puts word 0 on the lane in phase 1 of the meeting and
+  // word 1 in phase 0 of the slot after.
   crd_word_t crd_w0[N];
 
   always @(negedge clk) begin
     if (rst_n && armed) begin
-      if (!tb.ph) begin
+      if (tb.ph) begin
         for (int s = 0; s < num_outs; s++) crd_w0[s] = crd[s];
-      end else if (slot_abs != 0) begin
+      end else if (slot_abs > 1) begin
+        int unsigned meeting;
         int unsigned im;
         bit abs_word;
-        im = (JIdx + K - (slot_abs % K)) % K;
-        abs_word = ((slot_abs / K) % resync()) == 0;
+        meeting = slot_abs - 1;
+        im = (JIdx + K - (meeting % K)) % K;
+        abs_word = ((meeting / K) % resync()) == 0;
         for (int s = 0; s < num_outs; s++) begin
           int unsigned p;
           crd_wbody_t want[2];
@@ -580,7 +584,7 @@ module tb_credit_sched;
           for (int w = 0; w < 2; w++) begin
             want[w].starved = got[w].b.starved;
             if (got[w] != crd_word_t'(encode(want[w]))) begin
-              $fatal(1, "slot %0d lane %0d word %0d: got %h, want %h (body %h)", slot_abs, s, w,
+              $fatal(1, "slot %0d lane %0d word %0d: got %h, want %h (body %h)", meeting, s, w,
                      got[w], encode(want[w]), want[w]);
             end
             words_checked++;
