@@ -41,6 +41,12 @@ pnr:
 	  bash syn/pnr/run.sh $$unit $(BUILD)/pnr/$$unit $(BUILD)/results/pnr/$$unit || fail=1; \
 	done; exit $$fail
 
+# List the outputs of the units laid out alone that do not come straight
+# from a flop, a register file or a registered memory read
+.PHONY: pnr-outputs
+pnr-outputs:
+	@bash syn/outputs.sh $(BUILD)/outputs $(PNR_UNITS)
+
 # Run the gate-level test on a hierarchical netlist of the 16-port fabric
 # A flat synthesis of the fabric does not finish, so identical unit
 # instances share one netlist here. Icarus runs it on lean primitives built
