@@ -53,6 +53,7 @@ module msf_isched_launch
   logic                 cur_vld_q;
   logic                 cur_void_q;
   logic                 cur_err_q;
+  logic                 ret_vld_q;
   logic     [  K_W-1:0] cur_om_q;
   logic     [CLS_W-1:0] cur_cls_q;
   logic     [ VI_W-1:0] cur_voq_q;
@@ -111,7 +112,16 @@ module msf_isched_launch
     end
   end
 
-  assign ret_vld_o = ph && cur_err_q;
+  // Flag the return in phase 1 from a flop of its own
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_vld_q <= 1'b0;
+    end else begin
+      ret_vld_q <= !ph && due.found && !rsp_ok;
+    end
+  end
+
+  assign ret_vld_o = ret_vld_q;
   assign ret_voq_o = cur_voq_q;
 
   always_ff @(posedge clk_i) begin

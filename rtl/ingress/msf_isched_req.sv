@@ -106,7 +106,7 @@ module msf_isched_req
   logic          [ ROT_W-1:0] rot_ptr_q   [K];
 
   // Snapshot in phase 0, two slots before the meeting
-  logic          [   K_W-1:0] meet_om;
+  logic          [   K_W-1:0] meet_om, snap_om_q;
   logic                       frame_start;
   logic          [       7:0] frame_cnt_q;
   logic                       abs_frame_q;
@@ -120,7 +120,7 @@ module msf_isched_req
   abs_vals_row_t              abs_vals;
 
   assign meet_om     = K_W'(tb_i.slot) + im_idx + K_W'(SNAP_LEAD);
-  assign snap_om_o   = meet_om;
+  assign snap_om_o   = snap_om_q;
   assign frame_start = (K_W'(tb_i.slot) + K_W'(SNAP_LEAD)) == '0;
   assign meet_abs    = frame_start ? frame_cnt_q == '0 : abs_frame_q;
 
@@ -553,7 +553,18 @@ module msf_isched_req
     end
   end
 
+  // Register the snapshot OM from the time base of the next cycle
+  // The flop has no reset. The time base is held at slot 0 in reset, so the
+  // flop holds the value of the first cycle when reset is released.
+  always_ff @(posedge clk_i) begin
+    snap_om_q <= K_W'(tb_i.slot) + K_W'(tb_i.ph) + im_idx + K_W'(SNAP_LEAD);
+  end
+
 `ifndef SYNTHESIS
+  a_snap_om :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snap_om_q == meet_om)
+  else $error("msf_isched_req: registered snapshot OM out of step");
+
   // Sum the deltas of each counter over the fields of the meeting
   logic delta_over;
   logic iuse_ret_bad;
