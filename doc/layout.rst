@@ -121,6 +121,17 @@ Flow settings
 Constraints
 -----------
 
+Every port of a unit is timed against a neighbouring block that the same
+flow lays out. The neighbour's flops are clocked through a tree like this
+block's own, which the flow builds 456 to 512 ps deep at WC and 311 to
+362 ps deep at BC in ``msf_credit_lane`` (see Clock latency and port
+budgets). The port delays therefore count from the clock pin of one
+register of the design being laid out rather than from the ideal edge.
+After clock tree synthesis the timer takes that pin's latency at each
+corner from the built tree, so each corner's budgets follow its own
+insertion delay. Before the tree is built the clock is ideal and the
+reference pin adds nothing.
+
 .. list-table:: ``syn/constraints.sdc``
    :header-rows: 1
 
@@ -129,14 +140,21 @@ Constraints
    * - clock on ``clk_i``
      - 2,083 ps (480 MHz), 50 ps setup and 20 ps hold uncertainty,
        propagated after clock tree synthesis
+   * - reference of every port delay
+     - the clock pin of the middle rising-edge register of the design in
+       name order (``-reference_pin``), or the ideal edge in a design without
+       a register
    * - maximum input and output delay on every data port
-     - 625 ps, 0.3 of the period
+     - 625 ps after the reference, 0.3 of the period
    * - minimum input delay on every data port
-     - 200 ps, the insertion delay of a neighbouring block's clock tree plus
-       its clock-to-output
+     - 20 ps after the reference, the 40 ps clock-to-output of a
+       neighbouring flop less the skew margin
    * - minimum output delay on every data port
-     - -20 ps, the hold time of a neighbouring flop, which must balance
-       its own insertion delay
+     - -40 ps after the reference, the 20 ps hold time of a neighbouring
+       flop plus the skew margin
+   * - skew margin
+     - 20 ps, for a neighbouring flop clocked ahead of or behind the
+       reference register, on top of the hold uncertainty
    * - input drive and output load
      - ``BUFx2_ASAP7_75t_R``, 4 fF
    * - ``rst_ni`` of a unit
@@ -144,12 +162,14 @@ Constraints
    * - ``rst_ni`` of the fabric top
      - false path
 
-The minimum input delay was first 40 ps, the bare clock-to-output of a
-neighbouring flop. Every flop fed straight from a port then missed hold by
-the clock insertion delay (127 ps at worst in ``msf_isched_launch``), and
-clock tree synthesis stopped at its buffer limit after 654 hold buffers. A
-neighbouring block's flops are clocked through a tree like this block's, so
-the earliest input change includes that insertion delay.
+The reference register is picked by name so that every run of a design
+picks the same one, and ``write_sdc`` keeps the pin in the constraints that
+each stage of the flow hands to the next. Any register of the block lies
+within the spread of its own tree, about 55 ps from the earliest to the
+latest sink at either corner, so a port path that the skew margin and the
+hold uncertainty do not cover is left to hold repair. A latency set on a
+virtual clock is not used, because it is one number for both corners and
+the flow drops it once the clock is propagated.
 
 A unit's reset comes from the synchronizer flop in the fabric top and is
 released on a clock edge, so layout times its recovery and removal once the
@@ -183,8 +203,9 @@ a work folder of your own and run, from the top of the repository,
 The script reports the early and late clock arrival at the register and
 macro clock pins (the ``arrival_min_rise`` and ``arrival_max_rise`` pin
 properties, and ``report_clock_latency``). It then reports the worst setup
-and hold slack twice, first under ``syn/constraints.sdc`` and then with
-every port delay taken from the clock pin of the median register
+and hold slack twice, first under the constraints that the design was
+placed with and then with every port delay taken from the clock pin of the
+median register
 (``set_input_delay -reference_pin`` and ``set_output_delay
 -reference_pin``). The second set keeps the maximum delays and the minimum
 output delay, and the minimum input delay becomes 40 ps, the
@@ -210,8 +231,8 @@ has the same 212 clock buffers and one delay buffer as that run.
      - 319.3, 369.4, 427.1
 
 The early arrivals, which hold checks use, are 14 to 32 ps lower. At WC
-the tree is about three times as deep as the 150 ps that the minimum input
-delay allows for at the slow corner. The worst hold path into the write
+the tree is about three times as deep as the 150 ps that a minimum input
+delay of 200 ps from the ideal edge allows for at the slow corner. The worst hold path into the write
 data registers runs from ``sent_i[220]`` to ``crd_wdata_q[220]``. At WC its
 data arrives at 294.2 ps and the clock of the register at 511.2 ps, so it
 misses hold by 260.0 ps. At BC the data arrives at 244.5 ps and the clock
@@ -224,11 +245,11 @@ at 361.5 ps, and the miss is 147.5 ps.
      - Check
      - WC, failing endpoints
      - BC, failing endpoints
-   * - ``syn/constraints.sdc``
+   * - from the ideal edge, 200 ps minimum input delay
      - setup
      - -170.0 at ``snap_budget_o[121]``, 106
      - 327.9, none
-   * - ``syn/constraints.sdc``
+   * - from the ideal edge, 200 ps minimum input delay
      - hold
      - -271.9 at ``RESETN`` of ``topup_o[27]``, 2,838
      - -147.5 at ``crd_wdata_q[220]``, 4,519
@@ -245,7 +266,7 @@ at 361.5 ps, and the miss is 147.5 ps.
      - 18.5 from inputs, 95.4 to outputs
      - 1.9 from inputs, 19.7 to outputs
 
-Under ``syn/constraints.sdc``, 2,694 of the 2,838 endpoints that miss hold
+With the ports timed from the ideal edge, 2,694 of the 2,838 endpoints that miss hold
 at WC and 2,532 of the 4,519 at BC are fed from input ports, because their
 data leaves the neighbour 200 ps after the ideal edge and the capturing
 flop is clocked 310 to 510 ps after it. The registered outputs miss setup
@@ -265,11 +286,10 @@ alone do not close the unit without repair.
 
 OpenSTA accepts ``-reference_pin`` on both commands, and ``write_sdc``
 keeps it (on the credit lane a file written with it and read back gave the
-same worst hold slack into ``crd_wdata_q`` at both corners). With the clock still ideal the reference pin adds no latency,
-so the model changes timing only once the tree is built. ``syn/constraints.sdc`` still times the ports
-from the ideal edge. A reference pin has to be a register of the design
-being laid out, and a latency on a virtual clock is one number for both
-corners (here about 475 ps at WC against 327 ps at BC).
+same worst hold slack into ``crd_wdata_q`` at both corners). The port
+budgets of ``syn/constraints.sdc`` are built on this (see Constraints). The
+lane now registers ``crd_o``, and the RAM wrappers launch the macro write
+pins on the falling edge (see RAM macros).
 
 RAM macros
 ----------
@@ -308,6 +328,21 @@ the three 256-entry VOQ state tables in flops were most.
      - 128 x 64
      - deeper two-port arrays
 
+The wrappers launch the write pins of every macro from flops on the
+falling edge of the clock: the write enable, address and data of a register
+file, and the write data of an SRAM. The clock tree reaches the macro
+clock pins up to 120 ps after the flops that drive them, because the macro
+branch has long wires that do not speed up at BC as the buffers do (see
+Clock latency and port budgets). A write pin driven from the rising edge
+then misses hold at BC by up to 113 ps on hundreds of bits. Launched on the
+falling edge, every write pin changes half a cycle away from the macro
+edge, so hold is met by about 1,000 ps and setup keeps half a cycle, while
+the word is still written at the same rising edge. The address, chip
+enable and write enable of an SRAM are shared with the read and stay on
+the rising edge, where hold repair buffers their few bits. ``make
+ram-map`` checks the wrappers with these flops against the behavioural
+array.
+
 The platform gives only layout views and timing for these macros, so
 ``rtl/macros`` holds a simulation model of each. The models assume what a
 compiled SRAM normally does and what the wrappers rely on: the read data
@@ -316,6 +351,84 @@ the cycle of a write to the same word returns the old word. A real SRAM
 without an output latch would need a hold register behind each wrapper.
 The fake macros are characterized at the typical corner only, so their
 timing is the same at WC and BC.
+
+Registered outputs
+------------------
+
+Every output of a unit that is laid out alone should leave a flop, so that
+the neighbour's budget starts at a clean clock-to-output. ``make
+pnr-outputs`` elaborates each unit of ``PNR_UNITS`` as layout reads it,
+traces every output bit to its driver and writes the ports with a bit that
+is not driven by a flop, a macro or a registered memory read to
+``build/outputs/outputs.tsv`` (``syn/outputs.sh``, ``syn/outputs.py``). A
+unit that does not elaborate fails the target.
+
+``crd_o`` and ``fold_vld_o`` of ``msf_credit_lane``, ``ret_vld_o`` of
+``msf_isched_launch`` and ``snap_om_o`` of ``msf_isched_req`` now come
+from flops, with no change of cycle at the port. The ports below are still
+driven through logic. In ``msf_credit_lane`` these are the store reads
+behind the clear mask and the forward select (``row_o``, ``allow0_o``,
+``snap_base_o``, ``snap_sent_o``), input ports selected by IM or phase
+(``hold_o``, ``snap_budget_o``, ``snap_pend_o``, ``ret_o``,
+``hold_clr_o``, ``range_err_o``), and table selects of registers
+(``snap_dst_o``, ``snap_entry_o``, ``snap_ptr_o``). Registering any of
+them moves a hand-over between two units by a cycle, so each needs its own
+change of the pipeline. The other units were not read for the cause.
+
+.. list-table:: Outputs not straight from a flop (``make pnr-outputs``)
+   :header-rows: 1
+
+   * - Unit
+     - Port, bits through logic of all bits
+   * - ``msf_credit_out``
+     - ``grant_cls_o`` 2 of 2, ``grant_o`` 1 of 1, ``grant_src_o`` 6 of
+       6, ``park_o`` 1 of 1, ``park_src_o`` 6 of 6
+   * - ``msf_egress``
+     - ``ev_o`` 5 of 5, ``m_axis_tdata_o`` 256 of 256, ``m_axis_tuser_o``
+       10 of 16, ``m_axis_tvalid_o`` 1 of 1
+   * - ``msf_om_rows``
+     - ``corr_o`` 1 of 1, ``fatal_o`` 1 of 1, ``row_o`` 7 of 7
+   * - ``msf_voq_table``
+     - ``corr_o`` 1 of 1, ``rdata_o`` 10 of 10, ``uncorr_o`` 1 of 1
+   * - ``msf_isched_table``
+     - ``rdata_o`` 24 of 24
+   * - ``msf_regs``
+     - ``irq_o`` 1 of 1
+   * - ``msf_credit_lane``
+     - ``allow0_o`` 384 of 384, ``hold_clr_o`` 8 of 8, ``hold_o`` 8 of 8,
+       ``range_err_o`` 1 of 1, ``ret_o`` 72 of 72, ``row_o`` 960 of 960,
+       ``snap_base_o`` 480 of 480, ``snap_budget_o`` 128 of 128,
+       ``snap_dst_o`` 6 of 6, ``snap_entry_o`` 4 of 4, ``snap_pend_o`` 8
+       of 8, ``snap_ptr_o`` 3 of 3, ``snap_sent_o`` 480 of 480
+   * - ``msf_credit_build``
+     - ``sent_o`` 480 of 480
+   * - ``msf_om_aq``
+     - ``corr_o`` 1 of 1, ``fatal_o`` 1 of 1, ``head_vld_o`` 1 of 1
+   * - ``msf_isched_ctr``
+     - ``block_o`` 1 of 1, ``clr_o`` 1 of 1, ``inc_o`` 1 of 1,
+       ``rd_voq_o`` 3 of 8, ``rx_req_inc_o`` 32 of 32, ``rx_req_o`` 384
+       of 384, ``snap_iret_o`` 96 of 96, ``snap_iuse_o`` 96 of 96,
+       ``snap_req_o`` 384 of 384, ``snap_ret_o`` 384 of 384, ``visit_o``
+       1 of 1
+   * - ``msf_alloc_occ``
+     - ``col_o`` 384 of 384, ``rows_o`` 384 of 384
+   * - ``msf_om_alloc``
+     - ``pick_bank_o`` 32 of 32
+   * - ``msf_om_ctrl``
+     - ``aq_push_cnt_o`` 32 of 32, ``aq_push_entry_o`` 1472 of 1472,
+       ``next_lead_o`` 64 of 64, ``rd_en_o`` 16 of 16, ``rd_row_o`` 112
+       of 112, ``read_free_o`` 16 of 16, ``row_push_o`` 16 of 16,
+       ``row_push_row_o`` 112 of 112, ``store_hdr_o`` 144 of 536,
+       ``wr_row_o`` 112 of 112, straight from an input
+   * - ``msf_isched_credit_rx``
+     - ``change_row_o`` 352 of 352, ``open_clr_o`` 256 of 256
+   * - ``msf_isched_meter``
+     - ``add_o`` 1 of 1, ``add_val_o`` 11 of 11, ``add_voq_o`` 8 of 8
+
+The other units of ``PNR_UNITS`` (``msf_ingress_rx``, ``msf_alloc_port``,
+``msf_vomq_bank``, ``msf_voq_mgr``, ``msf_clos_xbar_slice``,
+``msf_stats_acc``, ``msf_isched_launch`` and ``msf_isched_req``) drive
+every output from a flop.
 
 Results
 -------

@@ -77,12 +77,15 @@ because the layout flow refuses such an array (``SYNTH_MEMORY_MAX_BITS``).
      - Value
    * - clock on ``clk_i``
      - 2,083 ps, ideal, 50 ps setup and 20 ps hold uncertainty
+   * - reference of every port delay
+     - the clock pin of one register of the design, which adds no latency
+       while the clock is ideal
    * - maximum input and output delay on every data port
      - 0.3 of the period (625 ps)
    * - minimum input delay
-     - 200 ps
+     - 20 ps
    * - minimum output delay
-     - -20 ps
+     - -40 ps
    * - input drive and output load
      - ``BUFx2_ASAP7_75t_R``, 4 fF
    * - ``rst_ni``
