@@ -201,18 +201,6 @@ Tests failing or not run
 
    * - Item
      - Reason
-   * - Long random run of ``harness-long``
-     - The run of ``harness-random`` at load 0.9 with egress ready 0.97 per
-       cycle over 20,000 slots fails with 5,643 congestion drops on seed 1
-       and 5,214 on seed 101 (``make harness-long``, and ``make
-       harness-sweep SWEEP_TESTS=random SEEDS=101 HARNESS_ARGS="+load=0.9
-       +ready=0.97 +slots=20000"``). Every cell is delivered once and in
-       order or counted as a drop, and the statistics reconcile, so this is
-       lost throughput, not a data error or a hang (see "Throughput under
-       light egress backpressure" below). Because the target stops at its
-       first failure, its reset run does not start. That run is
-       ``harness-reset`` on seed 1, which passes. ``harness-long`` is
-       outside ``make test``.
    * - Directed harness tests at 64 ports run outside CI, on one seed
      - Every directed harness test passes at 64 ports on seed 1 on the RTL
        of commit c2ae608 (``make harness-<name>-64``, the 22 targets of
