@@ -594,8 +594,10 @@ and the egress gains 1 - r cells in each of them, so at r = 0.9 the queue
 rises by up to 6 cells above the 4 at which pacing starts, plus the two
 tokens in hand, and changes of the loop delay move it by a few cells more.
 
-At r = 1 the egress never holds more than two cells, so a token comes in
-every slot and the fabric runs exactly as without pacing. Pacing refuses no
+With ``m_axis_tready_i`` always high, at most one cell reaches the egress
+in a slot and each leaves within two slots of its first beat, so the egress
+holds at most three cells, a token comes in every slot and credits are
+issued exactly as without pacing. Pacing refuses no
 cell and adds no credit beyond the cap, so every arrival still finds a bank
 by the argument above, and no stage after the VOMQs ever stalls. Reads stay
 in queue order and planned reads keep their reserved banks, so pacing
