@@ -52,7 +52,6 @@ module msf_isched_launch
   logic                 rsp_ok;
   logic                 cur_vld_q;
   logic                 cur_void_q;
-  logic                 cur_err_q;
   logic                 ret_vld_q;
   logic     [  K_W-1:0] cur_om_q;
   logic     [CLS_W-1:0] cur_cls_q;
@@ -98,14 +97,12 @@ module msf_isched_launch
     if (!rst_ni) begin
       cur_vld_q  <= 1'b0;
       cur_void_q <= 1'b0;
-      cur_err_q  <= 1'b0;
       cur_om_q   <= '0;
       cur_cls_q  <= '0;
       cur_voq_q  <= '0;
     end else if (!ph) begin
       cur_vld_q  <= due.vld;
       cur_void_q <= due.vld && !(due.found && rsp_ok);
-      cur_err_q  <= due.found && !rsp_ok;
       cur_om_q   <= due.om;
       cur_cls_q  <= due.cls;
       cur_voq_q  <= due.voq;
