@@ -22,8 +22,8 @@ table. Every figure on this page names the ``PERF_ARGS`` it was run with.
    * - ``--rank=NAME``, ``--sched=NAME``
      - run one allocator ranking and IM rotation only, named as in the
        result table
-   * - ``--pattern=NAME``, ``--no-isolation``
-     - run one pattern, or leave out the isolation pair
+   * - ``--pattern=NAME,...``, ``--no-isolation``
+     - run the listed patterns only, or leave out the isolation pair
    * - ``--diag``
      - add a line per run that splits the port-slots by outcome
    * - ``--fallback-q=N``, ``--fallback-flows=N``, ``--fallback-single``
@@ -46,6 +46,17 @@ table. Every figure on this page names the ``PERF_ARGS`` it was run with.
      - offer held flows at their depth steps as ordinary feasible pairs;
        without it they are offered only to a port-slot that would go
        without a grant
+   * - ``--attribute``
+     - run the reference model on the same arrivals and print the
+       attribution table (section "Burst loss attribution")
+   * - ``--idle-limit=N``
+     - idle credits parked per output at most (64, the model's default,
+       always capped at half the credit cap)
+   * - ``--request-window=N``
+     - a port keeps at most N cells credited or requested and requests
+       the rest oldest first, two a slot at most (no limit by default)
+   * - ``--source-share=N``, ``--share-soft``, ``--share-output``
+     - the source share of the credit schedulers (section "Source share")
 
 What the model contains
 -----------------------
@@ -92,7 +103,12 @@ slots are unbounded integers, so the model has no slot counter wrap.
   applies the same rule with the granted q. The model fails the run if a
   cell leaves before its predecessor.
 * Reference: an ideal output-queued switch with unbounded queues sees the
-  same arrivals and gives the "OQ delay" column.
+  same arrivals and gives the "OQ delay" column. It has no ingress buffer,
+  credits or drops, so it gives no throughput figure. With
+  ``--attribute`` the harness's reference model (``dv/model``), with the
+  same 1,024-cell buffer, credit cap and drop rules, also sees the same
+  arrivals, and its delivered over offered and drops are printed beside
+  the fabric's.
 
 Traffic runs in class 1 unless ``--harness`` or ``--classes=4`` is given.
 Every pattern offers 0.98 per port, except the isolation case, which runs

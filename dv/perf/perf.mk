@@ -8,7 +8,7 @@ PERF_CXXFLAGS := -O2 -std=c++17 -Wall -Wextra -pthread
 perf:
 	@mkdir -p $(PERF_BUILD)
 	@echo "perf: building"
-	@g++ $(PERF_CXXFLAGS) -o $(PERF_BUILD)/perf_model dv/perf/perf_model.cpp
+	@g++ $(PERF_CXXFLAGS) -Idv/model -o $(PERF_BUILD)/perf_model dv/perf/perf_model.cpp dv/model/msf_ref_model.cpp
 	@$(PERF_BUILD)/perf_model $(PERF_ARGS) | tee $(PERF_BUILD)/results.txt; \
 	  test $${PIPESTATUS[0]} -eq 0
 
@@ -24,6 +24,9 @@ $(PERF_RTL_BIN): $(HARNESS_DEPS) $(wildcard dv/perf/probe/*)
 	  -f rtl/fabric_cell.f -f dv/perf/probe/probe.f rtl/top/msf_fabric_cell_16.sv \
 	  --top-module msf_fabric_cell_16 $(addprefix $(CURDIR)/,$(HARNESS_CPP)) \
 	  > $(PERF_RTL_DIR)/build.log 2>&1 || { tail -40 $(PERF_RTL_DIR)/build.log; exit 1; }
+	@echo "perf-rtl: verilated, compiling"
+	@$(MAKE) --no-print-directory -C $(PERF_RTL_DIR)/obj -f Vfabric.mk -j $(HARNESS_JOBS) $(HARNESS_OPT) \
+	  msf_harness >> $(PERF_RTL_DIR)/build.log 2>&1 || { tail -40 $(PERF_RTL_DIR)/build.log; exit 1; }
 
 perf-rtl: $(PERF_RTL_BIN)
 	@status=0; for pattern in $(PERF_RTL_PATTERNS); do \

@@ -12,6 +12,8 @@
 #include <thread>
 #include <vector>
 
+#include "msf_ref_model.h"
+
 namespace {
 
 int K = 8;
@@ -60,6 +62,12 @@ struct Options {
   int fallback_flows = 3;
   int age_tick = 0;
   bool waits = false;
+  bool attribute = false;
+  int idle_limit = IDLE_LIMIT;  // idle credits parked per output at most
+  int request_window = 0;       // credited and requested cells per port at most, 0 for no limit
+  int source_share = 0;         // credits per (source, output) short of the OM at most, 0 for no limit
+  bool share_soft = false;      // over the share only when no source under it waits
+  bool share_output = false;    // count the share until the cell leaves the output
   int plane = 0;       // 0 one counter per message, 1 vector words
   int resync = 8;      // vector plane: every resync-th meeting sends one absolute word
   int hold_depth = 0;  // refined hold: a held flow may enter a VOMQ of 1 to hold_depth cells
@@ -231,9 +239,42 @@ struct Diag {
   int64_t samples = 0;
 };
 
+// Output-slots without a departure while cells for the output wait, by the
+// first reason that holds, and port-slots with a credited cell and no launch
+enum OutReason { OUT_CAP, OUT_HELD, OUT_UNGRANTED, OUT_CENTRAL, OUT_LOOP, OUT_REASONS };
+enum PairCode {
+  PAIR_GRANTED,
+  PAIR_RANKING,
+  PAIR_CLASS,
+  PAIR_RULE,
+  PAIR_FULL,
+  PAIR_INFLIGHT,
+  PAIR_UNREPORTED,
+  PAIR_CODES
+};
+enum PortReason { PORT_HELD, PORT_UNREPORTED, PORT_INFLIGHT, PORT_RULE, PORT_FULL, PORT_VOID, PORT_REASONS };
+enum CreditPlace { AT_IDLE, AT_PLANE, AT_HELD, AT_RELEASED, AT_CENTRAL, CREDIT_PLACES };
+
+struct Attribution {
+  int64_t out_slots = 0;
+  int64_t out_waiting = 0;
+  int64_t out_reason[OUT_REASONS] = {};
+  int64_t out_present[OUT_REASONS] = {};
+  int64_t ungranted[PAIR_CODES] = {};
+  int64_t cap_credits[CREDIT_PLACES] = {};
+  int64_t cap_holders = 0;
+  int64_t port_flows = 0;
+  int64_t port_slots = 0;
+  int64_t port_credited = 0;
+  int64_t port_reason[PORT_REASONS] = {};
+  int64_t ref_delivered = 0;
+  int64_t ref_drops = 0;
+};
+
 struct Result {
   std::string name;
   Diag diag;
+  Attribution attr;
   double ratio = 0;
   int64_t drops = 0;
   int64_t offered = 0;
@@ -253,7 +294,7 @@ struct Result {
 class Fabric {
  public:
   Fabric(const Options& opt, const std::string& pattern, bool hot_spot)
-      : opt_(opt), traffic_(pattern, opt.seed, hot_spot, opt.classes) {
+      : opt_(opt), traffic_(pattern, opt.seed, hot_spot, opt.classes), ref_(N) {
     voq_.assign(N, std::vector<Voq>(N * NUM_CLS));
     used_.assign(N, 0);
     idle_held_.assign(N, std::vector<int>(N, 0));
@@ -293,6 +334,15 @@ class Fabric {
     om_used_.assign(K, 0);
     oq_queue_.assign(N, std::deque<int64_t>());
     expect_seq_.assign(N, std::vector<uint32_t>(N * NUM_CLS, 0));
+    fabric_cells_.assign(N, 0);
+    central_cells_.assign(N, 0);
+    crd_transit_.assign(N, 0);
+    park_transit_.assign(N, 0);
+    port_credited_.assign(N, 0);
+    port_asked_.assign(N, 0);
+    src_up_.assign(N, std::vector<int>(N, 0));
+    unasked_.assign(N, std::deque<int>());
+    pair_code_.assign(N, std::vector<int>(K * NUM_CLS, PAIR_UNREPORTED));
   }
 
   Result run() {
@@ -311,6 +361,7 @@ class Fabric {
     res.void_rate = grants_ ? static_cast<double>(voids_) / grants_ : 0;
     res.bg_mean_delay = bg_count_ ? static_cast<double>(bg_sum_) / bg_count_ : 0;
     res.diag = diag_;
+    res.attr = attr_;
     res.req_lag_max = req_lag_max_;
     res.crd_lag_max = crd_lag_max_;
     res.req_lag_mean = req_lag_count_ ? static_cast<double>(req_lag_sum_) / req_lag_count_ : 0;
@@ -402,6 +453,27 @@ class Fabric {
   int64_t crd_lag_count_ = 0;
   Diag diag_;
 
+  // Attribution: cells per output in the fabric and behind the ingress,
+  // credits on the plane, credited cells per port, the last decision per pair
+  Attribution attr_;
+  msf::RefModel ref_;
+  std::vector<msf::Delivery> ref_out_;
+  uint64_t ref_id_ = 0;
+  std::vector<int> fabric_cells_;
+  std::vector<int> central_cells_;
+  std::vector<int> crd_transit_;
+  std::vector<int> park_transit_;
+  std::vector<int> port_credited_;
+
+  // Request window: requests not yet answered per port, and the VOQs of the
+  // cells not yet requested in arrival order
+  std::vector<int> port_asked_;
+
+  // Source share: credits per [output][source] whose cell has not reached the OM
+  std::vector<std::vector<int>> src_up_;
+  std::vector<std::deque<int>> unasked_;
+  std::vector<std::vector<int>> pair_code_;
+
   bool measuring() const { return now_ >= opt_.warmup; }
   static int vidx(int dst, int cls) { return dst * NUM_CLS + cls; }
   static int oidx(int r, int p, int j) { return (r * K + p) * K + j; }
@@ -446,6 +518,11 @@ class Fabric {
       if (dst < 0) continue;
       if (measuring()) offered_++;
       oq_arrival(dst, y);
+      if (opt_.attribute) {
+        unsigned tuser = static_cast<unsigned>(dst) | (static_cast<unsigned>(cls) << 8);
+        msf::Verdict verdict = ref_.offer(ref_id_++, u, tuser, static_cast<uint64_t>(y));
+        if (measuring() && verdict != msf::Verdict::Accepted) attr_.ref_drops++;
+      }
       Voq& q = voq_[u][vidx(dst, cls)];
       int free_cells = IBUF_CELLS - used_[u];
       if (used_[u] >= IBUF_CELLS || static_cast<int>(q.cells.size()) >= free_cells) {
@@ -456,17 +533,40 @@ class Fabric {
         continue;
       }
       used_[u]++;
+      fabric_cells_[dst]++;
       bool all_credited = static_cast<int>(q.cells.size()) == q.credited;
       q.cells.push_back(Cell{y, u, dst, cls, q.next_seq++, background});
       if (all_credited && idle_held_[u][dst] > 0) {
         idle_held_[u][dst]--;
         q.credited++;
+        port_credited_[u]++;
         iuse_delta_[u][dst]++;
+      } else if (opt_.request_window > 0) {
+        unasked_[u].push_back(vidx(dst, cls));
       } else {
         req_delta_[u][vidx(dst, cls)]++;
         req_stamp_[u][vidx(dst, cls)].push_back(y);
       }
     }
+
+    // Request the oldest cells not yet requested while the window has room,
+    // two a slot at most
+    for (int u = 0; u < N && opt_.request_window > 0; u++) {
+      for (int n = 0; n < 2 && !unasked_[u].empty(); n++) {
+        if (port_credited_[u] + port_asked_[u] >= opt_.request_window) break;
+        int x = unasked_[u].front();
+        unasked_[u].pop_front();
+        req_delta_[u][x]++;
+        req_stamp_[u][x].push_back(y);
+        port_asked_[u]++;
+      }
+    }
+
+    // Step the reference model on the same arrivals
+    if (!opt_.attribute) return;
+    ref_out_.clear();
+    ref_.step(static_cast<uint64_t>(y), ~0ULL, ref_out_);
+    if (measuring()) attr_.ref_delivered += static_cast<int64_t>(ref_out_.size());
   }
 
   void oq_arrival(int dst, int64_t y) { oq_queue_[dst].push_back(y); }
@@ -667,11 +767,117 @@ class Fabric {
           d.idle_full++;
         }
       }
+      if (opt_.attribute) attribute_port(u, t, r, p, g, ready, feasible, seen_reported, seen_ready, seen_rule);
       if (opt_.age_tick > 0 || opt_.waits) age_update(u, t, r, p, ready, g);
       inflight_[u][1] = inflight_[u][0];
       inflight_[u][0] = g;
       grant_bus_[u] = g;
     }
+  }
+
+  // Keep the decision of every pair of the port, and count a port-slot with
+  // a credited cell and no grant by the first reason that holds
+  void attribute_port(int u, int64_t t, int r, int p, const Grant& g,
+                      const std::vector<std::vector<bool>>& ready,
+                      const std::vector<std::vector<bool>>& feasible, bool seen_reported,
+                      bool seen_ready, bool seen_rule) {
+    for (int c = 0; c < NUM_CLS; c++) {
+      for (int j = 0; j < K; j++) {
+        const Count& rep = report_reg_[u][j * NUM_CLS + c];
+        int code;
+        if (g.vld && g.om == j && g.cls == c) {
+          code = PAIR_GRANTED;
+        } else if (feasible[c][j]) {
+          code = g.cls == c ? PAIR_RANKING : PAIR_CLASS;
+        } else if (rep.cells == 0 || rep.flows == 0) {
+          code = PAIR_UNREPORTED;
+        } else if (!ready[c][j]) {
+          code = PAIR_INFLIGHT;
+        } else if (occ_[oidx(r, p, j)] >= VOMQ_DEPTH) {
+          code = PAIR_FULL;
+        } else {
+          code = PAIR_RULE;
+        }
+        pair_code_[u][j * NUM_CLS + c] = code;
+      }
+    }
+    if (!measuring()) return;
+    attr_.port_slots++;
+    if (port_credited_[u] == 0) return;
+    attr_.port_credited++;
+    for (const Voq& q : voq_[u]) attr_.port_flows += q.credited > 0;
+    if (g.vld) return;
+    bool released = false;
+    for (const Voq& q : voq_[u]) released = released || (q.credited > 0 && q.release <= t);
+    if (!released) {
+      attr_.port_reason[PORT_HELD]++;
+    } else if (!seen_reported) {
+      attr_.port_reason[PORT_UNREPORTED]++;
+    } else if (!seen_ready) {
+      attr_.port_reason[PORT_INFLIGHT]++;
+    } else if (seen_rule) {
+      attr_.port_reason[PORT_RULE]++;
+    } else {
+      attr_.port_reason[PORT_FULL]++;
+    }
+  }
+
+  // Count an idle output-slot with cells waiting for the output by the first
+  // reason that holds, and every reason that holds
+  void attribute_output(int v, int64_t y) {
+    int64_t t = y + ALLOC_AHEAD;
+    int uncredited = 0;
+    int held = 0;
+    int released = 0;
+    int idle = park_transit_[v];
+    int best = PAIR_CODES;
+    int om = v / K;
+    int holders = 0;
+    for (int u = 0; u < N; u++) {
+      idle += idle_held_[u][v];
+      bool holds = false;
+      for (int c = 0; c < NUM_CLS; c++) {
+        const Voq& q = voq_[u][vidx(v, c)];
+        uncredited += static_cast<int>(q.cells.size()) - q.credited;
+        if (q.credited == 0) continue;
+        holds = true;
+        if (q.release > t) {
+          held += q.credited;
+        } else {
+          released += q.credited;
+          best = std::min(best, pair_code_[u][om * NUM_CLS + c]);
+        }
+      }
+      if (holds) holders++;
+    }
+    bool cap = outstanding_[v] >= CREDIT_CAP;
+    bool present[OUT_REASONS];
+    present[OUT_CAP] = cap && uncredited > 0;
+    present[OUT_HELD] = held > 0;
+    present[OUT_UNGRANTED] = released > 0;
+    present[OUT_CENTRAL] = central_cells_[v] > 0;
+    present[OUT_LOOP] = !cap && uncredited > 0;
+    int first = -1;
+    for (int x = 0; x < OUT_REASONS; x++) {
+      if (!present[x]) continue;
+      attr_.out_present[x]++;
+      if (first < 0) first = x;
+    }
+    if (first < 0) fail("idle output with no reason");
+    attr_.out_waiting++;
+    attr_.out_reason[first]++;
+    if (first == OUT_UNGRANTED) attr_.ungranted[best]++;
+
+    // Check where the output's credits are
+    int placed = idle + crd_transit_[v] + held + released + central_cells_[v];
+    if (placed != outstanding_[v]) fail("credit accounting");
+    if (first != OUT_CAP) return;
+    attr_.cap_credits[AT_IDLE] += idle;
+    attr_.cap_credits[AT_PLANE] += crd_transit_[v];
+    attr_.cap_credits[AT_HELD] += held;
+    attr_.cap_credits[AT_RELEASED] += released;
+    attr_.cap_credits[AT_CENTRAL] += central_cells_[v];
+    attr_.cap_holders += holders;
   }
 
   // Ideal exact-departure rule: a flow may launch when its cell leaves after its predecessor
@@ -804,6 +1010,7 @@ class Fabric {
       if (chosen < 0) {
         voids_++;
         e.is_void = true;
+        if (opt_.attribute && measuring() && port_credited_[u] > 0) attr_.port_reason[PORT_VOID]++;
       } else {
         if (g.flow < 0) pick_ptr_[u][slot] = (chosen + 1) % K;
         Voq& q = voq_[u][vidx(g.om * K + chosen, g.cls)];
@@ -811,6 +1018,8 @@ class Fabric {
         e.cell = q.cells.front();
         q.cells.pop_front();
         q.credited--;
+        port_credited_[u]--;
+        central_cells_[e.cell.dst]++;
         if (t + static_cast<int64_t>(K) * g.q <= q.last_key) fail("departure before predecessor");
         q.release = t + 1 + static_cast<int64_t>(K) * g.q;
         q.last_key = t + static_cast<int64_t>(K) * g.q;
@@ -833,6 +1042,8 @@ class Fabric {
         if (e.departure != t) fail("departure slot");
         if (e.is_void) continue;
         om_queue_[e.cell.dst].push_back(e.cell);
+        central_cells_[e.cell.dst]--;
+        if (!opt_.share_output) src_up_[e.cell.dst][e.cell.src]--;
         if (++om_used_[j] > K * CREDIT_CAP) fail("OM buffer overflow");
       }
     }
@@ -857,11 +1068,17 @@ class Fabric {
   // One departure per output per slot
   void output_stage(int64_t y) {
     for (int v = 0; v < N; v++) {
+      if (opt_.attribute && measuring()) {
+        attr_.out_slots++;
+        if (om_queue_[v].empty() && fabric_cells_[v] > 0) attribute_output(v, y);
+      }
       if (!om_queue_[v].empty()) {
         Cell c = om_queue_[v].front();
         om_queue_[v].pop_front();
         om_used_[v / K]--;
         outstanding_[v]--;
+        fabric_cells_[v]--;
+        if (opt_.share_output) src_up_[v][c.src]--;
         uint32_t& exp = expect_seq_[c.src][vidx(c.dst, c.cls)];
         if (c.seq != exp) fail("cell order");
         exp++;
@@ -895,14 +1112,19 @@ class Fabric {
       int src = -1;
       int cls = -1;
       // Class 0 first, then classes 1 to 3 from the output's class pointer
-      for (int o = 0; o < NUM_CLS && src < 0 && pending_[v] > 0; o++) {
-        int c = o == 0 ? 0 : 1 + (crd_wrr_[v] - 1 + o - 1) % (NUM_CLS - 1);
-        for (int n = 0; n < N; n++) {
-          int x = (credit_ptr_[v] + n) % N;
-          if (req_known_[v][x * NUM_CLS + c] - granted_[v][x * NUM_CLS + c] > 0) {
-            src = x;
-            cls = c;
-            break;
+      // With a soft share, a second pass takes sources over the share
+      int passes = opt_.share_soft ? 2 : 1;
+      for (int pass = 0; pass < passes && src < 0; pass++) {
+        for (int o = 0; o < NUM_CLS && src < 0 && pending_[v] > 0; o++) {
+          int c = o == 0 ? 0 : 1 + (crd_wrr_[v] - 1 + o - 1) % (NUM_CLS - 1);
+          for (int n = 0; n < N; n++) {
+            int x = (credit_ptr_[v] + n) % N;
+            bool share_full = pass == 0 && opt_.source_share > 0 && src_up_[v][x] >= opt_.source_share;
+            if (!share_full && req_known_[v][x * NUM_CLS + c] - granted_[v][x * NUM_CLS + c] > 0) {
+              src = x;
+              cls = c;
+              break;
+            }
           }
         }
       }
@@ -912,11 +1134,13 @@ class Fabric {
         grant_delta_[src][vidx(v, cls)]++;
         grant_stamp_[src][vidx(v, cls)].push_back(now_);
         outstanding_[v]++;
+        crd_transit_[v]++;
+        src_up_[v][src]++;
         credit_ptr_[v] = (src + 1) % N;
         if (cls > 0) crd_wrr_[v] = 1 + cls % (NUM_CLS - 1);
         continue;
       }
-      if (idle_out_[v] >= std::min(IDLE_LIMIT, CREDIT_CAP / 2)) continue;
+      if (idle_out_[v] >= std::min(opt_.idle_limit, CREDIT_CAP / 2)) continue;
       for (int n = 0; n < N; n++) {
         int x = (park_ptr_[v] + n) % N;
         if (parked_[v][x] - iuse_known_[v][x] == 0) {
@@ -924,6 +1148,8 @@ class Fabric {
           idle_out_[v]++;
           park_delta_[x][v]++;
           outstanding_[v]++;
+          park_transit_[v]++;
+          src_up_[v][x]++;
           park_ptr_[v] = (x + 1) % N;
           break;
         }
@@ -949,9 +1175,13 @@ class Fabric {
       if (m.kind == 0) {
         Voq& q = voq_[m.port][vidx(m.out, m.cls)];
         q.credited += m.value;
+        port_credited_[m.port] += m.value;
+        if (opt_.request_window > 0) port_asked_[m.port] -= m.value;
+        crd_transit_[m.out] -= m.value;
         if (q.credited > static_cast<int>(q.cells.size())) fail("credit beyond cells");
       } else {
         idle_held_[m.port][m.out] += m.value;
+        park_transit_[m.out] -= m.value;
         if (idle_held_[m.port][m.out] > 1) fail("second idle credit");
       }
       crd_lane_.pop_front();
@@ -1183,12 +1413,104 @@ void print_diag(const Result& r) {
       d.idle_full / ps, d.fallback / ps, d.depth_fill / ps, d.backlog_sum / ss, d.credited_sum / ss, d.outstanding_sum / ss);
 }
 
+// Print the attribution of every run as one table, a column per pattern
+void print_attribution(const std::vector<Job>& jobs) {
+  std::vector<const Job*> runs;
+  for (const Job& jb : jobs) {
+    if (jb.pattern != "isolation") runs.push_back(&jb);
+  }
+  auto row = [&runs](const char* label, auto value) {
+    std::printf("  %-52s", label);
+    for (const Job* jb : runs) std::printf(" %12s", value(jb->res).c_str());
+    std::printf("\n");
+  };
+  auto fixed = [](double x, int digits) {
+    char text[32];
+    std::snprintf(text, sizeof text, "%.*f", digits, x);
+    return std::string(text);
+  };
+  auto share = [&fixed](int64_t part, int64_t whole) {
+    return fixed(whole ? static_cast<double>(part) / whole : 0.0, 4);
+  };
+  static const char* const out_names[OUT_REASONS] = {
+      "1 no credit free under the cap", "2 credited cells held down at their ports",
+      "3 credited cells released, not granted", "4 cells in VOMQs or launch, not yet due",
+      "5 uncredited cells, cap free (plane and loop)"};
+  static const char* const pair_names[PAIR_CODES] = {
+      "3a pair granted in this decision", "3b lost to another pair of its class (ranking)",
+      "3c lost to a pair of another class (class policy)", "3d lone flow kept out, VOMQ not empty",
+      "3e VOMQ at its limit", "3f reported cells taken by grants in flight",
+      "3g not yet in the port's report"};
+  static const char* const place_names[CREDIT_PLACES] = {
+      "idle credits parked or on their way", "credits on the plane to the port",
+      "credited cells of held flows", "credited cells of released flows",
+      "cells in VOMQs or launch"};
+  static const char* const port_names[PORT_REASONS] = {
+      "every credited flow held down", "released cells not yet in the report",
+      "reported cells taken by grants in flight", "lone flow kept out, VOMQ not empty",
+      "VOMQ at its limit", "granted, void at the pick"};
+
+  std::printf("\nattribution: output-slots and port-slots of the measured window\n");
+  std::printf("  %-52s", "pattern");
+  for (const Job* jb : runs) std::printf(" %12s", jb->pattern.c_str());
+  std::printf("\n");
+  row("delivered over offered", [&](const Result& r) { return fixed(r.ratio, 4); });
+  row("drops", [&](const Result& r) { return std::to_string(r.drops); });
+  row("reference model, delivered over offered", [&](const Result& r) {
+    return fixed(r.offered ? static_cast<double>(r.attr.ref_delivered) / r.offered : 0.0, 4);
+  });
+  row("reference model, drops", [&](const Result& r) { return std::to_string(r.attr.ref_drops); });
+  std::printf("  share of output-slots, idle while cells for the output wait, by first reason\n");
+  row("all reasons", [&](const Result& r) { return share(r.attr.out_waiting, r.attr.out_slots); });
+  for (int x = 0; x < OUT_REASONS; x++) {
+    row(out_names[x], [&](const Result& r) { return share(r.attr.out_reason[x], r.attr.out_slots); });
+    if (x != OUT_UNGRANTED) continue;
+    for (int c = 0; c < PAIR_CODES; c++) {
+      row(pair_names[c], [&](const Result& r) { return share(r.attr.ungranted[c], r.attr.out_slots); });
+    }
+  }
+  row("6 egress (not modelled)", [&](const Result&) { return std::string("-"); });
+  std::printf("  share of output-slots, idle while cells wait, with each reason present\n");
+  for (int x = 0; x < OUT_REASONS; x++) {
+    row(out_names[x], [&](const Result& r) { return share(r.attr.out_present[x], r.attr.out_slots); });
+  }
+  std::printf("  credits of an output counted under reason 1, mean per output-slot\n");
+  for (int x = 0; x < CREDIT_PLACES; x++) {
+    row(place_names[x], [&](const Result& r) {
+      int64_t slots = r.attr.out_reason[OUT_CAP];
+      return fixed(slots ? static_cast<double>(r.attr.cap_credits[x]) / slots : 0.0, 1);
+    });
+  }
+  row("ports holding credited cells of the output", [&](const Result& r) {
+    int64_t slots = r.attr.out_reason[OUT_CAP];
+    return fixed(slots ? static_cast<double>(r.attr.cap_holders) / slots : 0.0, 1);
+  });
+  std::printf("  share of port-slots, credited cell and no launch, by first reason\n");
+  row("port-slots with a credited cell", [&](const Result& r) {
+    return share(r.attr.port_credited, r.attr.port_slots);
+  });
+  row("flows with a credited cell, mean per such port-slot", [&](const Result& r) {
+    return fixed(r.attr.port_credited ? static_cast<double>(r.attr.port_flows) / r.attr.port_credited : 0.0, 1);
+  });
+  row("all reasons", [&](const Result& r) {
+    int64_t sum = 0;
+    for (int64_t n : r.attr.port_reason) sum += n;
+    return share(sum, r.attr.port_slots);
+  });
+  for (int x = 0; x < PORT_REASONS; x++) {
+    row(port_names[x], [&](const Result& r) { return share(r.attr.port_reason[x], r.attr.port_slots); });
+  }
+  std::fflush(stdout);
+}
+
 const char* kUsage =
     "usage: perf_model [--all] [--ports=16|64] [--classes=1|4] [--harness] [--sched=NAME]\n"
-    "                  [--rank=NAME] [--pattern=NAME] [--no-isolation] [--diag]\n"
+    "                  [--rank=NAME] [--pattern=NAME,...] [--no-isolation] [--diag]\n"
     "                  [--fallback-q=N] [--fallback-flows=N] [--fallback-single]\n"
     "                  [--age-override=TICK] [--waits] [--seed=N]\n"
-    "                  [--plane=counter|vector] [--resync=N] [--hold-depth=N] [--depth-rank]\n";
+    "                  [--plane=counter|vector] [--resync=N] [--hold-depth=N] [--depth-rank]\n"
+    "                  [--attribute] [--idle-limit=N] [--request-window=N] [--source-share=N]\n"
+    "                  [--share-soft] [--share-output]\n";
 
 }  // namespace
 
@@ -1204,6 +1526,12 @@ int main(int argc, char** argv) {
   int fallback_flows = 3;
   int age_tick = 0;
   bool waits = false;
+  bool attribute = false;
+  int idle_limit = IDLE_LIMIT;
+  int request_window = 0;
+  int source_share = 0;
+  bool share_soft = false;
+  bool share_output = false;
   uint32_t seed = 1;
   int plane = 0;
   int resync = 8;
@@ -1247,6 +1575,18 @@ int main(int argc, char** argv) {
       age_tick = std::atoi(argv[a] + 15);
     } else if (!std::strcmp(argv[a], "--waits")) {
       waits = true;
+    } else if (!std::strcmp(argv[a], "--attribute")) {
+      attribute = true;
+    } else if (!std::strncmp(argv[a], "--idle-limit=", 13)) {
+      idle_limit = std::atoi(argv[a] + 13);
+    } else if (!std::strncmp(argv[a], "--request-window=", 17)) {
+      request_window = std::atoi(argv[a] + 17);
+    } else if (!std::strncmp(argv[a], "--source-share=", 15)) {
+      source_share = std::atoi(argv[a] + 15);
+    } else if (!std::strcmp(argv[a], "--share-soft")) {
+      share_soft = true;
+    } else if (!std::strcmp(argv[a], "--share-output")) {
+      share_output = true;
     } else if (!std::strncmp(argv[a], "--seed=", 7)) {
       seed = static_cast<uint32_t>(std::strtoul(argv[a] + 7, nullptr, 10));
     } else if (!std::strcmp(argv[a], "--plane=counter")) {
@@ -1282,7 +1622,15 @@ int main(int argc, char** argv) {
       }
       pick_rank = true;
     } else if (!std::strncmp(argv[a], "--pattern=", 10)) {
-      patterns = {argv[a] + 10};
+      // Take a comma-separated list of patterns
+      patterns.clear();
+      std::string list = argv[a] + 10;
+      for (size_t first = 0; first <= list.size();) {
+        size_t comma = list.find(',', first);
+        if (comma == std::string::npos) comma = list.size();
+        patterns.push_back(list.substr(first, comma - first));
+        first = comma + 1;
+      }
       isolation = false;
     } else {
       std::fprintf(stderr, "%s", kUsage);
@@ -1303,6 +1651,12 @@ int main(int argc, char** argv) {
     o.fallback_flows = fallback_flows;
     o.age_tick = age_tick;
     o.waits = waits;
+    o.attribute = attribute;
+    o.idle_limit = idle_limit;
+    o.request_window = request_window;
+    o.source_share = source_share;
+    o.share_soft = share_soft;
+    o.share_output = share_output;
     o.seed = seed;
     o.plane = plane;
     o.resync = resync;
@@ -1359,6 +1713,7 @@ int main(int argc, char** argv) {
         b.bg_mean_delay, b.bg_mean_delay > 0 ? 100.0 * (a.bg_mean_delay / b.bg_mean_delay - 1.0) : 0.0,
         static_cast<long long>(jb.bg_drops));
   }
+  if (attribute) print_attribution(jobs);
   std::printf("perf: done\n");
   return 0;
 }

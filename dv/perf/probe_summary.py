@@ -1,8 +1,35 @@
 #!/usr/bin/env python3
-"""Summarize the allocator and ingress probes over the measured window of a harness log."""
+"""Summarize the probes over the measured window of a harness log."""
 
 import re
 import sys
+
+OUT_REASONS = [
+    ("cap", "1 no credit free under the cap, requests waiting"),
+    ("held", "2 credited cells held down at their ports"),
+    ("ungranted", "3 credited cells released, not granted"),
+    ("central", "4 cells in VOMQs or launch, not yet due"),
+    ("loop", "5 cells at the ingress, cap free (plane and loop)"),
+    ("om", "6 cells in the OM buffer or egress"),
+    ("other", "7 none of the above"),
+]
+PAIR_CODES = [
+    ("granted", "3a pair granted in this decision"),
+    ("ranking", "3b lost to another pair of its class (ranking)"),
+    ("class", "3c lost to a pair of another class (class policy)"),
+    ("rule", "3d lone flow kept out, VOMQ not empty"),
+    ("full", "3e VOMQ at its limit"),
+    ("inflight", "3f reported cells taken by grants in flight"),
+    ("unreported", "3g not yet in the port's report"),
+]
+PORT_REASONS = [
+    ("held", "every credited flow held down"),
+    ("unreported", "released cells not yet in the report"),
+    ("inflight", "reported cells taken by grants in flight"),
+    ("rule", "lone flow kept out, VOMQ not empty"),
+    ("full", "VOMQ at its limit"),
+    ("void", "granted, void at the pick"),
+]
 
 
 def main():
@@ -18,21 +45,32 @@ def main():
     begin = int(start.group(1)) + 2 * int(start.group(3))
     end = int(progress[-1])
 
-    # Take the first and last probe report inside the window
-    probes = []
+    # Merge the probe lines of each report cycle
+    reports = {}
     for line in text.splitlines():
-        if line.startswith("PROBE "):
-            fields = line.split()[1:]
-            probes.append({fields[n]: int(fields[n + 1]) for n in range(0, len(fields), 2)})
-    inside = [p for p in probes if begin <= p["cycle"] <= end]
+        if not line.startswith("PROBE "):
+            continue
+        fields = line.split()[1:]
+        if len(fields) % 2:
+            sys.exit("probe_summary: unparsed line: " + line)
+        values = {fields[n]: int(fields[n + 1]) for n in range(0, len(fields), 2)}
+        reports.setdefault(values["cycle"], {}).update(values)
+    inside = [reports[c] for c in sorted(reports) if begin <= c <= end]
     if len(inside) < 2:
         sys.exit("probe_summary: fewer than two probe reports in the window")
     a, b = inside[0], inside[-1]
-    d = {key: b[key] - a[key] for key in a}
+    missing = [key for key in b if key not in a]
+    if missing:
+        sys.exit("probe_summary: report fields missing at the window start: " + " ".join(missing))
+    d = {key: b[key] - a[key] for key in b}
     slots = d["port_slots"]
     grants = d["grants"]
+    outs = d["out_slots"]
+    if slots <= 0 or outs <= 0:
+        sys.exit("probe_summary: no port-slots or output-slots in the window")
 
-    print("PROBE %s: cycles %d to %d, %d port-slots" % (start.group(2), a["cycle"], b["cycle"], slots))
+    print("PROBE %s: cycles %d to %d, %d port-slots, %d output-slots"
+          % (start.group(2), a["cycle"], b["cycle"], slots, outs))
     print("  grants per port-slot %.4f, into a non-empty VOMQ %.4f, mean q %.2f"
           % (grants / slots, d["busy"] / slots, d["qsum"] / max(grants, 1)))
     print("  no grant: nothing launchable reported %.4f, all taken by grants in flight %.4f, "
@@ -41,6 +79,26 @@ def main():
              d["vomq_full"] / slots))
     print("  ingress: threshold drops %d, buffer-full drops %d, mean backlog %.1f cells per port"
           % (d["thr_drops"], d["full_drops"], d["backlog_sum"] / max(d["samples"], 1)))
+
+    # Output-slots idle while cells for the output wait
+    print("  share of output-slots, idle while cells for the output wait, by first reason")
+    print("    %-52s %.4f" % ("all reasons", d["out_waiting"] / outs))
+    for key, label in OUT_REASONS:
+        print("    %-52s %.4f" % (label, d["first_" + key] / outs))
+        if key == "ungranted":
+            for code, name in PAIR_CODES:
+                print("    %-52s %.4f" % (name, d["un_" + code] / outs))
+    print("  share of output-slots, idle while cells wait, with each reason present")
+    for key, label in OUT_REASONS[:-1]:
+        print("    %-52s %.4f" % (label, d["present_" + key] / outs))
+
+    # Port-slots with a credited cell and no launch
+    print("  share of port-slots, credited cell and no launch, by first reason")
+    print("    %-52s %.4f" % ("port-slots with a credited cell", d["port_credited"] / slots))
+    total = sum(d["port_" + key] for key, _ in PORT_REASONS)
+    print("    %-52s %.4f" % ("all reasons", total / slots))
+    for key, label in PORT_REASONS:
+        print("    %-52s %.4f" % (label, d["port_" + key] / slots))
 
 
 if __name__ == "__main__":

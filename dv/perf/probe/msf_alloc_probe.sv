@@ -6,63 +6,95 @@ module msf_alloc_probe
     parameter  cfg_t        CFG   = CFG_64,
     localparam int unsigned OCC_W = $clog2(CFG.vomq_depth + 1)
 ) (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic                            ph_i,
-    input cnt_rpt_t                        cnt_i,
-    input logic     [CFG.k-1:0][OCC_W-1:0] occ_i,
-    input logic     [CFG.k-1:0]            win_i,
-    input logic                            vld_i,
-    input logic     [      1:0]            recent_vld_i,
-    input logic     [      1:0][MOD_W-1:0] recent_om_i,
-    input logic     [      1:0][CLS_W-1:0] recent_cls_i,
-    input logic     [      1:0]            recent_held_i
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      ph_i,
+    input cnt_rpt_t                                  cnt_i,
+    input logic     [NUM_CLS-1:0][CFG.k-1:0]         ready_i,
+    input logic     [NUM_CLS-1:0][CFG.k-1:0]         feasible_i,
+    input logic     [  CFG.k-1:0]                    room_i,
+    input logic     [  CFG.k-1:0][OCC_W-1:0]         occ_i,
+    input logic     [  CFG.k-1:0]                    win_i,
+    input logic     [  CLS_W-1:0]                    cls_i,
+    input logic                                      vld_i
 );
+
+  import msf_perf_probe_pkg::*;
+
+  int unsigned port;
+  logic [NUM_CLS-1:0][CFG.k-1:0] reported_q;
+
+  // Find the port from the instance path, slice g_slice[i] and row g_port[s]
+  initial begin
+    string path;
+    int slice;
+    int row;
+    slice = -1;
+    row = -1;
+    path = $sformatf("%m");
+    for (int n = 0; n + 8 < path.len(); n++) begin
+      if (path.substr(n, n + 7) == "g_slice[") slice = path.substr(n + 8, path.len() - 1).atoi();
+      if (path.substr(n, n + 6) == "g_port[") row = path.substr(n + 7, path.len() - 1).atoi();
+    end
+    if (slice < 0 || row < 0) $fatal(1, "msf_alloc_probe: no slice and row in %s", path);
+    port = slice * CFG.n + row;
+  end
+
+  // Keep the report that the next decision's pairs come from
+  always @(posedge clk_i) begin
+    if (rst_ni && ph_i) begin
+      for (int c = 0; c < NUM_CLS; c++) begin
+        for (int j = 0; j < CFG.k; j++) begin
+          reported_q[c][j] <= cnt_i[j][c].cells != '0 && cnt_i[j][c].flows != '0;
+        end
+      end
+    end
+  end
 
   // Classify the decision at the end of the first cycle
   always @(posedge clk_i) begin
     if (rst_ni && !ph_i) begin
       logic reported;
       logic ready;
-      logic loose;
+      logic rule;
       int unsigned q;
-      reported = 1'b0;
-      ready = 1'b0;
-      loose = 1'b0;
+      reported = |reported_q;
+      ready = |ready_i;
+      rule = 1'b0;
       q = 0;
       for (int c = 0; c < NUM_CLS; c++) begin
         for (int j = 0; j < CFG.k; j++) begin
-          int   cells_used;
-          int   flows_used;
-          logic pair_ready;
-          cells_used = 0;
-          flows_used = 0;
-          for (int g = 0; g < 2; g++) begin
-            if (recent_vld_i[g] && recent_om_i[g] == MOD_W'(j) && recent_cls_i[g] == CLS_W'(c)) begin
-              cells_used++;
-              if (recent_held_i[g]) flows_used++;
-            end
-          end
-          pair_ready = int'(cnt_i[j][c].cells) > cells_used && int'(cnt_i[j][c].flows) > flows_used;
-          reported = reported || cnt_i[j][c].cells != '0;
-          ready = ready || pair_ready;
-          loose = loose || (pair_ready && occ_i[j] < OCC_W'(CFG.vomq_depth));
+          pair_code_e code;
+          if (vld_i && cls_i == CLS_W'(c) && win_i[j]) code = PAIR_GRANTED;
+          else if (feasible_i[c][j]) code = cls_i == CLS_W'(c) ? PAIR_RANKING : PAIR_CLASS;
+          else if (!reported_q[c][j]) code = PAIR_UNREPORTED;
+          else if (!ready_i[c][j]) code = PAIR_INFLIGHT;
+          else if (!room_i[j]) code = PAIR_FULL;
+          else code = PAIR_RULE;
+          pair_code[port][j][c] = code;
+          if (code == PAIR_RULE) rule = 1'b1;
         end
       end
       for (int j = 0; j < CFG.k; j++) if (win_i[j]) q = int'(occ_i[j]);
-      msf_perf_probe_pkg::port_slots++;
+      dec_seen[port] = 1'b1;
+      port_slots++;
       if (vld_i) begin
-        msf_perf_probe_pkg::grants++;
-        if (q != 0) msf_perf_probe_pkg::grants_busy++;
-        msf_perf_probe_pkg::grant_q_sum += longint'(q);
+        dec_reason[port] = DEC_GRANT;
+        grants++;
+        if (q != 0) grants_busy++;
+        grant_q_sum += longint'(q);
       end else if (!reported) begin
-        msf_perf_probe_pkg::idle_unreported++;
+        dec_reason[port] = DEC_UNREPORTED;
+        idle_unreported++;
       end else if (!ready) begin
-        msf_perf_probe_pkg::idle_in_flight++;
-      end else if (loose) begin
-        msf_perf_probe_pkg::idle_lone_flow++;
+        dec_reason[port] = DEC_INFLIGHT;
+        idle_in_flight++;
+      end else if (rule) begin
+        dec_reason[port] = DEC_RULE;
+        idle_lone_flow++;
       end else begin
-        msf_perf_probe_pkg::idle_vomq_full++;
+        dec_reason[port] = DEC_FULL;
+        idle_vomq_full++;
       end
     end
   end

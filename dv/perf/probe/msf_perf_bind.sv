@@ -3,17 +3,17 @@
 bind msf_alloc_port msf_alloc_probe #(
     .CFG(CFG)
 ) u_alloc_probe (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .ph_i         (ph_i),
-    .cnt_i        (cnt_q),
-    .occ_i        (occ_i),
-    .win_i        (win),
-    .vld_i        (vld),
-    .recent_vld_i ({recent_q[1].vld, recent_q[0].vld}),
-    .recent_om_i  ({recent_q[1].om, recent_q[0].om}),
-    .recent_cls_i ({recent_q[1].cls, recent_q[0].cls}),
-    .recent_held_i({recent_q[1].held, recent_q[0].held})
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .ph_i      (ph_i),
+    .cnt_i     (cnt_i),
+    .ready_i   (ready),
+    .feasible_i(feasible),
+    .room_i    (room),
+    .occ_i     (occ_i),
+    .win_i     (win),
+    .cls_i     (cls),
+    .vld_i     (vld)
 );
 
 bind msf_voq_mgr msf_ingress_probe #(
@@ -28,7 +28,53 @@ bind msf_voq_mgr msf_ingress_probe #(
     .free_cnt_i (free_cnt_q)
 );
 
-bind msf_fabric_cell msf_perf_report u_perf_report (
+bind msf_ingress_sched msf_sched_probe #(
+    .CFG(CFG)
+) u_sched_probe (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .tb_i      (tb_i),
+    .port_idx_i(port_idx_i),
+    .enq_i     (enq_i),
+    .launch_i  (launch_o),
+    .credited_i(u_elig.u_hold.has_i),
+    .released_i(u_elig.u_hold.free_q)
+);
+
+bind msf_om msf_om_probe #(
+    .LANES(LANES)
+) u_om_probe (
     .clk_i (clk_i),
-    .rst_ni(rst_ni)
+    .rst_ni(rst_ni),
+    .in_i  (in_i)
+);
+
+bind msf_egress msf_egress_probe u_egress_probe (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .port_idx_i(port_idx_i),
+    .tvalid_i  (m_axis_tvalid_o),
+    .tready_i  (m_axis_tready_i),
+    .tlast_i   (m_axis_tlast_o)
+);
+
+bind msf_credit_sched msf_credit_probe #(
+    .CFG     (CFG),
+    .OUT_W   (OutW),
+    .BUDGET_W(BudgetW)
+) u_credit_probe (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .om_idx_i     (om_idx_i),
+    .cap_i        (cap),
+    .outstanding_i(outstanding),
+    .budget_i     (out_budget)
+);
+
+bind msf_fabric_cell msf_perf_report #(
+    .CFG(CFG)
+) u_perf_report (
+    .clk_i (clk_i),
+    .rst_ni(rst_n),
+    .tb_i  (tb)
 );

@@ -1,6 +1,10 @@
-// Allocator and ingress probe counters
+// Allocator, ingress and output probe counters
 
 package msf_perf_probe_pkg;
+
+  localparam int unsigned MAX_PORTS = 64;
+  localparam int unsigned MAX_OMS = 8;
+  localparam int unsigned CLASSES = 4;
 
   // Port-slots seen by the allocator
   longint unsigned port_slots = 0;
@@ -19,5 +23,59 @@ package msf_perf_probe_pkg;
   longint unsigned full_drops = 0;
   longint unsigned backlog_sum = 0;
   longint unsigned backlog_samples = 0;
+
+  // Pair codes of the last decision, as the slot-level model orders them
+  typedef enum int {
+    PAIR_GRANTED,
+    PAIR_RANKING,
+    PAIR_CLASS,
+    PAIR_RULE,
+    PAIR_FULL,
+    PAIR_INFLIGHT,
+    PAIR_UNREPORTED,
+    PAIR_CODES
+  } pair_code_e;
+
+  // Port reasons without a grant
+  typedef enum int {
+    DEC_GRANT,
+    DEC_UNREPORTED,
+    DEC_INFLIGHT,
+    DEC_RULE,
+    DEC_FULL
+  } decision_e;
+
+  // Last decision per port
+  bit         dec_seen[MAX_PORTS];
+  decision_e  dec_reason[MAX_PORTS];
+  pair_code_e pair_code[MAX_PORTS][MAX_OMS][CLASSES];
+
+  // Credited and released VOQs per port, VOQ index destination x 4 + class
+  bit [MAX_PORTS*CLASSES-1:0] credited[MAX_PORTS];
+  bit [MAX_PORTS*CLASSES-1:0] released[MAX_PORTS];
+  bit void_seen[MAX_PORTS];
+
+  // Cells per output at each stage, counted from the events
+  longint unsigned accepted[MAX_PORTS];
+  longint unsigned launched[MAX_PORTS];
+  longint unsigned arrived[MAX_PORTS];
+  longint unsigned sent[MAX_PORTS];
+  bit sent_seen[MAX_PORTS];
+
+  // Credit schedulers
+  int unsigned outstanding[MAX_PORTS];
+  int unsigned credit_cap = 0;
+  bit requests_pending[MAX_PORTS];
+
+  // Output-slots idle while cells wait, by first reason and by presence
+  longint unsigned out_slots = 0;
+  longint unsigned out_waiting = 0;
+  longint unsigned out_first[7];
+  longint unsigned out_present[7];
+  longint unsigned ungranted[PAIR_CODES];
+
+  // Port-slots with a credited cell and no launch
+  longint unsigned port_credited = 0;
+  longint unsigned port_reason[6];
 
 endpackage
