@@ -68,6 +68,7 @@ struct Options {
   int source_share = 0;         // credits per (source, output) short of the OM at most, 0 for no limit
   bool share_soft = false;      // over the share only when no source under it waits
   bool share_output = false;    // count the share until the cell leaves the output
+  bool share_class = false;     // apply the soft share within each class only
   int plane = 0;       // 0 one counter per message, 1 vector words
   int resync = 8;      // vector plane: every resync-th meeting sends one absolute word
   int hold_depth = 0;  // refined hold: a held flow may enter a VOMQ of 1 to hold_depth cells
@@ -1111,11 +1112,17 @@ class Fabric {
       if (outstanding_[v] >= CREDIT_CAP) continue;
       int src = -1;
       int cls = -1;
-      // Class 0 first, then classes 1 to 3 from the output's class pointer
-      // With a soft share, a second pass takes sources over the share
+      // Take class 0 first, then classes 1 to 3 from the output's class
+      // pointer. With a soft share, a second pass takes the sources over
+      // the share, so a source under it goes first whatever its class,
+      // or only within its class with share_class.
       int passes = opt_.share_soft ? 2 : 1;
-      for (int pass = 0; pass < passes && src < 0; pass++) {
-        for (int o = 0; o < NUM_CLS && src < 0 && pending_[v] > 0; o++) {
+      int outer = opt_.share_class ? NUM_CLS : passes;
+      int inner = opt_.share_class ? passes : NUM_CLS;
+      for (int a = 0; a < outer && src < 0; a++) {
+        for (int b = 0; b < inner && src < 0 && pending_[v] > 0; b++) {
+          int pass = opt_.share_class ? b : a;
+          int o = opt_.share_class ? a : b;
           int c = o == 0 ? 0 : 1 + (crd_wrr_[v] - 1 + o - 1) % (NUM_CLS - 1);
           for (int n = 0; n < N; n++) {
             int x = (credit_ptr_[v] + n) % N;
@@ -1510,7 +1517,7 @@ const char* kUsage =
     "                  [--age-override=TICK] [--waits] [--seed=N]\n"
     "                  [--plane=counter|vector] [--resync=N] [--hold-depth=N] [--depth-rank]\n"
     "                  [--attribute] [--idle-limit=N] [--request-window=N] [--source-share=N]\n"
-    "                  [--share-soft] [--share-output]\n";
+    "                  [--share-soft] [--share-output] [--share-class]\n";
 
 }  // namespace
 
@@ -1532,6 +1539,7 @@ int main(int argc, char** argv) {
   int source_share = 0;
   bool share_soft = false;
   bool share_output = false;
+  bool share_class = false;
   uint32_t seed = 1;
   int plane = 0;
   int resync = 8;
@@ -1587,6 +1595,8 @@ int main(int argc, char** argv) {
       share_soft = true;
     } else if (!std::strcmp(argv[a], "--share-output")) {
       share_output = true;
+    } else if (!std::strcmp(argv[a], "--share-class")) {
+      share_class = true;
     } else if (!std::strncmp(argv[a], "--seed=", 7)) {
       seed = static_cast<uint32_t>(std::strtoul(argv[a] + 7, nullptr, 10));
     } else if (!std::strcmp(argv[a], "--plane=counter")) {
@@ -1657,6 +1667,7 @@ int main(int argc, char** argv) {
     o.source_share = source_share;
     o.share_soft = share_soft;
     o.share_output = share_output;
+    o.share_class = share_class;
     o.seed = seed;
     o.plane = plane;
     o.resync = resync;
