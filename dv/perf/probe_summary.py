@@ -5,7 +5,7 @@ import re
 import sys
 
 OUT_REASONS = [
-    ("cap", "1 no credit free under the cap, requests waiting"),
+    ("cap", "1 no credit free under the cap"),
     ("held", "2 credited cells held down at their ports"),
     ("ungranted", "3 credited cells released, not granted"),
     ("central", "4 cells in VOMQs or launch, not yet due"),
@@ -91,6 +91,7 @@ def main():
     print("  share of output-slots, idle while cells wait, with each reason present")
     for key, label in OUT_REASONS[:-1]:
         print("    %-52s %.4f" % (label, d["present_" + key] / outs))
+    print("    %-52s %.4f" % ("1 with requests at the credit scheduler", d["cap_pending"] / outs))
 
     # Port-slots with a credited cell and no launch
     print("  share of port-slots, credited cell and no launch, by first reason")

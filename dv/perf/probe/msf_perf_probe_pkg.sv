@@ -73,6 +73,7 @@ package msf_perf_probe_pkg;
   longint unsigned out_first[7];
   longint unsigned out_present[7];
   longint unsigned ungranted[PAIR_CODES];
+  longint unsigned out_cap_pending = 0;
 
   // Port-slots with a credited cell and no launch
   longint unsigned port_credited = 0;

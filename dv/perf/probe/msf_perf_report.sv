@@ -40,7 +40,7 @@ module msf_perf_report
               end
             end
           end
-          present[0] = outstanding[v] >= credit_cap && requests_pending[v];
+          present[0] = outstanding[v] >= credit_cap && accepted[v] > launched[v];
           present[3] = launched[v] > arrived[v];
           present[4] = accepted[v] > launched[v] && outstanding[v] < credit_cap;
           present[5] = arrived[v] > sent[v];
@@ -54,6 +54,7 @@ module msf_perf_report
           end
           out_waiting++;
           out_first[first]++;
+          if (present[0] && requests_pending[v]) out_cap_pending++;
           if (first == 2) ungranted[best]++;
         end
         sent_seen[v] = 1'b0;
@@ -88,9 +89,9 @@ module msf_perf_report
             cycle, out_slots, out_waiting, out_first[0], out_first[1], out_first[2], out_first[3],
             out_first[4], out_first[5], out_first[6]);
         $display(
-            "PROBE cycle %0d present_cap %0d present_held %0d present_ungranted %0d present_central %0d present_loop %0d present_om %0d present_other %0d",
+            "PROBE cycle %0d present_cap %0d present_held %0d present_ungranted %0d present_central %0d present_loop %0d present_om %0d present_other %0d cap_pending %0d",
             cycle, out_present[0], out_present[1], out_present[2], out_present[3], out_present[4],
-            out_present[5], out_present[6]);
+            out_present[5], out_present[6], out_cap_pending);
         $display(
             "PROBE cycle %0d un_granted %0d un_ranking %0d un_class %0d un_rule %0d un_full %0d un_inflight %0d un_unreported %0d",
             cycle, ungranted[0], ungranted[1], ungranted[2], ungranted[3], ungranted[4],
