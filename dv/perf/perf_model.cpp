@@ -1648,6 +1648,13 @@ int main(int argc, char** argv) {
     }
   }
   if (pick_sched || pick_rank) configs = {{only_sched, only_rank}};
+
+  // Run a listed isolation pattern as its pair
+  auto named = std::find(patterns.begin(), patterns.end(), "isolation");
+  if (named != patterns.end()) {
+    patterns.erase(named);
+    isolation = true;
+  }
   if (N != 64) isolation = false;
 
   std::vector<Job> jobs;
