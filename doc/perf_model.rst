@@ -480,6 +480,515 @@ D1: for a fixed i the map f to f xor i is a bijection, so every input still
 visits every central point once per k m slots. No rotation tried reaches
 the target on both permutations, and the miss stays listed.
 
+Burst loss attribution
+----------------------
+
+With ``--attribute`` the model takes two counts over the measured window.
+The first is every output-slot in which an output sends no cell while
+cells for it wait in the fabric (at an ingress port, in launch or in a
+VOMQ). The second is every port-slot in which a port holds a credited cell
+and launches nothing. Each slot is counted once under the first reason that
+holds, in the order of the tables below, and once more under every reason
+that holds. The state is the one at the output's slot y. A flow counts as
+held when its release slot is after y + 6, the logical slot of the
+allocator decision taken in the same real slot, and the reasons of a pair
+come from that decision. The run also steps the harness's reference model
+on the same arrivals and prints its figures beside the fabric's. The model
+fails the run when an idle output with waiting cells has none of the
+reasons, or when an output's credits do not add up to its outstanding
+count.
+
+.. list-table:: Reasons for an idle output with waiting cells, in the order applied
+   :header-rows: 1
+
+   * - Reason
+     - Holds when
+   * - 1 no credit free under the cap
+     - the output has all 128 credits out and a cell for it has none
+   * - 2 credited cells held down
+     - a credited cell for the output belongs to a held flow
+   * - 3 credited cells not granted
+     - a credited cell for the output belongs to a released flow
+   * - 4 cells in VOMQs or launch
+     - a granted cell for the output has not yet left its VOMQ
+   * - 5 uncredited cells, cap free
+     - a cell waits for a request or a credit on the plane
+   * - 6 egress
+     - not modelled, because every output sends one cell per slot while
+       its queue holds one
+
+Under reason 3 the slot takes the reason of the port whose decision came
+nearest to a grant, in this order: the pair (OM, class) was granted, it
+lost to a pair of its own class by the VOMQ ranking, it lost to another
+class by the class policy, it was kept out by the lone-flow rule, its VOMQ
+was at the limit, its reported cells were taken by the grants in flight,
+or the port's report did not yet show it. A port-slot with a credited cell
+and no launch is counted, in this order, as every credited flow held, cells
+not yet reported, cells taken by the grants in flight, lone flow kept out
+of a VOMQ that holds cells, VOMQ at the limit, or a grant that became a
+void at the pick.
+
+Bursts at 64 ports
+~~~~~~~~~~~~~~~~~~
+
+The first three columns of the table were produced by ``make perf
+PERF_ARGS="--classes=4 --rank=fallback --plane=vector --hold-depth=2
+--depth-rank '--sched=(s+t+(f^i))' --pattern=uniform,burst10,burst30
+--attribute"``, the configuration of the RTL. The last two add the source
+share of the section "Source share" (``--source-share=8 --share-soft
+--share-output`` and ``--pattern=burst10,burst30``). Uniform traffic is
+given for comparison: at 0.98 load an output idles in 2% of its slots even
+when nothing is lost, and a cell is then usually on its way to it. Shares
+are of all output-slots or of all port-slots.
+
+.. list-table:: 64 ports, four classes, attribution
+   :header-rows: 1
+
+   * - Figure
+     - uniform
+     - burst10
+     - burst30
+     - burst10, share
+     - burst30, share
+   * - delivered over offered (drops)
+     - 1.0000 (0)
+     - 0.9862 (0)
+     - 0.9187 (87,920)
+     - 0.9929 (0)
+     - 0.9804 (1,830)
+   * - reference model on the same traffic
+     - 1.0000 (0)
+     - 0.9937 (0)
+     - 0.9834 (980)
+     - 0.9937 (0)
+     - 0.9834 (980)
+   * - output-slots idle with cells waiting
+     - 0.0201
+     - 0.0338
+     - 0.1000
+     - 0.0273
+     - 0.0395
+   * - 1 no credit free under the cap
+     - 0.0000
+     - 0.0268
+     - 0.0977
+     - 0.0131
+     - 0.0348
+   * - 2 credited cells held down
+     - 0.0015
+     - 0.0048
+     - 0.0010
+     - 0.0101
+     - 0.0029
+   * - 3 credited cells not granted
+     - 0.0185
+     - 0.0022
+     - 0.0011
+     - 0.0040
+     - 0.0017
+   * - 3, pair granted in the decision
+     - 0.0125
+     - 0.0011
+     - 0.0004
+     - 0.0019
+     - 0.0006
+   * - 3, lost by the VOMQ ranking
+     - 0.0013
+     - 0.0004
+     - 0.0002
+     - 0.0006
+     - 0.0002
+   * - 3, lost by the class policy
+     - 0.0033
+     - 0.0006
+     - 0.0004
+     - 0.0012
+     - 0.0006
+   * - 3, lone flow kept out
+     - 0.0014
+     - 0.0001
+     - 0.0002
+     - 0.0003
+     - 0.0004
+   * - 3, VOMQ limit, grants in flight or not reported
+     - 0.0001
+     - 0.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+   * - 4 cells in VOMQs or launch
+     - 0.0000
+     - 0.0000
+     - 0.0001
+     - 0.0000
+     - 0.0001
+   * - 5 uncredited cells, cap free
+     - 0.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+   * - reasons 1 to 5 present
+     - 0 / 0.0015 / 0.0200 / 0.0201 / 0.0180
+     - 0.0268 / 0.0279 / 0.0337 / 0.0337 / 0.0059
+     - 0.0977 / 0.0825 / 0.0990 / 0.0997 / 0.0011
+     - 0.0131 / 0.0216 / 0.0272 / 0.0272 / 0.0122
+     - 0.0348 / 0.0329 / 0.0389 / 0.0392 / 0.0022
+   * - under reason 1, credits as idle credits / on the plane / held flows / released flows / VOMQs
+     -
+     - 21.1 / 3.6 / 17.1 / 75.8 / 10.4
+     - 7.7 / 3.3 / 30.4 / 77.7 / 8.9
+     - 42.3 / 3.4 / 15.9 / 55.8 / 10.6
+     - 26.9 / 3.2 / 24.3 / 64.2 / 9.4
+   * - under reason 1, ports holding the output's credited cells
+     -
+     - 10.1
+     - 6.4
+     - 8.9
+     - 6.7
+   * - port-slots with a credited cell and no launch
+     - 0.0196
+     - 0.0330
+     - 0.0953
+     - 0.0263
+     - 0.0384
+   * - every credited flow held
+     - 0.0000
+     - 0.0039
+     - 0.0188
+     - 0.0021
+     - 0.0034
+   * - not yet reported, or taken by grants in flight
+     - 0.0016
+     - 0.0019
+     - 0.0073
+     - 0.0015
+     - 0.0021
+   * - lone flow kept out, VOMQ not empty
+     - 0.0180
+     - 0.0271
+     - 0.0691
+     - 0.0225
+     - 0.0327
+   * - VOMQ limit, or void at the pick
+     - 0.0000
+     - 0.0001
+     - 0.0001
+     - 0.0002
+     - 0.0001
+   * - credited flows per port with a credited cell
+     - 7.2
+     - 11.9
+     - 8.0
+     - 11.7
+     - 10.4
+
+The reference model moves a cell to its output as soon as the output
+grants it a credit, so its outputs never idle while cells wait in the
+switch. From the two ratios, the fabric's outputs idle in 0.0074 (bursts of
+10) and 0.063 (bursts of 30) more of their slots than the reference
+model's, and almost every idle slot of the fabric has cells waiting for its
+output. The reasons show that the loss lies in the credit loop and the
+ports rather than in the allocator or the VOMQs:
+
+* In 79% and 98% of those slots all 128 credits of the output are out, and
+  about 76 to 78 of them sit at the ports as credited cells of released
+  flows, 17 to 30 as credited cells of held flows, about 10 in VOMQs and
+  the rest as idle credits or on the plane.
+* Those credited cells are held by only 6 to 10 ports. The credit
+  scheduler serves the sources with requests round-robin, one credit per
+  slot, and a source with a burst keeps requesting, so whole bursts become
+  credited in one flow each.
+* A port launches at most one cell per slot, and a flow that enters a VOMQ
+  which holds cells is held for its departure. The lone-flow rule and the
+  holds leave the ports without a launch in 0.033 and 0.095 of their slots
+  although they hold credited cells (0.027 and 0.069 from the lone-flow
+  rule alone). The ports then fall behind the offered 0.98, and with bursts
+  of 30 their buffers overflow.
+* The allocator is seldom the first reason (reason 3 in 0.002 and 0.001 of
+  output-slots), the VOMQ limit is never reached, and requests or credits
+  on the plane are never the first reason.
+
+With the source share the ports hold credited cells of more flows (10.4
+against 8.0 with bursts of 30), the port-slots without a launch fall to
+0.026 and 0.038, and the outputs at the cap with cells waiting fall to
+0.013 and 0.035 of their slots.
+
+The permutation and the transpose lose the same way with one source per
+output. In the run of the first row of the candidate table below, reason 1
+holds in 0.16 and 0.50 of their output-slots, with 73 to 80 of the credits
+in held flows at that one port, which is the known cost of the hold-down
+for a lone flow.
+
+Probed RTL at 16 ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make perf-rtl PERF_RTL_PATTERNS="burst10 burst30"`` builds the 16-port
+harness with the probes of ``dv/perf/probe`` bound in and runs the
+throughput test. The probes copy the credited and released VOQs from the
+hold states of every ingress scheduler, the decision of every allocator
+port, and the outstanding count and request budgets of every credit
+scheduler, and count the cells per output that enter the ingress buffer,
+launch, reach the OM and leave the egress. ``dv/perf/probe_summary.py``
+then counts the same reasons over the measured window. The RTL differs from
+the model in two points. Reason 1 holds when the output is at the cap with
+cells for it at an ingress port, because the probes cannot tell credited
+from uncredited cells there, and a reason 6 counts cells that have reached
+the OM but not left the egress.
+
+RTL_TABLE_PLACEHOLDER
+
+Candidate changes
+~~~~~~~~~~~~~~~~~
+
+Every row below is ``make perf PERF_ARGS="--classes=4 --rank=fallback
+--plane=vector --hold-depth=2 --depth-rank '--sched=(s+t+(f^i))'
+--pattern=uniform,burst10,burst30,unbalanced,hotspot_far,om_flows,permutation,transpose
+--attribute"`` with the further options of its first column, at 64 ports
+with four classes. Unbalanced is the harness's diagonal of 0.6, and
+hotspot_far its hot spot. The last row is the reference model on the same
+traffic.
+
+.. list-table:: Candidates at 64 ports, four classes, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Candidate (further ``PERF_ARGS``)
+     - uniform
+     - burst10
+     - burst30
+     - unbalanced
+     - hotspot_far
+     - om_flows
+     - permutation
+     - transpose
+   * - none (the RTL configuration)
+     - 1.0000 (0)
+     - 0.9862 (0)
+     - 0.9187 (87,920)
+     - 1.0000 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
+   * - hold depth bound 3 (``--hold-depth=3``)
+     - 1.0001 (0)
+     - 0.9845 (0)
+     - 0.9126 (98,572)
+     - 1.0001 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.4691 (661,529)
+   * - hold depth bound 4 (``--hold-depth=4``)
+     - 1.0001 (0)
+     - 0.9832 (0)
+     - 0.9042 (112,481)
+     - 1.0000 (0)
+     - 0.9999 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.4559 (678,949)
+   * - fallback into VOMQs of two cells (``--fallback-q=2``)
+     - 1.0000 (0)
+     - 0.9856 (0)
+     - 0.9195 (87,973)
+     - 1.0000 (0)
+     - 0.9999 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5191 (601,140)
+   * - fallback with one reported flow (``--fallback-flows=1``)
+     - 1.0000 (0)
+     - 0.9862 (0)
+     - 0.9167 (95,392)
+     - 1.0000 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.6772 (397,409)
+     - 0.4297 (713,598)
+   * - no idle credits (``--idle-limit=0``)
+     - 0.9999 (0)
+     - 0.9853 (0)
+     - 0.9216 (79,293)
+     - 0.9999 (0)
+     - 0.9998 (0)
+     - 0.9998 (0)
+     - 0.8714 (149,285)
+     - 0.5032 (621,609)
+   * - 16 idle credits per output (``--idle-limit=16``)
+     - 0.9999 (0)
+     - 0.9853 (0)
+     - 0.9186 (83,962)
+     - 0.9999 (0)
+     - 0.9997 (0)
+     - 0.9998 (0)
+     - 0.8651 (157,131)
+     - 0.5091 (614,448)
+   * - request window of 32 cells (``--request-window=32``)
+     - 1.0000 (0)
+     - 0.7718 (286,129)
+     - 0.6446 (445,657)
+     - 1.0001 (0)
+     - 1.0000 (0)
+     - 0.9731 (0)
+     - 0.8844 (138,047)
+     - 0.6631 (422,632)
+   * - request window of 64 cells (``--request-window=64``)
+     - 1.0000 (0)
+     - 0.8841 (127,912)
+     - 0.7377 (328,696)
+     - 1.0001 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.9288 (75,225)
+     - 0.6875 (391,542)
+   * - hard source share of 8 (``--source-share=8``)
+     - 1.0000 (0)
+     - 0.9925 (0)
+     - 0.9789 (3,777)
+     - 0.6823 (398,535)
+     - 0.7911 (262,010)
+     - 0.9998 (0)
+     - 0.3412 (826,613)
+     - 0.3082 (867,864)
+   * - soft source share of 4 (``--source-share=4 --share-soft``)
+     - 1.0000 (0)
+     - 0.9930 (0)
+     - 0.9804 (1,851)
+     - 1.0000 (0)
+     - 0.9999 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
+   * - soft source share of 8 (``--source-share=8 --share-soft``)
+     - 1.0000 (0)
+     - 0.9928 (0)
+     - 0.9799 (2,630)
+     - 1.0000 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
+   * - soft share of 4, counted to departure (``--source-share=4 --share-soft --share-output``)
+     - 1.0000 (0)
+     - 0.9928 (0)
+     - 0.9794 (2,862)
+     - 1.0000 (0)
+     - 0.9999 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
+   * - soft share of 8, counted to departure (best) (``--source-share=8 --share-soft --share-output``)
+     - 1.0000 (0)
+     - 0.9929 (0)
+     - 0.9804 (1,830)
+     - 1.0001 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
+   * - soft share of 8 within each class (``--source-share=8 --share-soft --share-output --share-class``)
+     - 1.0000 (0)
+     - 0.9925 (0)
+     - 0.9630 (26,855)
+     - 1.0000 (0)
+     - 0.9999 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
+   * - reference model
+     - 1.0000 (0)
+     - 0.9937 (0)
+     - 0.9834 (980)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.9998 (0)
+     - 1.0000 (0)
+     - 1.0000 (0)
+
+A deeper hold bound lets held flows follow into deeper VOMQs, which
+lengthens the holds of every other flow, and bursts and the transpose lose.
+Loosening the fallback (a VOMQ of two cells, or one reported flow) does not
+help bursts, because the stalled ports have only one or two released
+flows, and one flow costs the permutation 0.17. Parking fewer idle credits
+moves bursts of 30 by at most 0.003. A request window per port keeps the
+credited cells at the ports few, but then each port has fewer flows to
+choose from and the lone-flow rule stops it more often, so bursts lose.
+
+The source share attacks the concentration that the attribution shows. An
+output issues its credit for the slot to a source with a pending request
+whose share count is below the share, and only when none has one to the
+other sources. A hard share (no second pass) caps every flow at the share
+and breaks the patterns with one heavy flow per output. The soft share
+leaves them unchanged and brings bursts of 10 within 0.001 of the reference
+model and bursts of 30 within 0.003, with 1,830 drops against 980. Counting
+a credit until its cell leaves the output (``--share-output``) works as
+well as counting it until the cell reaches the OM, and is simpler to build,
+because each output sends at most one cell per slot and the OM already
+reports its departures to the credit scheduler (``freed``), which then
+needs only the source of the cell as well. A
+share that applies within each class only (``--share-class``), so that
+class 0 from a source at its share still goes ahead of every weighted
+class, gives back half of the gain on bursts of 30.
+
+Source share
+~~~~~~~~~~~~
+
+The best candidate is the soft source share of 8 counted until departure
+(``--source-share=8 --share-soft --share-output``). The table repeats the
+bursts on three seeds (``--seed=N`` added to ``PERF_ARGS``, with
+``--pattern=burst10,burst30``).
+
+.. list-table:: Bursts at 64 ports on three seeds, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Seed
+     - burst10, before
+     - burst10, share
+     - burst10, reference
+     - burst30, before
+     - burst30, share
+     - burst30, reference
+   * - 1
+     - 0.9862 (0)
+     - 0.9929 (0)
+     - 0.9937 (0)
+     - 0.9187 (87,920)
+     - 0.9804 (1,830)
+     - 0.9834 (980)
+   * - 2
+     - 0.9841 (0)
+     - 0.9914 (0)
+     - 0.9925 (0)
+     - 0.9198 (84,977)
+     - 0.9808 (1,648)
+     - 0.9841 (1,357)
+   * - 3
+     - 0.9869 (0)
+     - 0.9921 (0)
+     - 0.9933 (0)
+     - 0.9187 (84,586)
+     - 0.9799 (1,412)
+     - 0.9824 (1,870)
+
+The share meets the throughput target on bursts of 10 on every seed. On
+bursts of 30 it stays below 0.99 and drops cells, as the reference model
+does (review finding D9), and comes within 0.004 of the reference model.
+
+The attribution with the share is in the last two columns of the table in
+"Bursts at 64 ports". At 16 ports (``--ports=16`` added to the commands above) the
+model gives 0.9926 on bursts of 10 and 0.9760 with 1,695 drops on bursts of
+30 with the share, against 0.9852 and 0.9295 with 16,166 drops without it
+and 0.9931 and 0.9823 with 1,089 drops in the reference model.
+The isolation pair (``--pattern=isolation``) gives a background mean delay
+of 15.98 slots with the hot inputs and 15.92 without, with no background
+drop, with and without the share.
+
+The share changes only which source an output credits, never the hold
+rule, the allocator or a departure slot, so the order of every flow is kept
+by the port's check against the granted q exactly as before. It exists in
+the model only.
+
 Results
 -------
 
@@ -1148,6 +1657,9 @@ slot numbers unbounded. With ``--plane=vector`` the returned and
 idle-returned groups are never pending, because the model makes no returns,
 so the lags it measures include no competition from them, and an absolute
 word only takes its field away. The refined hold, the vector plane and the
-rotation (s + t + (f xor i)) exist in the model only, not yet in the RTL. The RTL matches its allocator only in the rules
-listed above, and the pipeline of the ports is taken from the offsets, not
-from the RTL.
+rotation (s + t + (f xor i)) are built in the RTL as well (revised plane
+chapter), but the source share exists in the model only. The attribution
+takes the state of one slot, so it names what holds an output back in that
+slot, not the earlier decision that left it without a cell. The RTL matches
+its allocator only in the rules listed above, and the pipeline of the ports
+is taken from the offsets, not from the RTL.
