@@ -454,8 +454,9 @@ class Fabric {
   int64_t crd_lag_count_ = 0;
   Diag diag_;
 
-  // Attribution: cells per output in the fabric and behind the ingress,
-  // credits on the plane, credited cells per port, the last decision per pair
+  // Attribution: cells per output accepted and not yet sent, and launched
+  // and not yet at the OM, credits on the plane, credited cells per port and
+  // the last decision per pair
   Attribution attr_;
   msf::RefModel ref_;
   std::vector<msf::Delivery> ref_out_;
@@ -470,7 +471,8 @@ class Fabric {
   // cells not yet requested in arrival order
   std::vector<int> port_asked_;
 
-  // Source share: credits per [output][source] whose cell has not reached the OM
+  // Source share: credits per [output][source] whose cell has not reached
+  // the OM, or with share_output has not left the output
   std::vector<std::vector<int>> src_up_;
   std::vector<std::deque<int>> unasked_;
   std::vector<std::vector<int>> pair_code_;
