@@ -736,7 +736,137 @@ cells for it at an ingress port, because the probes cannot tell credited
 from uncredited cells there, and a reason 6 counts cells that have reached
 the OM but not left the egress.
 
-RTL_TABLE_PLACEHOLDER
+.. list-table:: 16 ports, four classes, attribution in the RTL and the model
+   :header-rows: 1
+
+   * - Figure
+     - RTL, burst10
+     - RTL, burst30
+     - model, burst10
+     - model, burst30
+   * - delivered over offered (drops)
+     - 0.9846 (0)
+     - 0.9573 (4,491)
+     - 0.9852 (0)
+     - 0.9295 (16,166)
+   * - reference model on the same traffic
+     - 0.9890 (0)
+     - 0.9827 (31)
+     - 0.9931 (0)
+     - 0.9823 (1,089)
+   * - output-slots idle with cells waiting
+     - 0.0340
+     - 0.0617
+     - 0.0346
+     - 0.0891
+   * - 1 no credit free under the cap
+     - 0.0026
+     - 0.0187
+     - 0.0115
+     - 0.0744
+   * - 2 credited cells held down
+     - 0.0180
+     - 0.0237
+     - 0.0120
+     - 0.0055
+   * - 3 credited cells not granted
+     - 0.0133
+     - 0.0193
+     - 0.0110
+     - 0.0092
+   * - 3, pair granted in the decision
+     - 0.0084
+     - 0.0116
+     - 0.0062
+     - 0.0041
+   * - 3, lost by the VOMQ ranking
+     - 0.0020
+     - 0.0028
+     - 0.0015
+     - 0.0014
+   * - 3, lost by the class policy
+     - 0.0025
+     - 0.0043
+     - 0.0028
+     - 0.0031
+   * - 3, lone flow kept out
+     - 0.0003
+     - 0.0006
+     - 0.0004
+     - 0.0006
+   * - 3, VOMQ limit, grants in flight or not reported
+     - 0.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+   * - 4 cells in VOMQs or launch
+     - 0.0000
+     - 0.0000
+     - 0.0001
+     - 0.0000
+   * - 5 cells at the ingress, cap free
+     - 0.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+   * - 6 cells in the OM buffer or egress
+     - 0.0000
+     - 0.0000
+     -
+     -
+   * - reasons 1 to 4 present
+     - 0.0026 / 0.0198 / 0.0339 / 0.0337
+     - 0.0187 / 0.0339 / 0.0611 / 0.0610
+     - 0.0115 / 0.0199 / 0.0344 / 0.0343
+     - 0.0744 / 0.0449 / 0.0887 / 0.0881
+   * - port-slots with a credited cell and no launch
+     - 0.0322
+     - 0.0587
+     - 0.0332
+     - 0.0802
+   * - every credited flow held
+     - 0.0015
+     - 0.0031
+     - 0.0047
+     - 0.0141
+   * - not yet reported, or taken by grants in flight
+     - 0.0063
+     - 0.0142
+     - 0.0031
+     - 0.0106
+   * - lone flow kept out, VOMQ not empty
+     - 0.0242
+     - 0.0412
+     - 0.0251
+     - 0.0553
+   * - VOMQ limit, or void at the pick
+     - 0.0003
+     - 0.0002
+     - 0.0003
+     - 0.0002
+
+The RTL columns come from ``make perf-rtl PERF_RTL_PATTERNS="burst10
+burst30"`` on seed 1, whose delivered ratios equal those of ``make
+throughput MEASURE_PORTS=16``, so the probes do not disturb the fabric. The
+reference model there is the harness's on the harness's traffic. The model
+columns come from ``make perf PERF_ARGS="--ports=16 --classes=4
+--rank=fallback --plane=vector --hold-depth=2 --depth-rank
+'--sched=(s+t+(f^i))' --pattern=burst10,burst30 --attribute"``. Every idle
+output-slot with cells waiting fell under one of the reasons in the RTL as
+well.
+
+The RTL and the model agree at the ports. The lone-flow rule is the main
+reason why a port with credited cells launches nothing, in 0.024 and 0.041
+of the port-slots in the RTL against 0.025 and 0.055 in the model. At the
+outputs the RTL reaches the cap less often than the model (0.003 and 0.019
+of output-slots against 0.012 and 0.074) and shows held flows in their
+place, and it loses less on bursts of 30. The RTL returns credits that a
+port holds too long and idle credits that it does not use, and budgets the
+requests it sees per source, and the model does none of these. That may
+explain the difference, but it was not measured. In the RTL nearly every
+idle output also has cells in its OM buffer or egress FIFO that are not yet
+due to leave (0.0337 of 0.0340 and 0.0611 of 0.0617 of output-slots), the
+delay of the planned reads.
 
 Candidate changes
 ~~~~~~~~~~~~~~~~~
