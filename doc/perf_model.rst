@@ -329,7 +329,8 @@ harness's output-queued reference model drops only 829 cells at 64 ports
 (0.9789 of offered, ``make throughput``, with the harness's own traffic),
 so most of the loss here is the fabric's own. Bursts of 10 and diagonal
 also miss, and the permutations stay far below the target. They are listed
-as known issues.
+as known issues. The section "Burst loss attribution" below finds where the
+loss of bursts lies.
 
 Refined hold
 ~~~~~~~~~~~~
@@ -918,6 +919,24 @@ traffic.
      - 0.9998 (0)
      - 0.8495 (177,196)
      - 0.4559 (678,949)
+   * - allocator ranking without the fallback (``--rank=2nd-flow`` in place of ``--rank=fallback``)
+     - 1.0000 (0)
+     - 0.9726 (185)
+     - 0.9113 (94,539)
+     - 1.0000 (0)
+     - 0.9699 (1,989)
+     - 0.9998 (0)
+     - 0.8752 (147,606)
+     - 0.4700 (664,581)
+   * - allocator ranking by the shortest VOMQ alone (``--rank=shortest`` in place of ``--rank=fallback``)
+     - 1.0002 (0)
+     - 0.9804 (0)
+     - 0.8881 (139,061)
+     - 0.4249 (721,717)
+     - 0.5212 (600,758)
+     - 0.9998 (0)
+     - 0.6295 (466,545)
+     - 0.3885 (766,686)
    * - fallback into VOMQs of two cells (``--fallback-q=2``)
      - 1.0000 (0)
      - 0.9856 (0)
@@ -1038,12 +1057,21 @@ traffic.
 
 A deeper hold bound lets held flows follow into deeper VOMQs, which
 lengthens the holds of every other flow, and bursts and the transpose lose.
-Loosening the fallback (a VOMQ of two cells, or one reported flow) does not
-help bursts, because the stalled ports have only one or two released
-flows, and one flow costs the permutation 0.17. Parking fewer idle credits
-moves bursts of 30 by at most 0.003. A request window per port keeps the
-credited cells at the ports few, but then each port has fewer flows to
-choose from and the lone-flow rule stops it more often, so bursts lose.
+The other rankings lose too. Without the fallback, lone flows wait for
+empty VOMQs, and by the shortest VOMQ alone they enter busy VOMQs and are
+held, which costs unbalanced traffic and the hot spot half of their
+throughput. The attribution shows why no ranking can gain much here, since
+the allocator is the first reason in at most 0.002 of output-slots.
+Loosening the fallback does not help bursts, because a port that the
+lone-flow rule stops usually reports fewer than three launchable flows, so
+the fallback does not apply. Even a fallback depth of 32
+(``--fallback-q=32`` with ``--pattern=burst10,burst30``) moves bursts by
+less than 0.001, and a fallback for one reported flow costs the
+permutation 0.17. Parking fewer idle credits moves bursts of 30 by at most
+0.003. A request window per port keeps the credited cells at the ports
+few, but then each port holds credited cells of fewer flows (3.1 against
+8.0 with bursts of 30 and a window of 64), and the lone-flow rule stops it
+in 0.153 of its slots against 0.069, so bursts lose.
 
 The source share attacks the concentration that the attribution shows. An
 output issues its credit for the slot to a source with a pending request
@@ -1056,10 +1084,10 @@ a credit until its cell leaves the output (``--share-output``) works as
 well as counting it until the cell reaches the OM, and is simpler to build,
 because each output sends at most one cell per slot and the OM already
 reports its departures to the credit scheduler (``freed``), which then
-needs only the source of the cell as well. A
-share that applies within each class only (``--share-class``), so that
-class 0 from a source at its share still goes ahead of every weighted
-class, gives back half of the gain on bursts of 30.
+needs only the source of the cell as well. A share that applies within
+each class only (``--share-class``), so that class 0 from a source at its
+share still goes ahead of every weighted class, gives back 0.017 of the
+gain on bursts of 30.
 
 Source share
 ~~~~~~~~~~~~
