@@ -731,11 +731,12 @@ hold states of every ingress scheduler, the decision of every allocator
 port, and the outstanding count and request budgets of every credit
 scheduler, and count the cells per output that enter the ingress buffer,
 launch, reach the OM and leave the egress. ``dv/perf/probe_summary.py``
-then counts the same reasons over the measured window. The RTL differs from
-the model in two points. Reason 1 holds when the output is at the cap with
-cells for it at an ingress port, because the probes cannot tell credited
-from uncredited cells there, and a reason 6 counts cells that have reached
-the OM but not left the egress.
+then counts the same reasons over the measured window. The probes cannot
+tell credited from uncredited cells at an ingress port, so in the RTL
+reason 1 holds when the output is at the cap with cells for it at an
+ingress port, and reason 5 when such cells wait and the output is below
+the cap. A reason 6 counts cells that have reached the OM but not left the
+egress.
 
 .. list-table:: 16 ports, four classes, attribution in the RTL and the model
    :header-rows: 1
@@ -1134,10 +1135,10 @@ bursts of 30 it stays below 0.99 and drops cells, as the reference model
 does (review finding D9), and comes within 0.004 of the reference model.
 
 The attribution with the share is in the last two columns of the table in
-"Bursts at 64 ports". At 16 ports (``--ports=16`` added to the commands above) the
-model gives 0.9926 on bursts of 10 and 0.9760 with 1,695 drops on bursts of
-30 with the share, against 0.9852 and 0.9295 with 16,166 drops without it
-and 0.9931 and 0.9823 with 1,089 drops in the reference model.
+"Bursts at 64 ports". At 16 ports (``--ports=16`` added to the commands
+above) the model gives 0.9926 on bursts of 10 and 0.9760 with 1,695 drops
+on bursts of 30 with the share, against 0.9852 and 0.9295 with 16,166 drops
+without it and 0.9931 and 0.9823 with 1,089 drops in the reference model.
 The isolation pair (``--pattern=isolation``) gives a background mean delay
 of 15.98 slots with the hot inputs and 15.92 without, with no background
 drop, with and without the share.
