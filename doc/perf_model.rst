@@ -23,7 +23,8 @@ table. Every figure on this page names the ``PERF_ARGS`` it was run with.
      - run one allocator ranking and IM rotation only, named as in the
        result table
    * - ``--pattern=NAME,...``, ``--no-isolation``
-     - run the listed patterns only, or leave out the isolation pair
+     - run the listed patterns only (``isolation`` runs as its pair), or
+       leave out the isolation pair
    * - ``--diag``
      - add a line per run that splits the port-slots by outcome
    * - ``--fallback-q=N``, ``--fallback-flows=N``, ``--fallback-single``
