@@ -22,8 +22,9 @@ table. Every figure on this page names the ``PERF_ARGS`` it was run with.
    * - ``--rank=NAME``, ``--sched=NAME``
      - run one allocator ranking and IM rotation only, named as in the
        result table
-   * - ``--pattern=NAME``, ``--no-isolation``
-     - run one pattern, or leave out the isolation pair
+   * - ``--pattern=NAME,...``, ``--no-isolation``
+     - run the listed patterns only (``isolation`` runs as its pair), or
+       leave out the isolation pair
    * - ``--diag``
      - add a line per run that splits the port-slots by outcome
    * - ``--fallback-q=N``, ``--fallback-flows=N``, ``--fallback-single``
@@ -46,6 +47,17 @@ table. Every figure on this page names the ``PERF_ARGS`` it was run with.
      - offer held flows at their depth steps as ordinary feasible pairs;
        without it they are offered only to a port-slot that would go
        without a grant
+   * - ``--attribute``
+     - run the reference model on the same arrivals and print the
+       attribution table (section "Burst loss attribution")
+   * - ``--idle-limit=N``
+     - idle credits parked per output at most (64, the model's default,
+       always capped at half the credit cap)
+   * - ``--request-window=N``
+     - a port keeps at most N cells credited or requested and requests
+       the rest oldest first, two a slot at most (no limit by default)
+   * - ``--source-share=N``, ``--share-soft``, ``--share-output``
+     - the source share of the credit schedulers (section "Source share")
 
 What the model contains
 -----------------------
@@ -92,7 +104,12 @@ slots are unbounded integers, so the model has no slot counter wrap.
   applies the same rule with the granted q. The model fails the run if a
   cell leaves before its predecessor.
 * Reference: an ideal output-queued switch with unbounded queues sees the
-  same arrivals and gives the "OQ delay" column.
+  same arrivals and gives the "OQ delay" column. It has no ingress buffer,
+  credits or drops, so it gives no throughput figure. With
+  ``--attribute`` the harness's reference model (``dv/model``), with the
+  same 1,024-cell buffer, credit cap and drop rules, also sees the same
+  arrivals, and its delivered over offered and drops are printed beside
+  the fabric's.
 
 Traffic runs in class 1 unless ``--harness`` or ``--classes=4`` is given.
 Every pattern offers 0.98 per port, except the isolation case, which runs
@@ -313,7 +330,8 @@ harness's output-queued reference model drops only 829 cells at 64 ports
 (0.9789 of offered, ``make throughput``, with the harness's own traffic),
 so most of the loss here is the fabric's own. Bursts of 10 and diagonal
 also miss, and the permutations stay far below the target. They are listed
-as known issues.
+as known issues. The section "Burst loss attribution" below finds where the
+loss of bursts lies.
 
 Refined hold
 ~~~~~~~~~~~~
@@ -463,6 +481,673 @@ keeps one diagonal for a whole k m period. It keeps the property of finding
 D1: for a fixed i the map f to f xor i is a bijection, so every input still
 visits every central point once per k m slots. No rotation tried reaches
 the target on both permutations, and the miss stays listed.
+
+Burst loss attribution
+----------------------
+
+With ``--attribute`` the model takes two counts over the measured window.
+The first is every output-slot in which an output sends no cell while
+cells for it wait in the fabric (at an ingress port, in launch or in a
+VOMQ). The second is every port-slot in which a port holds a credited cell
+and launches nothing. Each slot is counted once under the first reason that
+holds, in the order of the tables below, and once more under every reason
+that holds. The state is the one at the output's slot y. A flow counts as
+held when its release slot is after y + 6, the logical slot of the
+allocator decision taken in the same real slot, and the reasons of a pair
+come from that decision. The run also steps the harness's reference model
+on the same arrivals and prints its figures beside the fabric's. The model
+fails the run when an idle output with waiting cells has none of the
+reasons, or when an output's credits do not add up to its outstanding
+count.
+
+.. list-table:: Reasons for an idle output with waiting cells, in the order applied
+   :header-rows: 1
+
+   * - Reason
+     - Holds when
+   * - 1 no credit free under the cap
+     - the output has all 128 credits out and a cell for it has none
+   * - 2 credited cells held down
+     - a credited cell for the output belongs to a held flow
+   * - 3 credited cells not granted
+     - a credited cell for the output belongs to a released flow
+   * - 4 cells in VOMQs or launch
+     - a granted cell for the output has not yet left its VOMQ
+   * - 5 uncredited cells, cap free
+     - a cell waits for a request or a credit on the plane
+   * - 6 egress
+     - not modelled, because every output sends one cell per slot while
+       its queue holds one
+
+Under reason 3 the slot takes the reason of the port whose decision came
+nearest to a grant, in this order: the pair (OM, class) was granted, it
+lost to a pair of its own class by the VOMQ ranking, it lost to another
+class by the class policy, it was kept out by the lone-flow rule, its VOMQ
+was at the limit, its reported cells were taken by the grants in flight,
+or the port's report did not yet show it. A port-slot with a credited cell
+and no launch is counted, in this order, as every credited flow held, cells
+not yet reported, cells taken by the grants in flight, lone flow kept out
+of a VOMQ that holds cells, VOMQ at the limit, or a grant that became a
+void at the pick.
+
+Bursts at 64 ports
+~~~~~~~~~~~~~~~~~~
+
+The first three columns of the table were produced by ``make perf
+PERF_ARGS="--classes=4 --rank=fallback --plane=vector --hold-depth=2
+--depth-rank '--sched=(s+t+(f^i))' --pattern=uniform,burst10,burst30
+--attribute"``, the configuration of the RTL. The last two add the source
+share of the section "Source share" (``--source-share=8 --share-soft
+--share-output`` and ``--pattern=burst10,burst30``). Uniform traffic is
+given for comparison: at 0.98 load an output idles in 2% of its slots even
+when nothing is lost, and a cell is then usually on its way to it. Shares
+are of all output-slots or of all port-slots.
+
+.. list-table:: 64 ports, four classes, attribution
+   :header-rows: 1
+
+   * - Figure
+     - uniform
+     - burst10
+     - burst30
+     - burst10, share
+     - burst30, share
+   * - delivered over offered (drops)
+     - 1.0000 (0)
+     - 0.9862 (0)
+     - 0.9187 (87,920)
+     - 0.9929 (0)
+     - 0.9804 (1,830)
+   * - reference model on the same traffic
+     - 1.0000 (0)
+     - 0.9937 (0)
+     - 0.9834 (980)
+     - 0.9937 (0)
+     - 0.9834 (980)
+   * - output-slots idle with cells waiting
+     - 0.0201
+     - 0.0338
+     - 0.1000
+     - 0.0273
+     - 0.0395
+   * - 1 no credit free under the cap
+     - 0.0000
+     - 0.0268
+     - 0.0977
+     - 0.0131
+     - 0.0348
+   * - 2 credited cells held down
+     - 0.0015
+     - 0.0048
+     - 0.0010
+     - 0.0101
+     - 0.0029
+   * - 3 credited cells not granted
+     - 0.0185
+     - 0.0022
+     - 0.0011
+     - 0.0040
+     - 0.0017
+   * - 3, pair granted in the decision
+     - 0.0125
+     - 0.0011
+     - 0.0004
+     - 0.0019
+     - 0.0006
+   * - 3, lost by the VOMQ ranking
+     - 0.0013
+     - 0.0004
+     - 0.0002
+     - 0.0006
+     - 0.0002
+   * - 3, lost by the class policy
+     - 0.0033
+     - 0.0006
+     - 0.0004
+     - 0.0012
+     - 0.0006
+   * - 3, lone flow kept out
+     - 0.0014
+     - 0.0001
+     - 0.0002
+     - 0.0003
+     - 0.0004
+   * - 3, VOMQ limit, grants in flight or not reported
+     - 0.0001
+     - 0.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+   * - 4 cells in VOMQs or launch
+     - 0.0000
+     - 0.0000
+     - 0.0001
+     - 0.0000
+     - 0.0001
+   * - 5 uncredited cells, cap free
+     - 0.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+   * - reasons 1 to 5 present
+     - 0 / 0.0015 / 0.0200 / 0.0201 / 0.0180
+     - 0.0268 / 0.0279 / 0.0337 / 0.0337 / 0.0059
+     - 0.0977 / 0.0825 / 0.0990 / 0.0997 / 0.0011
+     - 0.0131 / 0.0216 / 0.0272 / 0.0272 / 0.0122
+     - 0.0348 / 0.0329 / 0.0389 / 0.0392 / 0.0022
+   * - under reason 1, credits as idle credits / on the plane / held flows / released flows / VOMQs
+     -
+     - 21.1 / 3.6 / 17.1 / 75.8 / 10.4
+     - 7.7 / 3.3 / 30.4 / 77.7 / 8.9
+     - 42.3 / 3.4 / 15.9 / 55.8 / 10.6
+     - 26.9 / 3.2 / 24.3 / 64.2 / 9.4
+   * - under reason 1, ports holding the output's credited cells
+     -
+     - 10.1
+     - 6.4
+     - 8.9
+     - 6.7
+   * - port-slots with a credited cell and no launch
+     - 0.0196
+     - 0.0330
+     - 0.0953
+     - 0.0263
+     - 0.0384
+   * - every credited flow held
+     - 0.0000
+     - 0.0039
+     - 0.0188
+     - 0.0021
+     - 0.0034
+   * - not yet reported, or taken by grants in flight
+     - 0.0016
+     - 0.0019
+     - 0.0073
+     - 0.0015
+     - 0.0021
+   * - lone flow kept out, VOMQ not empty
+     - 0.0180
+     - 0.0271
+     - 0.0691
+     - 0.0225
+     - 0.0327
+   * - VOMQ limit, or void at the pick
+     - 0.0000
+     - 0.0001
+     - 0.0001
+     - 0.0002
+     - 0.0001
+   * - credited flows per port with a credited cell
+     - 7.2
+     - 11.9
+     - 8.0
+     - 11.7
+     - 10.4
+
+The reference model moves a cell to its output as soon as the output
+grants it a credit, so its outputs never idle while cells wait in the
+switch. From the two ratios, the fabric's outputs idle in 0.0074 (bursts of
+10) and 0.063 (bursts of 30) more of their slots than the reference
+model's, and almost every idle slot of the fabric has cells waiting for its
+output. The reasons show that the loss lies in the credit loop and the
+ports rather than in the allocator or the VOMQs:
+
+* In 79% and 98% of those slots all 128 credits of the output are out, and
+  about 76 to 78 of them sit at the ports as credited cells of released
+  flows, 17 to 30 as credited cells of held flows, about 10 in VOMQs and
+  the rest as idle credits or on the plane.
+* Those credited cells are held by only 6 to 10 ports. The credit
+  scheduler serves the sources with requests round-robin, one credit per
+  slot, and a source with a burst keeps requesting, so whole bursts become
+  credited in one flow each.
+* A port launches at most one cell per slot, and a flow that enters a VOMQ
+  which holds cells is held for its departure. The lone-flow rule and the
+  holds leave the ports without a launch in 0.033 and 0.095 of their slots
+  although they hold credited cells (0.027 and 0.069 from the lone-flow
+  rule alone). The ports then fall behind the offered 0.98, and with bursts
+  of 30 their buffers overflow.
+* The allocator is seldom the first reason (reason 3 in 0.002 and 0.001 of
+  output-slots), the VOMQ limit is never reached, and requests or credits
+  on the plane are never the first reason.
+
+With the source share the ports hold credited cells of more flows (10.4
+against 8.0 with bursts of 30), the port-slots without a launch fall to
+0.026 and 0.038, and the outputs at the cap with cells waiting fall to
+0.013 and 0.035 of their slots.
+
+The permutation and the transpose lose the same way with one source per
+output. In the run of the first row of the candidate table below, reason 1
+holds in 0.16 and 0.50 of their output-slots, with 73 to 80 of the credits
+in held flows at that one port, which is the known cost of the hold-down
+for a lone flow.
+
+Probed RTL at 16 ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make perf-rtl PERF_RTL_PATTERNS="burst10 burst30"`` builds the 16-port
+harness with the probes of ``dv/perf/probe`` bound in and runs the
+throughput test. The probes copy the credited and released VOQs from the
+hold states of every ingress scheduler, the decision of every allocator
+port, and the outstanding count and request budgets of every credit
+scheduler, and count the cells per output that enter the ingress buffer,
+launch, reach the OM and leave the egress. ``dv/perf/probe_summary.py``
+then counts the same reasons over the measured window. The probes cannot
+tell credited from uncredited cells at an ingress port, so in the RTL
+reason 1 holds when the output is at the cap with cells for it at an
+ingress port, and reason 5 when such cells wait and the output is below
+the cap. A reason 6 counts cells that have reached the OM but not left the
+egress.
+
+.. list-table:: 16 ports, four classes, attribution in the RTL and the model
+   :header-rows: 1
+
+   * - Figure
+     - RTL, burst10
+     - RTL, burst30
+     - model, burst10
+     - model, burst30
+   * - delivered over offered (drops)
+     - 0.9846 (0)
+     - 0.9573 (4,491)
+     - 0.9852 (0)
+     - 0.9295 (16,166)
+   * - reference model on the same traffic
+     - 0.9890 (0)
+     - 0.9827 (31)
+     - 0.9931 (0)
+     - 0.9823 (1,089)
+   * - output-slots idle with cells waiting
+     - 0.0340
+     - 0.0617
+     - 0.0346
+     - 0.0891
+   * - 1 no credit free under the cap
+     - 0.0026
+     - 0.0187
+     - 0.0115
+     - 0.0744
+   * - 2 credited cells held down
+     - 0.0180
+     - 0.0237
+     - 0.0120
+     - 0.0055
+   * - 3 credited cells not granted
+     - 0.0133
+     - 0.0193
+     - 0.0110
+     - 0.0092
+   * - 3, pair granted in the decision
+     - 0.0084
+     - 0.0116
+     - 0.0062
+     - 0.0041
+   * - 3, lost by the VOMQ ranking
+     - 0.0020
+     - 0.0028
+     - 0.0015
+     - 0.0014
+   * - 3, lost by the class policy
+     - 0.0025
+     - 0.0043
+     - 0.0028
+     - 0.0031
+   * - 3, lone flow kept out
+     - 0.0003
+     - 0.0006
+     - 0.0004
+     - 0.0006
+   * - 3, VOMQ limit, grants in flight or not reported
+     - 0.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+   * - 4 cells in VOMQs or launch
+     - 0.0000
+     - 0.0000
+     - 0.0001
+     - 0.0000
+   * - 5 cells at the ingress, cap free
+     - 0.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+   * - 6 cells in the OM buffer or egress
+     - 0.0000
+     - 0.0000
+     -
+     -
+   * - reasons 1 to 4 present
+     - 0.0026 / 0.0198 / 0.0339 / 0.0337
+     - 0.0187 / 0.0339 / 0.0611 / 0.0610
+     - 0.0115 / 0.0199 / 0.0344 / 0.0343
+     - 0.0744 / 0.0449 / 0.0887 / 0.0881
+   * - port-slots with a credited cell and no launch
+     - 0.0322
+     - 0.0587
+     - 0.0332
+     - 0.0802
+   * - every credited flow held
+     - 0.0015
+     - 0.0031
+     - 0.0047
+     - 0.0141
+   * - not yet reported, or taken by grants in flight
+     - 0.0063
+     - 0.0142
+     - 0.0031
+     - 0.0106
+   * - lone flow kept out, VOMQ not empty
+     - 0.0242
+     - 0.0412
+     - 0.0251
+     - 0.0553
+   * - VOMQ limit, or void at the pick
+     - 0.0003
+     - 0.0002
+     - 0.0003
+     - 0.0002
+
+The RTL columns come from ``make perf-rtl PERF_RTL_PATTERNS="burst10
+burst30"`` on seed 1, whose delivered ratios equal those of ``make
+throughput MEASURE_PORTS=16``, so the probes do not disturb the fabric. The
+reference model there is the harness's on the harness's traffic. The model
+columns come from ``make perf PERF_ARGS="--ports=16 --classes=4
+--rank=fallback --plane=vector --hold-depth=2 --depth-rank
+'--sched=(s+t+(f^i))' --pattern=burst10,burst30 --attribute"``. Every idle
+output-slot with cells waiting fell under one of the reasons in the RTL as
+well.
+
+The RTL and the model agree at the ports. The lone-flow rule is the main
+reason why a port with credited cells launches nothing, in 0.024 and 0.041
+of the port-slots in the RTL against 0.025 and 0.055 in the model. At the
+outputs the RTL reaches the cap less often than the model (0.003 and 0.019
+of output-slots against 0.012 and 0.074) and shows held flows in their
+place, and it loses less on bursts of 30. The RTL returns credits that a
+port holds too long and idle credits that it does not use, and budgets the
+requests it sees per source, and the model does none of these. That may
+explain the difference, but it was not measured. In the RTL nearly every
+idle output also has cells in its OM buffer or egress FIFO that are not yet
+due to leave (0.0337 of 0.0340 and 0.0611 of 0.0617 of output-slots), the
+delay of the planned reads.
+
+Candidate changes
+~~~~~~~~~~~~~~~~~
+
+Every row below is ``make perf PERF_ARGS="--classes=4 --rank=fallback
+--plane=vector --hold-depth=2 --depth-rank '--sched=(s+t+(f^i))'
+--pattern=uniform,burst10,burst30,unbalanced,hotspot_far,om_flows,permutation,transpose
+--attribute"`` with the further options of its first column, at 64 ports
+with four classes. Unbalanced is the harness's diagonal of 0.6, and
+hotspot_far its hot spot. The last row is the reference model on the same
+traffic.
+
+.. list-table:: Candidates at 64 ports, four classes, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Candidate (further ``PERF_ARGS``)
+     - uniform
+     - burst10
+     - burst30
+     - unbalanced
+     - hotspot_far
+     - om_flows
+     - permutation
+     - transpose
+   * - none (the RTL configuration)
+     - 1.0000 (0)
+     - 0.9862 (0)
+     - 0.9187 (87,920)
+     - 1.0000 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
+   * - hold depth bound 3 (``--hold-depth=3``)
+     - 1.0001 (0)
+     - 0.9845 (0)
+     - 0.9126 (98,572)
+     - 1.0001 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.4691 (661,529)
+   * - hold depth bound 4 (``--hold-depth=4``)
+     - 1.0001 (0)
+     - 0.9832 (0)
+     - 0.9042 (112,481)
+     - 1.0000 (0)
+     - 0.9999 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.4559 (678,949)
+   * - allocator ranking without the fallback (``--rank=2nd-flow`` in place of ``--rank=fallback``)
+     - 1.0000 (0)
+     - 0.9726 (185)
+     - 0.9113 (94,539)
+     - 1.0000 (0)
+     - 0.9699 (1,989)
+     - 0.9998 (0)
+     - 0.8752 (147,606)
+     - 0.4700 (664,581)
+   * - allocator ranking by the shortest VOMQ alone (``--rank=shortest`` in place of ``--rank=fallback``)
+     - 1.0002 (0)
+     - 0.9804 (0)
+     - 0.8881 (139,061)
+     - 0.4249 (721,717)
+     - 0.5212 (600,758)
+     - 0.9998 (0)
+     - 0.6295 (466,545)
+     - 0.3885 (766,686)
+   * - fallback into VOMQs of two cells (``--fallback-q=2``)
+     - 1.0000 (0)
+     - 0.9856 (0)
+     - 0.9195 (87,973)
+     - 1.0000 (0)
+     - 0.9999 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5191 (601,140)
+   * - fallback with one reported flow (``--fallback-flows=1``)
+     - 1.0000 (0)
+     - 0.9862 (0)
+     - 0.9167 (95,392)
+     - 1.0000 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.6772 (397,409)
+     - 0.4297 (713,598)
+   * - no idle credits (``--idle-limit=0``)
+     - 0.9999 (0)
+     - 0.9853 (0)
+     - 0.9216 (79,293)
+     - 0.9999 (0)
+     - 0.9998 (0)
+     - 0.9998 (0)
+     - 0.8714 (149,285)
+     - 0.5032 (621,609)
+   * - 16 idle credits per output (``--idle-limit=16``)
+     - 0.9999 (0)
+     - 0.9853 (0)
+     - 0.9186 (83,962)
+     - 0.9999 (0)
+     - 0.9997 (0)
+     - 0.9998 (0)
+     - 0.8651 (157,131)
+     - 0.5091 (614,448)
+   * - request window of 32 cells (``--request-window=32``)
+     - 1.0000 (0)
+     - 0.7718 (286,129)
+     - 0.6446 (445,657)
+     - 1.0001 (0)
+     - 1.0000 (0)
+     - 0.9731 (0)
+     - 0.8844 (138,047)
+     - 0.6631 (422,632)
+   * - request window of 64 cells (``--request-window=64``)
+     - 1.0000 (0)
+     - 0.8841 (127,912)
+     - 0.7377 (328,696)
+     - 1.0001 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.9288 (75,225)
+     - 0.6875 (391,542)
+   * - hard source share of 8 (``--source-share=8``)
+     - 1.0000 (0)
+     - 0.9925 (0)
+     - 0.9789 (3,777)
+     - 0.6823 (398,535)
+     - 0.7911 (262,010)
+     - 0.9998 (0)
+     - 0.3412 (826,613)
+     - 0.3082 (867,864)
+   * - soft source share of 4 (``--source-share=4 --share-soft``)
+     - 1.0000 (0)
+     - 0.9930 (0)
+     - 0.9804 (1,851)
+     - 1.0000 (0)
+     - 0.9999 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
+   * - soft source share of 8 (``--source-share=8 --share-soft``)
+     - 1.0000 (0)
+     - 0.9928 (0)
+     - 0.9799 (2,630)
+     - 1.0000 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
+   * - soft share of 4, counted to departure (``--source-share=4 --share-soft --share-output``)
+     - 1.0000 (0)
+     - 0.9928 (0)
+     - 0.9794 (2,862)
+     - 1.0000 (0)
+     - 0.9999 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
+   * - soft share of 8, counted to departure (best) (``--source-share=8 --share-soft --share-output``)
+     - 1.0000 (0)
+     - 0.9929 (0)
+     - 0.9804 (1,830)
+     - 1.0001 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
+   * - soft share of 8 within each class (``--source-share=8 --share-soft --share-output --share-class``)
+     - 1.0000 (0)
+     - 0.9925 (0)
+     - 0.9630 (26,855)
+     - 1.0000 (0)
+     - 0.9999 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
+   * - reference model
+     - 1.0000 (0)
+     - 0.9937 (0)
+     - 0.9834 (980)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.9998 (0)
+     - 1.0000 (0)
+     - 1.0000 (0)
+
+A deeper hold bound lets held flows follow into deeper VOMQs, which
+lengthens the holds of every other flow, and bursts and the transpose lose.
+The other rankings lose too. Without the fallback, lone flows wait for
+empty VOMQs, and by the shortest VOMQ alone they enter busy VOMQs and are
+held, which costs unbalanced traffic and the hot spot half of their
+throughput. The attribution shows why no ranking can gain much here, since
+the allocator is the first reason in at most 0.002 of output-slots.
+Loosening the fallback does not help bursts, because a port that the
+lone-flow rule stops usually reports fewer than three launchable flows, so
+the fallback does not apply. Even a fallback depth of 32
+(``--fallback-q=32`` with ``--pattern=burst10,burst30``) moves bursts by
+less than 0.001, and a fallback for one reported flow costs the
+permutation 0.17. Parking fewer idle credits moves bursts of 30 by at most
+0.003. A request window per port keeps the credited cells at the ports
+few, but then each port holds credited cells of fewer flows (3.1 against
+8.0 with bursts of 30 and a window of 64), and the lone-flow rule stops it
+in 0.153 of its slots against 0.069, so bursts lose.
+
+The source share attacks the concentration that the attribution shows. An
+output issues its credit for the slot to a source with a pending request
+whose share count is below the share, and only when none has one to the
+other sources. A hard share (no second pass) caps every flow at the share
+and breaks the patterns with one heavy flow per output. The soft share
+leaves them unchanged and brings bursts of 10 within 0.001 of the reference
+model and bursts of 30 within 0.003, with 1,830 drops against 980. Counting
+a credit until its cell leaves the output (``--share-output``) works as
+well as counting it until the cell reaches the OM, and is simpler to build,
+because each output sends at most one cell per slot and the OM already
+reports its departures to the credit scheduler (``freed``), which then
+needs only the source of the cell as well. A share that applies within
+each class only (``--share-class``), so that class 0 from a source at its
+share still goes ahead of every weighted class, gives back 0.017 of the
+gain on bursts of 30.
+
+Source share
+~~~~~~~~~~~~
+
+The best candidate is the soft source share of 8 counted until departure
+(``--source-share=8 --share-soft --share-output``). The table repeats the
+bursts on three seeds (``--seed=N`` added to ``PERF_ARGS``, with
+``--pattern=burst10,burst30``).
+
+.. list-table:: Bursts at 64 ports on three seeds, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Seed
+     - burst10, before
+     - burst10, share
+     - burst10, reference
+     - burst30, before
+     - burst30, share
+     - burst30, reference
+   * - 1
+     - 0.9862 (0)
+     - 0.9929 (0)
+     - 0.9937 (0)
+     - 0.9187 (87,920)
+     - 0.9804 (1,830)
+     - 0.9834 (980)
+   * - 2
+     - 0.9841 (0)
+     - 0.9914 (0)
+     - 0.9925 (0)
+     - 0.9198 (84,977)
+     - 0.9808 (1,648)
+     - 0.9841 (1,357)
+   * - 3
+     - 0.9869 (0)
+     - 0.9921 (0)
+     - 0.9933 (0)
+     - 0.9187 (84,586)
+     - 0.9799 (1,412)
+     - 0.9824 (1,870)
+
+The share meets the throughput target on bursts of 10 on every seed. On
+bursts of 30 it stays below 0.99 and drops cells, as the reference model
+does (review finding D9), and comes within 0.004 of the reference model.
+
+The attribution with the share is in the last two columns of the table in
+"Bursts at 64 ports". At 16 ports (``--ports=16`` added to the commands
+above) the model gives 0.9926 on bursts of 10 and 0.9760 with 1,695 drops
+on bursts of 30 with the share, against 0.9852 and 0.9295 with 16,166 drops
+without it and 0.9931 and 0.9823 with 1,089 drops in the reference model.
+The isolation pair (``--pattern=isolation``) gives a background mean delay
+of 15.98 slots with the hot inputs and 15.92 without, with no background
+drop, with and without the share.
+
+The share changes only which source an output credits, never the hold
+rule, the allocator or a departure slot, so the order of every flow is kept
+by the port's check against the granted q exactly as before. It exists in
+the model only.
 
 Results
 -------
@@ -1132,6 +1817,9 @@ slot numbers unbounded. With ``--plane=vector`` the returned and
 idle-returned groups are never pending, because the model makes no returns,
 so the lags it measures include no competition from them, and an absolute
 word only takes its field away. The refined hold, the vector plane and the
-rotation (s + t + (f xor i)) exist in the model only, not yet in the RTL. The RTL matches its allocator only in the rules
-listed above, and the pipeline of the ports is taken from the offsets, not
-from the RTL.
+rotation (s + t + (f xor i)) are built in the RTL as well (revised plane
+chapter), but the source share exists in the model only. The attribution
+takes the state of one slot, so it names what holds an output back in that
+slot, not the earlier decision that left it without a cell. The RTL matches
+its allocator only in the rules listed above, and the pipeline of the ports
+is taken from the offsets, not from the RTL.
