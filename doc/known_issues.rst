@@ -29,7 +29,18 @@ Targets missed
        drops and bursts of 30 give 0.9492 with 6,079 drops, against 0.9868
        and 0.9745 with 708 drops in the reference model. Uniform, diagonal,
        hot spot and flows into one OM meet the target at 64 and at 16 ports
-       (README), and on seed 7 at 16 ports.
+       (README), and on seed 7 at 16 ports. The slot-level model's attribution
+       (performance model chapter, section Burst loss attribution) puts the
+       loss in the credit loop: an output's 128 credits sit with credited
+       cells at 6 to 10 ports, whose lone-flow stalls and holds leave slots
+       unused, and the allocator, the VOMQ limit and the plane are the first
+       reason in at most 0.2 percent of output-slots. A soft share of 8
+       credits per source in the credit schedulers gives 0.9929 without
+       drops and 0.9804 with 1,830 drops at 64 ports in the model, against
+       0.9937 and 0.9834 with 980 drops in the reference model on the same
+       traffic, and leaves the other patterns unchanged. It is not in the
+       RTL, because it needs the source of every cell that leaves an output
+       reported to the credit scheduler and a review of its class policy.
    * - Throughput of the permutation IP(i,s) to OP((i - s) mod k, s) and of
        the transpose IP(i,s) to OP(s,i)
      - Not figures of the requirements. At 64 ports the permutation runs at
