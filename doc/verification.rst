@@ -459,10 +459,22 @@ does not fail the target. Remove it from the list once it passes.
        delivered exactly when the model admits it, one cell per slot taken,
        ``CONG_DROP`` the only status bit
    * - ``harness-long``
+     - yes
+     - ``harness-random`` on seeds 11, 12 and 13, then on seed 1 a
+       backpressure run of 12,000 slots, a random run of 20,000 slots at
+       load 0.9 with egress ready 0.97 per cycle, and ``harness-reset``
+     - as the tests it runs; every run goes ahead after a failure, and the
+       target records one result for all six
+   * - ``harness-egress-r097-l095``, ``harness-egress-r090-l095``,
+       ``harness-egress-isolation``, ``harness-egress-hold``
+     - yes
+     - four runs of the egress backpressure sweep (see Egress backpressure)
+     - as in that section
+   * - ``harness-egress-sweep``
      - no
-     - ``harness-random`` on three more seeds, long backpressure, random and
-       reset runs
-     - as the tests it runs
+     - every run of the egress backpressure sweep, ``EGRESS_JOBS`` at a
+       time
+     - as in that section, with a summary table at the end
    * - ``harness-sweep``
      - no
      - the tests of ``SWEEP_TESTS`` on every seed of ``SEEDS`` (see Seed
@@ -1043,6 +1055,11 @@ the machine more than on the test.
 
 Long runs and the throughput patterns on another seed
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+On the RTL with egress-paced credits, ``make harness-long`` passes in all
+six runs, the long random run included, and the target has joined
+``make test``. The rest of this section describes the RTL before that
+change.
 
 ``make harness-long`` ran ``harness-random`` on seeds 11, 12 and 13 (each
 about 4,400 slots, all passed) and its long backpressure run (12,000 slots,
@@ -1774,6 +1791,235 @@ Known issues
    * - throughput misses at 64 ports on hot spot, flows into one OM, ON-OFF
        bursts and the permutation
      - ``make throughput``
+
+Egress backpressure
+-------------------
+
+The egress backpressure runs check the figures of the Output module chapter,
+section Throughput under egress backpressure. Every run drives uniform
+Bernoulli traffic with destinations and classes drawn uniformly, with no
+receiver errors, and keeps the scoreboard on, so every cell is checked for
+order within its flow and for delivery exactly once, and the statistics are
+reconciled at the end. ``tready`` of each egress port is drawn per cycle
+from a generator of its own, seeded from the test seed, so the traffic does
+not change with the ready fraction. The testbench counts the cycles in
+which it drove ``tready`` high on each port. The egress rate of an output
+over a window is that count divided by two, in cells per slot, because a
+cell is two beats.
+
+Offered cells are counted by the cycle of their first beat in and delivered
+cells by the cycle of their first beat out, both in the measured window. A
+congestion drop is a cell that was accepted and never delivered, which the
+reconciliation matches with the ``THR_DROP`` and ``FULL_DROP`` counters of
+its input. The reference model takes one cell per output for every two
+``tready`` cycles of the port, and its figures are printed beside the
+fabric's for comparison only.
+
+.. list-table:: Egress backpressure runs
+   :header-rows: 1
+
+   * - Target
+     - Stimulus
+     - Pass criteria
+   * - ``harness-egress-rRRR-lLLL``
+     - every egress port ready on RRR/100 of cycles and uniform load
+       LLL/100 on every input, for RRR in 090, 097, 099 and 100 and LLL in
+       080, 090 and 095; 2,000 warm-up slots, then 20,000 measured slots
+     - with L at most r - 0.02, no congestion drop in the whole run, and
+       delivered within 1% of offered at every output and over all outputs.
+       With L above r, every output delivers within 1% of its egress rate.
+       Between the two (``harness-egress-r090-l090``) the specification gives
+       no figure, and the run checks the scoreboard and the statistics only
+   * - ``harness-egress-isolation``
+     - uniform load 0.95, first with every port always ready, then with
+       every fourth output (0, 4, 8 and so on) ready on 0.90 of cycles and
+       the others always ready; the same traffic in both phases, 2,000
+       warm-up and 20,000 measured slots each
+     - first phase as ``harness-egress-r100-l095``. In the second, every
+       always-ready output delivers within 1% of offered and within 1% of
+       its own delivered count in the first phase, none of its cells is
+       dropped, the same holds over all always-ready outputs together, and
+       every slow output delivers within 1% of its egress rate
+   * - ``harness-egress-hold``
+     - output 5 offered 1.0 cells per slot, 1/P from every input, and every
+       other output 0.9 (input load 0.906 at 16 ports and 0.902 at 64);
+       2,000 slots, then egress 5 held not ready for 1,000 slots and
+       released, 3,000 slots more, then the traffic stops and the run goes
+       on until every cell for output 5 has left
+     - no congestion drop, nothing lost or out of order. From 400 slots
+       after the release on, every window of 200 slots (each start slot,
+       while cells for output 5 wait in every slot of the window) delivers
+       at least 99% of the egress rate of the window. The other outputs
+       together deliver within 1% of offered in every window of 1,000
+       slots from 1,000 slots before the hold to the end of the traffic,
+       and each of them within 1% of offered from the start of the hold
+       to the end of the traffic (4,000 slots)
+
+The hold run also reports the first slot after the release from which every
+window of the held output meets the 99% bound. A window counts as one in
+which cells wait when the testbench sees at least one accepted and
+undelivered cell for the output at the start of every slot of the window.
+
+You run the whole set with ``make harness-egress-sweep``, which starts
+``EGRESS_JOBS`` runs at a time (2 unless set) and prints a table of the
+``RESULT`` lines. Each run records ``harness/<name>`` in ``build/results``,
+and ``harness/<name>-64`` at 64 ports, where you run the sweep with
+``make harness-egress-sweep HARNESS_PORTS=64``. The sweep records
+``harness/egress-sweep`` as well, which passes only when every run passes.
+Its summary is kept in ``build/verif/egress-sweep.txt``
+(``egress-sweep-64.txt`` at 64 ports). ``make test`` runs five of the runs
+at 16 ports: ``harness-egress-r097-l090`` (the load at which the outputs
+fell behind before credits were paced), ``harness-egress-r097-l095`` (the
+highest load that must run without a drop), ``harness-egress-r090-l095``
+(overloaded outputs), ``harness-egress-isolation`` and
+``harness-egress-hold``. Together they simulate 280,000 cycles, which took
+305 s of run time in the 16-port sweep at 800 to 1,200 cycles per second on
+a loaded machine, and ``harness-long`` 151,000 cycles in 107 s. The last four fail on the present RTL (see Results) and are
+listed in ``HARNESS_KNOWN``, so they run in ``make test`` and record
+``known-fail``.
+
+Results
+~~~~~~~
+
+The figures below come from ``make harness-egress-sweep`` on seed 1 on the
+RTL with egress-paced credits, at 16 ports and, for the runs that finished,
+at 64 ports (``HARNESS_PORTS=64``). Delivered / offered and delivered /
+egress rate are over all outputs, with the worst single output in
+parentheses where the run checks each output against that figure. Drops are
+congestion drops over the whole run, and the model column gives the
+reference model's delivered / offered on the same traffic.
+
+.. list-table:: Egress-rate runs, 16-port fabric (``make harness-egress-sweep``)
+   :header-rows: 1
+
+   * - Target
+     - Delivered / offered
+     - Delivered / egress rate
+     - Drops
+     - Model
+     - Result
+   * - ``harness-egress-r090-l080``
+     - 0.9995 (0.9956)
+     - 0.8891
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r097-l080``
+     - 0.9999 (0.9985)
+     - 0.8255
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r097-l090``
+     - 0.9998 (0.9965)
+     - 0.9268
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r097-l095``
+     - 0.9847 (0.9729)
+     - 0.9636
+     - 0
+     - 1.0000
+     - fail, 13 of 16 outputs below 0.99 of offered
+   * - ``harness-egress-r099-l080``
+     - 1.0000 (0.9984)
+     - 0.8089
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r099-l090``
+     - 0.9999 (0.9985)
+     - 0.9081
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r099-l095``
+     - 1.0002 (1.0032)
+     - 0.9591
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r100-l080``
+     - 1.0000 (0.9985)
+     - 0.8010
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r100-l090``
+     - 0.9999 (0.9985)
+     - 0.8993
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r100-l095``
+     - 1.0000 (0.9984)
+     - 0.9495
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r090-l095``
+     - 0.8550
+     - 0.8895 (0.8895)
+     - 32,656
+     - 0.9483
+     - fail, every output below 0.99 of its egress rate
+   * - ``harness-egress-r090-l090``
+     - 0.9029
+     - 0.9018
+     - 15,092
+     - 0.9965
+     - no figure; scoreboard and statistics pass
+
+In the overloaded run every output of the 16-port fabric delivers about
+0.80 cells per slot against the 0.90 that its port takes. At ready 0.97 and
+load 0.95 the outputs deliver about 0.935 cells per slot against 0.95
+offered, so the cells that they do not take pile up at the ingress. No drop
+had yet followed at the end of that run.
+
+.. list-table:: Isolation and hold runs, 16-port fabric (``make harness-egress-sweep``)
+   :header-rows: 1
+
+   * - Target
+     - Figure
+     - Value
+   * - ``harness-egress-isolation``
+     - always-ready outputs, delivered / offered, cells lost
+     - 0.9999, 0
+   * -
+     - always-ready outputs against the run with every port ready (worst
+       output)
+     - 1.0000 (0.9997)
+   * -
+     - slow outputs, delivered / egress rate (worst output)
+     - 0.9023, fail
+   * -
+     - run with every port ready, delivered / offered, drops
+     - 1.0000, 0
+   * - ``harness-egress-hold``
+     - cells for output 5 waiting at the release
+     - 1,117
+   * -
+     - first slot after the release from which every window meets 99%
+     - 1,065, fail (bound 400)
+   * -
+     - worst window from slot 400 on (3,560 windows)
+     - 0.9800 (196 cells of 200), model 200
+   * -
+     - other outputs, worst of five windows of 1,000 slots
+     - 1.0035
+   * -
+     - other outputs against the model over 4,000 slots, worst output
+     - 1.0022
+   * -
+     - cells lost or out of order, congestion drops
+     - 0, 0
+
+Seeds 2 and 3 repeat the hold miss (first slot back at rate 450 and 768
+after the release, worst window 197 and 196 cells of 200, each with the model
+at 200), and seed 2 repeats the miss of ``harness-egress-r097-l095``
+(delivered / offered 0.9796, worst output 0.9556). These runs used the
+binary of the sweep directly with ``+seed=2`` and ``+seed=3``.
 
 Harness tests at 64 ports
 -------------------------

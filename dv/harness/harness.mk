@@ -38,16 +38,20 @@ HARNESS_VFLAGS := --cc --exe $(HARNESS_MODEL_VFLAGS) $(COV_VFLAGS) $(if $(HARNES
                   -CFLAGS "-std=c++20 -DTB_PORTS=$(HARNESS_PORTS) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness"
 HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# Egress backpressure runs of make test, listed below with the rest of the sweep
+EGRESS_CI_RUNS := egress-r097-l090 egress-r097-l095 egress-r090-l095 egress-isolation egress-hold
+
 HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-after-reset harness-rx-errors \
                  harness-backpressure harness-reset harness-credit-cap32 harness-cap-change \
                  harness-idle-class harness-egress-stall harness-starvation harness-random \
                  harness-vomq-race harness-slot-wrap harness-resync-race harness-return-wrap \
                  harness-output-disable harness-lone-flow harness-hold-return harness-hold-return-wrap \
-                 harness-quiet-resume harness-vomq-full harness-full-drop
+                 harness-quiet-resume harness-vomq-full harness-full-drop harness-long \
+                 $(addprefix harness-,$(EGRESS_CI_RUNS))
 
 # Tests that fail on known RTL issues; they run, and their failure is reported
 # but does not fail the target
-HARNESS_KNOWN :=
+HARNESS_KNOWN := harness-egress-r097-l095 harness-egress-r090-l095 harness-egress-isolation harness-egress-hold
 
 .PHONY: harness-build harness-model harness-long harness-all-pairs-64 throughput latency isolation \
         measure-throughput measure-latency measure-isolation
@@ -95,7 +99,7 @@ harness-model:
 	$(call record,harness,model,$(verdict)); exit $$status
 
 # Tests whose runs add to the coverage database
-HARNESS_COV_TESTS = $(filter-out model,$(patsubst harness-%,%,$(HARNESS_TESTS)))
+HARNESS_COV_TESTS = $(filter-out model long,$(patsubst harness-%,%,$(HARNESS_TESTS))) $(HARNESS_LONG_RUNS)
 
 # Record pass, fail or, for a failing test listed in HARNESS_KNOWN, known-fail
 harness-%: $(HARNESS_BIN)
@@ -114,15 +118,82 @@ harness-%: $(HARNESS_BIN)
 harness-all-pairs-64:
 	@$(MAKE) --no-print-directory harness-all-pairs HARNESS_PORTS=64
 
+# Long runs: test, seed, plusargs, log and coverage name. Every run goes ahead
+# after a failure, and the target records one result for all of them.
+HARNESS_LONG_RUNS := long_random_11 long_random_12 long_random_13 long_backpressure long_random long_reset
+harness_long_run = echo "harness long: $(1), seed $(2) $(3)"; \
+  ( cd $(HARNESS_DIR) && set -o pipefail && \
+    ./$(notdir $(HARNESS_OBJ))/msf_harness +test=$(1) +seed=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 \
+    +enable_delay=$(HARNESS_ENABLE_DELAY) $(3) $(call cov_file,harness_$(4)) $(HARNESS_ARGS) 2>&1 \
+    | tee $(4)$(HARNESS_LOG_SUFFIX).log | grep -E "^(PASS|FAIL)" ) || status=1
+
 harness-long: $(HARNESS_BIN)
-	@set -e; for seed in 11 12 13; do \
-	  echo "harness long: random, seed $$seed"; \
-	  $(MAKE) --no-print-directory harness-random HARNESS_SEED=$$seed; \
-	done
-	@echo "harness long: long backpressure, random and reset runs"
-	@$(call harness_run,backpressure,+slots=12000,long_backpressure)
-	@$(call harness_run,random,+slots=20000 +load=0.9 +ready=0.97,long_random)
-	@$(call harness_run,reset,,long_reset)
+	@$(if $(COV_ON),mkdir -p $(COV_DIR)/dat;) status=0; \
+	for seed in 11 12 13; do $(call harness_long_run,random,$$seed,,long_random_$$seed); done; \
+	$(call harness_long_run,backpressure,$(HARNESS_SEED),+slots=12000,long_backpressure); \
+	$(call harness_long_run,random,$(HARNESS_SEED),+slots=20000 +load=0.9 +ready=0.97,long_random); \
+	$(call harness_long_run,reset,$(HARNESS_SEED),,long_reset); \
+	$(call record,harness,long$(HARNESS_LOG_SUFFIX),$(verdict)); \
+	echo "harness long: $(verdict)"; exit $$status
+
+# Egress backpressure runs -----------------------------------------------------
+# Each run records harness/<name>, with -<ports> after it at other than 16
+# ports. The names give the ready fraction and the load in hundredths.
+EGRESS_READY := 090:0.90 097:0.97 099:0.99 100:1.0
+EGRESS_LOAD := 080:0.8 090:0.9 095:0.95
+EGRESS_JOBS ?= 2
+egress_key = $(firstword $(subst :, ,$(1)))
+egress_value = $(lastword $(subst :, ,$(1)))
+
+define egress_rate_run
+EGRESS_RATE_RUNS += egress-r$(call egress_key,$(1))-l$(call egress_key,$(2))
+egress_test_egress-r$(call egress_key,$(1))-l$(call egress_key,$(2)) := egress_rate
+egress_args_egress-r$(call egress_key,$(1))-l$(call egress_key,$(2)) := +ready=$(call egress_value,$(1)) +load=$(call egress_value,$(2))
+endef
+EGRESS_RATE_RUNS :=
+$(foreach ready,$(EGRESS_READY),$(foreach load,$(EGRESS_LOAD),$(eval $(call egress_rate_run,$(ready),$(load)))))
+egress_test_egress-isolation := egress_isolation
+egress_test_egress-hold := egress_hold
+
+# The sweep starts the longest runs and those of the overload figures first,
+# and ends with the run at load 0.9 and ready 0.9, for which the
+# specification gives no figure
+EGRESS_FIRST := egress-isolation egress-r090-l095 egress-hold egress-r097-l095 egress-r097-l090
+EGRESS_RUNS := $(EGRESS_FIRST) $(filter-out $(EGRESS_FIRST) egress-r090-l090,$(EGRESS_RATE_RUNS)) egress-r090-l090
+EGRESS_TARGETS := $(addprefix harness-,$(EGRESS_RUNS))
+
+.PHONY: harness-egress-sweep $(EGRESS_TARGETS)
+
+$(EGRESS_TARGETS): harness-%: $(HARNESS_BIN)
+	@echo "harness $*$(HARNESS_LOG_SUFFIX): running $(egress_test_$*) $(egress_args_$*)"
+	@rm -f $(RESULTS)/harness/$*$(HARNESS_LOG_SUFFIX)
+	@$(if $(COV_ON),mkdir -p $(COV_DIR)/dat && rm -f $(COV_DIR)/dat/harness_$*.dat;) \
+	if ( $(call harness_run,$(egress_test_$*),$(egress_args_$*) $(call cov_file,harness_$*),$*) ); then \
+	  $(if $(filter harness-$*,$(HARNESS_KNOWN)),echo "harness $*: passes but is listed in HARNESS_KNOWN";) \
+	  $(call record,harness,$*$(HARNESS_LOG_SUFFIX),pass); \
+	else \
+	  $(if $(filter harness-$*,$(HARNESS_KNOWN)), \
+	    echo "harness $*: KNOWN ISSUE (failure not counted)"; $(call record,harness,$*$(HARNESS_LOG_SUFFIX),known-fail), \
+	    $(call record,harness,$*$(HARNESS_LOG_SUFFIX),fail); false); \
+	fi
+
+# Run every egress backpressure case, EGRESS_JOBS at a time, and print a table
+harness-egress-sweep: $(HARNESS_BIN)
+	@echo "harness egress sweep: $(words $(EGRESS_RUNS)) runs at $(HARNESS_PORTS) ports, $(EGRESS_JOBS) at a time"
+	@status=0; summary=$(HARNESS_DIR)/egress-sweep$(HARNESS_LOG_SUFFIX).txt; \
+	echo $(EGRESS_RUNS) | tr ' ' '\n' | \
+	  xargs -P $(EGRESS_JOBS) -I{} $(MAKE) --no-print-directory -o $(HARNESS_BIN) harness-{} > /dev/null || status=1; \
+	: > $$summary; \
+	for run in $(EGRESS_RUNS); do \
+	  verdict=$$(head -1 $(RESULTS)/harness/$$run$(HARNESS_LOG_SUFFIX) 2>/dev/null || echo fail); \
+	  [ "$$verdict" = pass ] || status=1; \
+	  result=$$(grep -h "^RESULT" $(HARNESS_DIR)/$$run$(HARNESS_LOG_SUFFIX).log 2>/dev/null | sed 's/^RESULT //'); \
+	  first=$$(grep -h -m1 -E "ERROR|^FAIL" $(HARNESS_DIR)/$$run$(HARNESS_LOG_SUFFIX).log 2>/dev/null | cut -c1-160); \
+	  printf '%s %s: %s\n' "$$run" "$$verdict" "$${result:-no result line}" >> $$summary; \
+	  [ -z "$$first" ] || printf '    first error: %s\n' "$$first" >> $$summary; \
+	done; \
+	echo "harness egress sweep summary ($$summary):"; cat $$summary; \
+	$(call record,harness,egress-sweep$(HARNESS_LOG_SUFFIX),$(verdict)); exit $$status
 
 # Measure the requirement figures on the 64-port fabric
 throughput latency isolation:

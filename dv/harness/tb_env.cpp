@@ -2,6 +2,7 @@
 
 #include "tb_env.h"
 
+#include <algorithm>
 #include <climits>
 #include <cstdarg>
 #include <cstdio>
@@ -49,6 +50,10 @@ Env::Env(VerilatedContext* context, const Options& opts)
   egress_.resize(kPorts);
   flow_last_.assign(kPorts * kPorts * kClasses, -1);
   flow_next_.assign(kPorts * kPorts * kClasses, 0);
+  ready_cycles_.assign(kPorts, 0);
+  slot_ready_.assign(kPorts, 0);
+  model_tokens_.assign(kPorts, 0);
+  waiting_for_.assign(kPorts, 0);
 
   top_->clk_i = 0;
   top_->rst_ni = 1;
@@ -120,6 +125,11 @@ size_t Env::queued_total() const {
 
 void Env::stall_egress(int port, bool stalled) { egress_[port].stalled = stalled; }
 
+void Env::set_ready_fractions(const std::vector<double>& fractions, uint64_t seed) {
+  ready_fraction_ = fractions;
+  ready_rng_.seed(seed);
+}
+
 bool Env::irq() const { return top_->irq_o; }
 
 void Env::drive() {
@@ -154,8 +164,15 @@ void Env::drive() {
 
   // Draw egress backpressure
   ready_mask_ = 0;
-  for (int p = 0; p < kPorts; ++p)
-    if (!egress_[p].stalled && rng.chance(options.egress_ready)) ready_mask_ |= 1ULL << p;
+  for (int p = 0; p < kPorts; ++p) {
+    bool ready = false;
+    if (ready_fraction_.empty()) ready = !egress_[p].stalled && rng.chance(options.egress_ready);
+    else ready = !egress_[p].stalled && ready_rng_.chance(ready_fraction_[p]);
+    if (!ready) continue;
+    ready_mask_ |= 1ULL << p;
+    ready_cycles_[p]++;
+    slot_ready_[p]++;
+  }
   top_->m_axis_tready_i = ready_mask_;
 }
 
@@ -206,6 +223,7 @@ void Env::sample() {
     if (stored) {
       if (in_fabric_ == 0) last_delivery_ = cycle_;
       in_fabric_++;
+      waiting_for_[cell.dst()]++;
     }
   }
 
@@ -302,6 +320,7 @@ void Env::egress_cell(int port, const EgressPort& eg) {
   cell.state = State::Delivered;
   cell.out_cycle = eg.first_cycle;
   in_fabric_--;
+  waiting_for_[cell.dst()]--;
   delivered_total++;
   delivered_to[port]++;
   delivered_from[cell.src]++;
@@ -310,11 +329,26 @@ void Env::egress_cell(int port, const EgressPort& eg) {
 
 void Env::end_slot() {
   uint64_t ready = 0;
-  for (int p = 0; p < kPorts; ++p)
-    if (!egress_[p].stalled) ready |= 1ULL << p;
+  const bool paced = !ready_fraction_.empty();
+  for (int p = 0; p < kPorts; ++p) {
+    if (egress_[p].stalled) continue;
+
+    // Let the model send a cell for every two tready cycles. One spare
+    // cycle is kept, because the beats of a cell can straddle two slots.
+    if (paced) {
+      model_tokens_[p] = std::min(model_tokens_[p] + slot_ready_[p], 3);
+      if (model_tokens_[p] < 2) continue;
+    }
+    ready |= 1ULL << p;
+  }
+  slot_ready_.assign(kPorts, 0);
+
   model_out_.clear();
   model.step(slot() - 1, ready, model_out_);
-  for (const auto& d : model_out_) cells[d.id].model_slot = static_cast<int64_t>(d.depart_slot);
+  for (const auto& d : model_out_) {
+    cells[d.id].model_slot = static_cast<int64_t>(d.depart_slot);
+    if (paced) model_tokens_[d.dst] -= 2;
+  }
 }
 
 void Env::tick() {
@@ -360,6 +394,8 @@ void Env::assert_reset() {
   model.reset();
   epoch++;
   in_fabric_ = 0;
+  waiting_for_.assign(kPorts, 0);
+  model_tokens_.assign(kPorts, 0);
   delivered_total = 0;
   delivered_to.assign(kPorts, 0);
   delivered_from.assign(kPorts, 0);

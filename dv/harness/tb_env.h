@@ -89,6 +89,11 @@ class Env {
   size_t queued_total() const;
   void stall_egress(int port, bool stalled);
 
+  // Egress readiness per port, drawn from a generator of its own
+  void set_ready_fractions(const std::vector<double>& fractions, uint64_t seed);
+  int64_t ready_cycles(int port) const { return ready_cycles_[port]; }
+  int64_t waiting_for(int port) const { return waiting_for_[port]; }
+
   // Registers
   uint32_t apb_read(uint16_t addr, bool* slverr = nullptr, int* waits = nullptr);
   bool apb_write(uint16_t addr, uint32_t data, uint8_t strobe = 0xF, int* waits = nullptr);
@@ -153,6 +158,12 @@ class Env {
   std::vector<int64_t> flow_last_;
   std::vector<uint32_t> flow_next_;
   uint64_t ready_mask_ = 0;
+  std::vector<double> ready_fraction_;
+  Rng ready_rng_;
+  std::vector<int64_t> ready_cycles_;
+  std::vector<int> slot_ready_;
+  std::vector<int> model_tokens_;
+  std::vector<int64_t> waiting_for_;
   uint64_t valid_mask_ = 0;
   int errors_ = 0;
   std::vector<std::string> error_log_;

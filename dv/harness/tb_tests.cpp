@@ -3,6 +3,7 @@
 #include "tb_tests.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <map>
 
@@ -1573,6 +1574,432 @@ bool test_full_drop(Env& env, const Args& args) {
   return true;
 }
 
+
+// Egress backpressure -------------------------------------------------------
+
+constexpr double kTolerance = 0.01;
+
+bool within(double value, double target) { return target > 0 && value >= target * (1 - kTolerance) && value <= target * (1 + kTolerance); }
+
+double ratio_of(int64_t value, double target) { return target > 0 ? value / target : 0.0; }
+
+// Counts of one output over a measured window
+struct OutputFigures {
+  int64_t offered = 0;
+  int64_t delivered = 0;
+  int64_t model_delivered = 0;
+  int64_t ready = 0;
+  int64_t lost = 0;
+  double egress_rate() const { return ready / 2.0; }
+};
+
+struct PhaseFigures {
+  std::vector<OutputFigures> outputs;
+  int64_t slots = 0;
+  int64_t drops = 0;
+  int64_t model_drops = 0;
+};
+
+// Offered cells count by first beat in, delivered ones by first beat out, and
+// lost ones over the whole run
+PhaseFigures output_figures(const Env& env, Window window, const std::vector<int64_t>& ready_begin,
+                            const std::vector<int64_t>& ready_end) {
+  PhaseFigures figures;
+  figures.outputs.resize(kPorts);
+  figures.slots = (window.end_cycle - window.first_cycle) / 2;
+  for (const auto& cell : env.cells) {
+    if (cell.epoch != env.epoch) continue;
+    OutputFigures& out = figures.outputs[cell.dst() % kPorts];
+    const bool good = cell.state == State::InFabric || cell.state == State::Delivered;
+    if (good && window.holds(cell.in_cycle)) out.offered++;
+    if (good && cell.state != State::Delivered) {
+      out.lost++;
+      figures.drops++;
+    }
+    if (good && cell.verdict != Verdict::Accepted) figures.model_drops++;
+    if (cell.state == State::Delivered && window.holds(cell.out_cycle)) out.delivered++;
+    if (cell.model_slot >= 0 && window.holds(2 * cell.model_slot)) out.model_delivered++;
+  }
+  for (int p = 0; p < kPorts; ++p) figures.outputs[p].ready = ready_end[p] - ready_begin[p];
+  return figures;
+}
+
+std::vector<int64_t> ready_snapshot(const Env& env) {
+  std::vector<int64_t> ready(kPorts);
+  for (int p = 0; p < kPorts; ++p) ready[p] = env.ready_cycles(p);
+  return ready;
+}
+
+// Run uniform traffic against the given egress readiness and return the
+// figures of the measured window. Traffic depends on the seed alone, so two
+// phases of one test offer the same cells.
+PhaseFigures run_egress_phase(Env& env, const Args& args, const std::vector<double>& ready, double load,
+                              bool drops_allowed) {
+  const int64_t warm = args.num("warm", 2000);
+  const int64_t slots = args.num("slots", 20000);
+  env.set_ready_fractions(ready, env.options.seed * 977 + 3);
+  start(env);
+  Rng traffic(env.options.seed * 31 + 7);
+  TrafficGen gen(Pattern::Uniform, load, kPorts, kModule, traffic);
+  drive_pattern(env, gen, ~0ULL);
+  env.note("uniform load %.2f: %lld warm-up slots, %lld measured", load, static_cast<long long>(warm),
+           static_cast<long long>(slots));
+  env.run_slots(warm);
+
+  const int64_t begin = env.cycle();
+  const std::vector<int64_t> ready_begin = ready_snapshot(env);
+  for (int64_t done = 0; done < slots;) {
+    const int64_t step = std::min<int64_t>(2000, slots - done);
+    env.run_slots(step);
+    done += step;
+    env.note("  %lld slots, %lld delivered", static_cast<long long>(done), static_cast<long long>(env.delivered_total));
+  }
+  const Window window{begin, env.cycle()};
+  const std::vector<int64_t> ready_end = ready_snapshot(env);
+  finish(env, drops_allowed, 6000);
+  return output_figures(env, window, ready_begin, ready_end);
+}
+
+// Check every output that offers no more than its egress takes less 0.02
+// against its offered load, and every overloaded one against its egress
+// rate. Outputs between the two have no figure and are only listed.
+struct RateVerdict {
+  int checked_offered = 0;
+  int checked_egress = 0;
+  double worst_offered = 1.0;
+  double worst_egress = 1.0;
+  bool met = true;
+};
+
+RateVerdict check_rates(Env& env, const PhaseFigures& figures, const std::vector<double>& ready, double load) {
+  RateVerdict verdict;
+  double worst_offered_gap = -1;
+  double worst_egress_gap = -1;
+  for (int p = 0; p < kPorts; ++p) {
+    const OutputFigures& out = figures.outputs[p];
+    const std::string name = "output " + std::to_string(p);
+    if (load <= ready[p] - 0.02 + 1e-9) {
+      verdict.checked_offered++;
+      const double ratio = ratio_of(out.delivered, out.offered);
+      if (std::abs(ratio - 1) > worst_offered_gap) {
+        worst_offered_gap = std::abs(ratio - 1);
+        verdict.worst_offered = ratio;
+      }
+      if (out.lost) {
+        env.error(name + ": " + std::to_string(out.lost) + " of its cells dropped for congestion");
+        verdict.met = false;
+      }
+      if (!within(out.delivered, out.offered)) {
+        env.error(name + ": delivered " + std::to_string(out.delivered) + " of " + std::to_string(out.offered) +
+                  " offered, outside 1%");
+        verdict.met = false;
+      }
+    } else if (load > ready[p]) {
+      verdict.checked_egress++;
+      const double ratio = ratio_of(out.delivered, out.egress_rate());
+      if (std::abs(ratio - 1) > worst_egress_gap) {
+        worst_egress_gap = std::abs(ratio - 1);
+        verdict.worst_egress = ratio;
+      }
+      if (!within(out.delivered, out.egress_rate())) {
+        char text[160];
+        std::snprintf(text, sizeof text, "%s: delivered %lld against an egress rate of %.1f cells, outside 1%%",
+                      name.c_str(), static_cast<long long>(out.delivered), out.egress_rate());
+        env.error(text);
+        verdict.met = false;
+      }
+    }
+  }
+  return verdict;
+}
+
+std::string figure_text(double value, bool checked) {
+  if (!checked) return "not checked";
+  char text[16];
+  std::snprintf(text, sizeof text, "%.4f", value);
+  return text;
+}
+
+void print_outputs(Env& env, const PhaseFigures& figures) {
+  env.note("output  offered  delivered  deliv/offered  egress rate  deliv/egress  lost  model deliv");
+  for (int p = 0; p < kPorts; ++p) {
+    const OutputFigures& out = figures.outputs[p];
+    env.note("%6d %8lld %10lld %14.4f %12.1f %13.4f %5lld %12lld", p, static_cast<long long>(out.offered),
+             static_cast<long long>(out.delivered), ratio_of(out.delivered, out.offered), out.egress_rate(),
+             ratio_of(out.delivered, out.egress_rate()), static_cast<long long>(out.lost),
+             static_cast<long long>(out.model_delivered));
+  }
+}
+
+int64_t total_of(const PhaseFigures& figures, int64_t OutputFigures::*field) {
+  int64_t total = 0;
+  for (const auto& out : figures.outputs) total += out.*field;
+  return total;
+}
+
+bool test_egress_rate(Env& env, const Args& args) {
+  const double ready = args.real("ready", 0.97);
+  const double load = args.real("load", 0.9);
+  const bool no_drop = load <= ready - 0.02 + 1e-9;
+  const bool overload = load > ready;
+  env.note("every egress port ready on %.2f of cycles, uniform load %.2f (%s)", ready, load,
+           no_drop ? "no drop allowed" : overload ? "overloaded outputs" : "no figure at this load");
+  const std::vector<double> fractions(kPorts, ready);
+  const PhaseFigures figures = run_egress_phase(env, args, fractions, load, !no_drop);
+  print_outputs(env, figures);
+  const RateVerdict verdict = check_rates(env, figures, fractions, load);
+
+  const int64_t offered = total_of(figures, &OutputFigures::offered);
+  const int64_t delivered = total_of(figures, &OutputFigures::delivered);
+  const int64_t model_delivered = total_of(figures, &OutputFigures::model_delivered);
+  const int64_t ready_cycles = total_of(figures, &OutputFigures::ready);
+  bool met = verdict.met;
+  if (no_drop && !within(delivered, offered)) {
+    env.error("all outputs: delivered " + std::to_string(delivered) + " of " + std::to_string(offered) + " offered, outside 1%");
+    met = false;
+  }
+  if ((no_drop && verdict.checked_offered != kPorts) || (overload && verdict.checked_egress != kPorts)) {
+    env.error("not every output was checked");
+    met = false;
+  }
+  const char* target = no_drop ? "no drop, delivered within 1% of offered" : overload ? "within 1% of egress rate" : "none";
+  std::printf("RESULT egress-rate ready %.2f load %.2f ports %d slots %lld | offered/slot %.4f delivered/offered %.4f worst output %s | "
+              "egress rate/slot %.4f delivered/egress %.4f worst output %s | drops %lld | model delivered/offered %.4f drops %lld | target %s: %s\n",
+              ready, load, kPorts, static_cast<long long>(figures.slots),
+              static_cast<double>(offered) / figures.slots / kPorts, ratio_of(delivered, offered),
+              figure_text(verdict.worst_offered, verdict.checked_offered > 0).c_str(), ready_cycles / 2.0 / figures.slots / kPorts,
+              ratio_of(delivered, ready_cycles / 2.0), figure_text(verdict.worst_egress, verdict.checked_egress > 0).c_str(),
+              static_cast<long long>(figures.drops),
+              ratio_of(model_delivered, offered), static_cast<long long>(figures.model_drops), target,
+              no_drop || overload ? (met ? "met" : "MISS") : "not judged");
+  return true;
+}
+
+// Slow every stride-th output and compare the others with a run in which every
+// port is always ready
+bool test_egress_isolation(Env& env, const Args& args) {
+  const double slow_ready = args.real("ready", 0.90);
+  const double load = args.real("load", 0.95);
+  const int stride = static_cast<int>(args.num("stride", 4));
+  std::vector<double> fractions(kPorts, 1.0);
+  for (int p = 0; p < kPorts; p += stride) fractions[p] = slow_ready;
+
+  env.note("phase 1: every egress port always ready, uniform load %.2f", load);
+  const PhaseFigures base = run_egress_phase(env, args, std::vector<double>(kPorts, 1.0), load, load > 0.98 + 1e-9);
+  const RateVerdict base_verdict = check_rates(env, base, std::vector<double>(kPorts, 1.0), load);
+
+  env.note("phase 2: every %d%s egress port ready on %.2f of cycles, the others always ready", stride,
+           stride == 2 ? "nd" : stride == 3 ? "rd" : "th", slow_ready);
+  const PhaseFigures slowed = run_egress_phase(env, args, fractions, load, true);
+  print_outputs(env, slowed);
+  const RateVerdict verdict = check_rates(env, slowed, fractions, load);
+
+  // Compare the always-ready outputs with the first phase
+  int64_t fast_base = 0;
+  int64_t fast_slowed = 0;
+  int64_t fast_offered = 0;
+  int64_t fast_lost = 0;
+  double worst = 1.0;
+  bool met = verdict.met && base_verdict.met;
+  for (int p = 0; p < kPorts; ++p) {
+    if (fractions[p] < 1.0) continue;
+    const OutputFigures& out = slowed.outputs[p];
+    fast_base += base.outputs[p].delivered;
+    fast_slowed += out.delivered;
+    fast_offered += out.offered;
+    fast_lost += out.lost;
+    const double ratio = ratio_of(out.delivered, base.outputs[p].delivered);
+    if (std::abs(ratio - 1) > std::abs(worst - 1)) worst = ratio;
+    if (!within(out.delivered, base.outputs[p].delivered)) {
+      env.error("output " + std::to_string(p) + ": delivered " + std::to_string(out.delivered) +
+                " with slow ports against " + std::to_string(base.outputs[p].delivered) + " without, outside 1%");
+      met = false;
+    }
+  }
+  if (!within(fast_slowed, fast_base)) {
+    env.error("always-ready outputs: delivered " + std::to_string(fast_slowed) + " with slow ports against " +
+              std::to_string(fast_base) + " without, outside 1%");
+    met = false;
+  }
+  if (!within(fast_slowed, fast_offered)) {
+    env.error("always-ready outputs: delivered " + std::to_string(fast_slowed) + " of " + std::to_string(fast_offered) +
+              " offered, outside 1%");
+    met = false;
+  }
+  std::printf("RESULT egress-isolation slow ports every %d at ready %.2f load %.2f ports %d slots %lld | always-ready outputs "
+              "delivered/offered %.4f lost %lld, against the all-ready run %.4f worst output %.4f | slow outputs delivered/egress "
+              "worst %.4f | all-ready run delivered/offered %.4f drops %lld | target within 1%%, no drop of the always-ready "
+              "outputs' cells: %s\n",
+              stride, slow_ready, load, kPorts, static_cast<long long>(slowed.slots), ratio_of(fast_slowed, fast_offered),
+              static_cast<long long>(fast_lost), ratio_of(fast_slowed, fast_base), worst, verdict.worst_egress,
+              ratio_of(total_of(base, &OutputFigures::delivered), total_of(base, &OutputFigures::offered)),
+              static_cast<long long>(base.drops), met ? "met" : "MISS");
+  return true;
+}
+
+// Hold one egress port not ready under full load to its output, then release it
+bool test_egress_hold(Env& env, const Args& args) {
+  const int port = static_cast<int>(args.num("port", 5) % kPorts);
+  const double other_load = args.real("other", 0.9);
+  const int64_t warm = args.num("warm", 2000);
+  const int64_t hold = args.num("hold", 1000);
+  const int64_t after = args.num("after", 3000);
+  const int64_t window = args.num("window", 200);
+  const int64_t settle = args.num("settle", 400);
+  const int64_t other_window = args.num("other_window", 1000);
+
+  // Spread the held output's full rate over every input
+  const double to_port = 1.0 / kPorts;
+  const double to_others = other_load * (kPorts - 1) / kPorts;
+  start(env);
+  Rng traffic(env.options.seed * 31 + 11);
+  bool sending = true;
+  int64_t base_slot = -1;
+  std::vector<int64_t> ready_at;
+  std::vector<int64_t> waiting_at;
+  env.set_generator([&](int64_t slot) {
+    if (base_slot < 0) base_slot = slot;
+    if (slot - base_slot != static_cast<int64_t>(ready_at.size())) throw Fatal("hold test missed a slot sample");
+    ready_at.push_back(env.ready_cycles(port));
+    waiting_at.push_back(env.waiting_for(port));
+    if (!sending) return;
+    for (int src = 0; src < kPorts; ++src) {
+      const double draw = traffic.uniform();
+      const int cls = traffic.below(kClasses);
+      if (draw < to_port) {
+        env.send(src, tuser_of(port, cls), Kind::Good, 1);
+      } else if (draw < to_port + to_others) {
+        int dst = traffic.below(kPorts - 1);
+        if (dst >= port) dst++;
+        env.send(src, tuser_of(dst, cls), Kind::Good, 2);
+      }
+    }
+  });
+  env.note("output %d offered 1.00 cells per slot (%.4f from each input), every other output %.2f, input load %.4f", port,
+           to_port, other_load, to_port + to_others);
+  env.run_slots(warm);
+
+  const int64_t hold_slot = env.slot();
+  env.note("holding egress %d not ready for %lld slots", port, static_cast<long long>(hold));
+  env.stall_egress(port, true);
+  env.run_slots(hold);
+  env.stall_egress(port, false);
+  const int64_t release = env.slot();
+  const int64_t backlog = env.waiting_for(port);
+  env.note("released egress %d with %lld of its cells waiting", port, static_cast<long long>(backlog));
+  env.run_slots(after);
+  const int64_t stop = env.slot();
+
+  // Stop the traffic and sample until the held output has no cell left
+  sending = false;
+  env.note("traffic stopped, %lld cells for output %d wait", static_cast<long long>(env.waiting_for(port)), port);
+  const int64_t limit = env.slot() + 40000;
+  while (env.waiting_for(port) > 0 && env.slot() < limit) env.run_slots(1);
+  env.run_slots(1);
+  const int64_t end = env.slot();
+  if (env.waiting_for(port) > 0) env.error("held output still has cells waiting 40,000 slots after the traffic stopped");
+  finish(env, false);
+
+  // Deliveries of the held output per slot
+  const int64_t length = static_cast<int64_t>(ready_at.size());
+  std::vector<int64_t> delivered_at(length + 1, 0);
+  std::vector<int64_t> model_at(length + 1, 0);
+  for (const auto& cell : env.cells) {
+    if (cell.epoch != env.epoch || cell.dst() != port) continue;
+    const int64_t index = cell.out_cycle / 2 - base_slot;
+    if (cell.state == State::Delivered && index >= 0 && index < length) delivered_at[index + 1]++;
+    const int64_t model_index = cell.model_slot - base_slot;
+    if (cell.model_slot >= 0 && model_index >= 0 && model_index < length) model_at[model_index + 1]++;
+  }
+  for (int64_t n = 1; n <= length; ++n) {
+    delivered_at[n] += delivered_at[n - 1];
+    model_at[n] += model_at[n - 1];
+  }
+  std::vector<int64_t> idle_at(length + 1, 0);
+  for (int64_t n = 0; n < length; ++n) idle_at[n + 1] = idle_at[n] + (waiting_at[n] == 0);
+
+  // Check every window of the held output from the release on while its cells wait
+  int64_t checked = 0;
+  int64_t failed = 0;
+  int64_t last_failed = -1;
+  double worst = 2.0;
+  int64_t worst_start = -1;
+  for (int64_t first = release - base_slot; first + window < length; ++first) {
+    const int64_t last = first + window;
+    if (idle_at[last] != idle_at[first]) continue;
+    const int64_t cells = delivered_at[last] - delivered_at[first];
+    const double rate = (ready_at[last] - ready_at[first]) / 2.0;
+    const bool low = cells < rate * (1 - kTolerance);
+    if (low) last_failed = first + base_slot;
+    if (first + base_slot < release + settle) continue;
+    checked++;
+    const double ratio = ratio_of(cells, rate);
+    if (ratio < worst) {
+      worst = ratio;
+      worst_start = first + base_slot;
+    }
+    if (low) {
+      if (failed < 5)
+        env.error("held output: " + std::to_string(cells) + " cells in the window of " + std::to_string(window) +
+                  " slots from slot " + std::to_string(first + base_slot - release) + " after the release, egress rate " +
+                  std::to_string(static_cast<int64_t>(rate)) + ", model " + std::to_string(model_at[last] - model_at[first]));
+      failed++;
+    }
+  }
+  const int64_t back = last_failed < 0 ? 0 : last_failed + 1 - release;
+  if (checked == 0) env.error("held output: no window of " + std::to_string(window) + " slots with cells waiting to check");
+  env.note("held output: %lld windows of %lld slots checked from slot %lld after the release, %lld below 99%%, worst %.4f "
+           "at slot %lld after the release, back at its rate from slot %lld after the release",
+           static_cast<long long>(checked), static_cast<long long>(window), static_cast<long long>(settle),
+           static_cast<long long>(failed), worst, static_cast<long long>(worst_start - release), static_cast<long long>(back));
+
+  // Check the other outputs together in every window and each over the whole span
+  auto other = [port](const CellRec& cell) { return cell.dst() != port; };
+  double other_worst = 1.0;
+  int other_windows = 0;
+  bool others_met = true;
+  for (int64_t first = hold_slot - other_window; first + other_window <= stop; first += other_window) {
+    const Rate rate = measure(env, Window{2 * first, 2 * (first + other_window)}, other);
+    other_windows++;
+    if (std::abs(rate.ratio() - 1) > std::abs(other_worst - 1)) other_worst = rate.ratio();
+    env.note("other outputs, slots %lld to %lld after the hold began: %lld offered, %lld delivered, %.4f",
+             static_cast<long long>(first - hold_slot), static_cast<long long>(first + other_window - hold_slot),
+             static_cast<long long>(rate.offered), static_cast<long long>(rate.delivered), rate.ratio());
+    if (!within(rate.delivered, rate.offered)) {
+      env.error("other outputs delivered " + std::to_string(rate.delivered) + " of " + std::to_string(rate.offered) +
+                " offered in the window from slot " + std::to_string(first - hold_slot) + " after the hold began");
+      others_met = false;
+    }
+  }
+  // Compare each other output with the model on the same arrivals, because
+  // the queue of one output at load 0.9 moves by more than 1% of its cells
+  // over a few thousand slots
+  double each_worst = 1.0;
+  for (int p = 0; p < kPorts; ++p) {
+    if (p == port) continue;
+    const Rate rate = measure(env, Window{2 * hold_slot, 2 * stop}, [p](const CellRec& cell) { return cell.dst() == p; });
+    const double ratio = ratio_of(rate.delivered, rate.model_delivered);
+    if (std::abs(ratio - 1) > std::abs(each_worst - 1)) each_worst = ratio;
+    if (!within(rate.delivered, rate.model_delivered)) {
+      env.error("output " + std::to_string(p) + " delivered " + std::to_string(rate.delivered) + " from the hold to the end of the traffic, the model " +
+                std::to_string(rate.model_delivered) + " (" + std::to_string(rate.offered) + " offered)");
+      others_met = false;
+    }
+  }
+
+  const bool met = failed == 0 && checked > 0 && others_met && env.errors() == 0;
+  std::printf("RESULT egress-hold port %d held %lld slots ports %d | backlog at release %lld | back at rate from slot %lld after "
+              "release, %lld windows of %lld slots checked from slot %lld, worst %.4f | other outputs at %.2f: worst of %d "
+              "windows of %lld slots %.4f, worst output against the model over %lld slots %.4f | drain ended %lld slots after the traffic "
+              "stopped | target >= 0.99 from slot %lld, others within 1%%, no loss: %s\n",
+              port, static_cast<long long>(hold), kPorts, static_cast<long long>(backlog), static_cast<long long>(back),
+              static_cast<long long>(checked), static_cast<long long>(window), static_cast<long long>(settle), worst,
+              other_load, other_windows, static_cast<long long>(other_window), other_worst,
+              static_cast<long long>(stop - hold_slot), each_worst, static_cast<long long>(end - stop),
+              static_cast<long long>(settle), met ? "met" : "MISS");
+  return true;
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& test_list() {
@@ -1587,6 +2014,8 @@ const std::vector<TestEntry>& test_list() {
       {"lone_flow", test_lone_flow},       {"hold_return", test_hold_return}, {"hold_return_wrap", test_hold_return_wrap},
       {"quiet_resume", test_quiet_resume},     {"vomq_full", test_vomq_full},
       {"full_drop", test_full_drop},
+      {"egress_rate", test_egress_rate},   {"egress_isolation", test_egress_isolation},
+      {"egress_hold", test_egress_hold},
   };
   return tests;
 }
