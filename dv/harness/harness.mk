@@ -177,12 +177,14 @@ $(EGRESS_TARGETS): harness-%: $(HARNESS_BIN)
 	    $(call record,harness,$*$(HARNESS_LOG_SUFFIX),fail); false); \
 	fi
 
-# Run every egress backpressure case, EGRESS_JOBS at a time, and print a table
+# Run every egress backpressure case, EGRESS_JOBS at a time, and print a table.
+# The verdicts come from the result files, so a run that leaves none fails.
 harness-egress-sweep: $(HARNESS_BIN)
 	@echo "harness egress sweep: $(words $(EGRESS_RUNS)) runs at $(HARNESS_PORTS) ports, $(EGRESS_JOBS) at a time"
 	@status=0; summary=$(HARNESS_DIR)/egress-sweep$(HARNESS_LOG_SUFFIX).txt; \
 	echo $(EGRESS_RUNS) | tr ' ' '\n' | \
-	  xargs -P $(EGRESS_JOBS) -I{} $(MAKE) --no-print-directory -o $(HARNESS_BIN) harness-{} > /dev/null || status=1; \
+	  xargs -P $(EGRESS_JOBS) -I{} $(MAKE) --no-print-directory -o $(HARNESS_BIN) harness-{} 2>&1 | \
+	  grep --line-buffered -E "^(harness |RESULT|FAIL|PASS)"; \
 	: > $$summary; \
 	for run in $(EGRESS_RUNS); do \
 	  verdict=$$(head -1 $(RESULTS)/harness/$$run$(HARNESS_LOG_SUFFIX) 2>/dev/null || echo fail); \
