@@ -1852,8 +1852,11 @@ fabric's for comparison only.
        at least 99% of the egress rate of the window. The other outputs
        together deliver within 1% of offered in every window of 1,000
        slots from 1,000 slots before the hold to the end of the traffic,
-       and each of them within 1% of offered from the start of the hold
-       to the end of the traffic (4,000 slots)
+       and each of them within 1% of the reference model's deliveries on
+       the same arrivals from the start of the hold to the end of the
+       traffic (4,000 slots). The model is the yardstick for a single
+       output because its queue at load 0.9 moves by more than 1% of its
+       cells over a few thousand slots
 
 The hold run also reports the first slot after the release from which every
 window of the held output meets the 99% bound. A window counts as one in
@@ -1874,16 +1877,17 @@ highest load that must run without a drop), ``harness-egress-r090-l095``
 (overloaded outputs), ``harness-egress-isolation`` and
 ``harness-egress-hold``. Together they simulate 280,000 cycles, which took
 305 s of run time in the 16-port sweep at 800 to 1,200 cycles per second on
-a loaded machine, and ``harness-long`` 151,000 cycles in 107 s. The last four fail on the present RTL (see Results) and are
-listed in ``HARNESS_KNOWN``, so they run in ``make test`` and record
-``known-fail``.
+a loaded machine, and ``harness-long`` 151,000 cycles in 107 s. The last
+four fail on the present RTL (see Results) and are listed in
+``HARNESS_KNOWN``, so they run in ``make test`` and record ``known-fail``,
+at 64 ports too.
 
 Results
 ~~~~~~~
 
 The figures below come from ``make harness-egress-sweep`` on seed 1 on the
-RTL with egress-paced credits, at 16 ports and, for the runs that finished,
-at 64 ports (``HARNESS_PORTS=64``). Delivered / offered and delivered /
+RTL with egress-paced credits, at 16 ports and at 64 ports
+(``HARNESS_PORTS=64``). Delivered / offered and delivered /
 egress rate are over all outputs, with the worst single output in
 parentheses where the run checks each output against that figure. Drops are
 congestion drops over the whole run, and the model column gives the
@@ -1960,7 +1964,7 @@ reference model's delivered / offered on the same traffic.
      - pass
    * - ``harness-egress-r090-l095``
      - 0.8550
-     - 0.8895 (0.8895)
+     - 0.9016 (0.8895)
      - 32,656
      - 0.9483
      - fail, every output below 0.99 of its egress rate
@@ -1971,8 +1975,8 @@ reference model's delivered / offered on the same traffic.
      - 0.9965
      - no figure; scoreboard and statistics pass
 
-In the overloaded run every output of the 16-port fabric delivers about
-0.80 cells per slot against the 0.90 that its port takes. At ready 0.97 and
+In the overloaded run the outputs of the 16-port fabric deliver 0.81 cells
+per slot on average against the 0.90 that their ports take. At ready 0.97 and
 load 0.95 the outputs deliver about 0.935 cells per slot against 0.95
 offered, so the cells that they do not take pile up at the ingress. No drop
 had yet followed at the end of that run.
@@ -1992,7 +1996,7 @@ had yet followed at the end of that run.
      - 1.0000 (0.9997)
    * -
      - slow outputs, delivered / egress rate (worst output)
-     - 0.9023, fail
+     - 0.9098 (0.9023), fail
    * -
      - run with every port ready, delivered / offered, drops
      - 1.0000, 0
@@ -2020,6 +2024,134 @@ after the release, worst window 197 and 196 cells of 200, each with the model
 at 200), and seed 2 repeats the miss of ``harness-egress-r097-l095``
 (delivered / offered 0.9796, worst output 0.9556). These runs used the
 binary of the sweep directly with ``+seed=2`` and ``+seed=3``.
+
+.. list-table:: Egress-rate runs, 64-port fabric (``make harness-egress-sweep HARNESS_PORTS=64``)
+   :header-rows: 1
+
+   * - Target
+     - Delivered / offered
+     - Delivered / egress rate
+     - Drops
+     - Model
+     - Result
+   * - ``harness-egress-r090-l080-64``
+     - 0.9862 (0.9576)
+     - 0.8769
+     - 0
+     - 1.0001
+     - fail, 39 of 64 outputs below 0.99 of offered
+   * - ``harness-egress-r097-l080-64``
+     - 1.0000 (0.9987)
+     - 0.8251
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r097-l090-64``
+     - 1.0005 (1.0050)
+     - 0.9281
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r097-l095-64``
+     - 0.9678 (0.9488)
+     - 0.9479
+     - 0
+     - 0.9996
+     - fail, every output below 0.99 of offered
+   * - ``harness-egress-r099-l080-64``
+     - 1.0000 (0.9986)
+     - 0.8084
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r099-l090-64``
+     - 1.0000 (0.9986)
+     - 0.9089
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r099-l095-64``
+     - 0.9997 (0.9911)
+     - 0.9594
+     - 0
+     - 0.9999
+     - pass
+   * - ``harness-egress-r100-l080-64``
+     - 1.0000 (0.9986)
+     - 0.8004
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r100-l090-64``
+     - 1.0000 (0.9986)
+     - 0.8999
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r100-l095-64``
+     - 1.0000 (1.0032)
+     - 0.9502
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r090-l095-64``
+     - 0.8188
+     - 0.8642 (0.8479)
+     - 178,972
+     - 0.9474
+     - fail, every output below 0.99 of its egress rate
+   * - ``harness-egress-r090-l090-64``
+     - 0.8640
+     - 0.8637
+     - 109,155
+     - 0.9959
+     - no figure; scoreboard and statistics pass
+
+.. list-table:: Isolation and hold runs, 64-port fabric (``make harness-egress-sweep HARNESS_PORTS=64``)
+   :header-rows: 1
+
+   * - Target
+     - Figure
+     - Value
+   * - ``harness-egress-isolation-64``
+     - always-ready outputs, delivered / offered, cells lost
+     - 1.0000, 0
+   * -
+     - always-ready outputs against the run with every port ready (worst
+       output)
+     - 1.0000 (1.0003)
+   * -
+     - slow outputs, delivered / egress rate (worst output)
+     - 0.8729 (0.8606), fail
+   * -
+     - run with every port ready, delivered / offered, drops
+     - 1.0000, 0
+   * - ``harness-egress-hold-64``
+     - cells for output 5 waiting at the release
+     - 1,070
+   * -
+     - first slot after the release from which every window meets 99%
+     - 620, fail (bound 400)
+   * -
+     - worst window from slot 400 on (3,542 windows)
+     - 0.9850 (197 cells of 200), model 200
+   * -
+     - other outputs, worst of five windows of 1,000 slots
+     - 1.0011
+   * -
+     - other outputs against the model over 4,000 slots, worst output
+     - 0.9951
+   * -
+     - cells lost or out of order, congestion drops
+     - 0, 0
+
+At 64 ports the overloaded outputs deliver 0.78 cells per slot on average
+against 0.90, and the load of 0.8 at ready 0.90, which passes at 16 ports,
+leaves 39 outputs more than 1% behind their offered load, with no drop yet
+by the end of the run. The 64-port runs took 6 minutes (the hold) to 29
+minutes (the isolation, which runs twice) at 71 to 115 cycles per second,
+three at a time, on a machine that other jobs kept loaded, and the whole
+sweep took 60 minutes.
 
 Harness tests at 64 ports
 -------------------------
