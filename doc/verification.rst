@@ -1875,23 +1875,20 @@ at 16 ports: ``harness-egress-r097-l090`` (the load at which the outputs
 fell behind before credits were paced), ``harness-egress-r097-l095`` (the
 highest load that must run without a drop), ``harness-egress-r090-l095``
 (overloaded outputs), ``harness-egress-isolation`` and
-``harness-egress-hold``. Together they simulate 280,000 cycles, which took
-305 s of run time in the 16-port sweep at 800 to 1,200 cycles per second on
-a loaded machine, and ``harness-long`` 151,000 cycles in 107 s. The last
-four fail on the present RTL (see Results) and are listed in
-``HARNESS_KNOWN``, so they run in ``make test`` and record ``known-fail``,
-at 64 ports too.
+``harness-egress-hold``. Together they simulate 274,000 cycles, which took
+314 s of run time at 840 to 940 cycles per second on a loaded machine, and
+``harness-long`` 108,000 cycles in 62 s.
 
 Results
 ~~~~~~~
 
-The figures below come from ``make harness-egress-sweep`` on seed 1 on the
-RTL with egress-paced credits, at 16 ports and at 64 ports
-(``HARNESS_PORTS=64``). Delivered / offered and delivered /
-egress rate are over all outputs, with the worst single output in
-parentheses where the run checks each output against that figure. Drops are
-congestion drops over the whole run, and the model column gives the
-reference model's delivered / offered on the same traffic.
+The 16-port figures come from ``make harness-egress-sweep`` on seed 1 on the
+present RTL, which paces credits with a 24-cell egress queue and a token
+for every drained cell. Delivered / offered and delivered / egress rate are
+over all outputs, with the worst single output in parentheses where the run
+checks each output against that figure. Drops are congestion drops over the
+whole run, and the model column gives the reference model's delivered /
+offered on the same traffic. Every run of the sweep passes at 16 ports.
 
 .. list-table:: Egress-rate runs, 16-port fabric (``make harness-egress-sweep``)
    :header-rows: 1
@@ -1903,8 +1900,8 @@ reference model's delivered / offered on the same traffic.
      - Model
      - Result
    * - ``harness-egress-r090-l080``
-     - 0.9995 (0.9956)
-     - 0.8891
+     - 0.9999 (0.9985)
+     - 0.8895
      - 0
      - 1.0000
      - pass
@@ -1915,17 +1912,17 @@ reference model's delivered / offered on the same traffic.
      - 1.0000
      - pass
    * - ``harness-egress-r097-l090``
-     - 0.9998 (0.9965)
-     - 0.9268
+     - 0.9999 (0.9978)
+     - 0.9269
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l095``
-     - 0.9847 (0.9729)
-     - 0.9636
+     - 1.0000 (1.0032)
+     - 0.9786
      - 0
      - 1.0000
-     - fail, 13 of 16 outputs below 0.99 of offered
+     - pass
    * - ``harness-egress-r099-l080``
      - 1.0000 (0.9984)
      - 0.8089
@@ -1933,14 +1930,14 @@ reference model's delivered / offered on the same traffic.
      - 1.0000
      - pass
    * - ``harness-egress-r099-l090``
-     - 0.9999 (0.9985)
+     - 0.9999 (0.9984)
      - 0.9081
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r099-l095``
-     - 1.0002 (1.0032)
-     - 0.9591
+     - 1.0000 (1.0017)
+     - 0.9589
      - 0
      - 1.0000
      - pass
@@ -1963,23 +1960,17 @@ reference model's delivered / offered on the same traffic.
      - 1.0000
      - pass
    * - ``harness-egress-r090-l095``
-     - 0.8550
-     - 0.9016 (0.8895)
-     - 32,656
+     - 0.9482
+     - 0.9999 (0.9990)
+     - 2,071
      - 0.9483
-     - fail, every output below 0.99 of its egress rate
+     - pass
    * - ``harness-egress-r090-l090``
-     - 0.9029
-     - 0.9018
-     - 15,092
+     - 0.9961
+     - 0.9949
+     - 0
      - 0.9965
      - no figure; scoreboard and statistics pass
-
-In the overloaded run the outputs of the 16-port fabric deliver 0.81 cells
-per slot on average against the 0.90 that their ports take. At ready 0.97 and
-load 0.95 the outputs deliver about 0.935 cells per slot against 0.95
-offered, so the cells that they do not take pile up at the ingress. No drop
-had yet followed at the end of that run.
 
 .. list-table:: Isolation and hold runs, 16-port fabric (``make harness-egress-sweep``)
    :header-rows: 1
@@ -1993,10 +1984,10 @@ had yet followed at the end of that run.
    * -
      - always-ready outputs against the run with every port ready (worst
        output)
-     - 1.0000 (0.9997)
+     - 1.0000 (1.0003)
    * -
      - slow outputs, delivered / egress rate (worst output)
-     - 0.9098 (0.9023), fail
+     - 1.0000 (1.0000)
    * -
      - run with every port ready, delivered / offered, drops
      - 1.0000, 0
@@ -2005,10 +1996,10 @@ had yet followed at the end of that run.
      - 1,117
    * -
      - first slot after the release from which every window meets 99%
-     - 1,065, fail (bound 400)
+     - 104 (bound 400)
    * -
-     - worst window from slot 400 on (3,560 windows)
-     - 0.9800 (196 cells of 200), model 200
+     - worst window from slot 400 on (3,536 windows)
+     - 0.9900 (198 cells of 200)
    * -
      - other outputs, worst of five windows of 1,000 slots
      - 1.0035
@@ -2019,139 +2010,47 @@ had yet followed at the end of that run.
      - cells lost or out of order, congestion drops
      - 0, 0
 
-Seeds 2 and 3 repeat the hold miss (first slot back at rate 450 and 768
-after the release, worst window 197 and 196 cells of 200, each with the model
-at 200), and seed 2 repeats the miss of ``harness-egress-r097-l095``
-(delivered / offered 0.9796, worst output 0.9556). These runs used the
-binary of the sweep directly with ``+seed=2`` and ``+seed=3``.
+The hold run passes on seed 1 with its worst window exactly at the bound.
+On seed 2 it fails: from slot 400 after the release the held output delivers
+195 cells in 200 slots, with the model at 200, and it is back at its rate
+only from slot 566 after the release. Seed 3 passes (back at rate from slot
+78). These two runs used the binary of the sweep directly with ``+seed=2``
+and ``+seed=3``.
 
-.. list-table:: Egress-rate runs, 64-port fabric (``make harness-egress-sweep HARNESS_PORTS=64``)
+.. list-table:: Runs at 64 ports on the present RTL (``make harness-egress-<name> HARNESS_PORTS=64``)
    :header-rows: 1
 
    * - Target
-     - Delivered / offered
-     - Delivered / egress rate
-     - Drops
-     - Model
+     - Figures
      - Result
-   * - ``harness-egress-r090-l080-64``
-     - 0.9862 (0.9576)
-     - 0.8769
-     - 0
-     - 1.0001
-     - fail, 39 of 64 outputs below 0.99 of offered
-   * - ``harness-egress-r097-l080-64``
-     - 1.0000 (0.9987)
-     - 0.8251
-     - 0
-     - 1.0000
-     - pass
-   * - ``harness-egress-r097-l090-64``
-     - 1.0005 (1.0050)
-     - 0.9281
-     - 0
-     - 1.0000
+   * - ``harness-egress-r090-l095-64``
+     - delivered / egress rate 0.9993 (worst output 0.9976), delivered /
+       offered 0.9468, 11,241 drops, model 0.9474 of offered
      - pass
    * - ``harness-egress-r097-l095-64``
-     - 0.9678 (0.9488)
-     - 0.9479
-     - 0
-     - 0.9996
-     - fail, every output below 0.99 of offered
-   * - ``harness-egress-r099-l080-64``
-     - 1.0000 (0.9986)
-     - 0.8084
-     - 0
-     - 1.0000
-     - pass
-   * - ``harness-egress-r099-l090-64``
-     - 1.0000 (0.9986)
-     - 0.9089
-     - 0
-     - 1.0000
-     - pass
-   * - ``harness-egress-r099-l095-64``
-     - 0.9997 (0.9911)
-     - 0.9594
-     - 0
-     - 0.9999
-     - pass
-   * - ``harness-egress-r100-l080-64``
-     - 1.0000 (0.9986)
-     - 0.8004
-     - 0
-     - 1.0000
-     - pass
-   * - ``harness-egress-r100-l090-64``
-     - 1.0000 (0.9986)
-     - 0.8999
-     - 0
-     - 1.0000
-     - pass
-   * - ``harness-egress-r100-l095-64``
-     - 1.0000 (1.0032)
-     - 0.9502
-     - 0
-     - 1.0000
-     - pass
-   * - ``harness-egress-r090-l095-64``
-     - 0.8188
-     - 0.8642 (0.8479)
-     - 178,972
-     - 0.9474
-     - fail, every output below 0.99 of its egress rate
-   * - ``harness-egress-r090-l090-64``
-     - 0.8640
-     - 0.8637
-     - 109,155
-     - 0.9959
-     - no figure; scoreboard and statistics pass
-
-.. list-table:: Isolation and hold runs, 64-port fabric (``make harness-egress-sweep HARNESS_PORTS=64``)
-   :header-rows: 1
-
-   * - Target
-     - Figure
-     - Value
-   * - ``harness-egress-isolation-64``
-     - always-ready outputs, delivered / offered, cells lost
-     - 1.0000, 0
-   * -
-     - always-ready outputs against the run with every port ready (worst
-       output)
-     - 1.0000 (1.0003)
-   * -
-     - slow outputs, delivered / egress rate (worst output)
-     - 0.8729 (0.8606), fail
-   * -
-     - run with every port ready, delivered / offered, drops
-     - 1.0000, 0
+     - delivered / offered 0.9993, no drop, but output 19 delivers 19,277
+       cells against 19,080 offered (1.0103), with the model at 19,187
+     - fail
    * - ``harness-egress-hold-64``
-     - cells for output 5 waiting at the release
-     - 1,070
-   * -
-     - first slot after the release from which every window meets 99%
-     - 620, fail (bound 400)
-   * -
-     - worst window from slot 400 on (3,542 windows)
-     - 0.9850 (197 cells of 200), model 200
-   * -
-     - other outputs, worst of five windows of 1,000 slots
-     - 1.0011
-   * -
-     - other outputs against the model over 4,000 slots, worst output
-     - 0.9951
-   * -
-     - cells lost or out of order, congestion drops
-     - 0, 0
+     - 1,070 cells waiting at the release, back at rate from slot 1,712
+       after the release, worst window 197 cells of 200 (model 200), other
+       outputs 1.0011 of offered in their worst window and 0.9954 of the
+       model in the worst output, no loss
+     - fail
+   * - ``harness-egress-r090-l080-64``
+     - delivered / offered 1.0001 (worst output 1.0018), no drop, model
+       1.0001
+     - pass
 
-At 64 ports the overloaded outputs deliver 0.78 cells per slot on average
-against 0.90, and the load of 0.8 at ready 0.90, which passes at 16 ports,
-leaves 39 outputs more than 1% behind their offered load, with no drop yet
-by the end of the run. The 64-port runs took 6 minutes (the hold) to 29
-minutes (the isolation, which runs twice) at 71 to 115 cycles per second,
-three at a time, on a machine that other jobs kept loaded, and the whole
-sweep took 60 minutes.
+The other runs of the 64-port sweep were measured only on the RTL before
+the 24-cell egress queue (16-cell queue, no token above half of it). There
+every output of ``harness-egress-r090-l095-64`` ran at 0.8642 of its egress
+rate, the slow outputs of ``harness-egress-isolation-64`` at 0.8729,
+``harness-egress-r097-l095-64`` at 0.9678 of offered and
+``harness-egress-r090-l080-64`` at 0.9862, and the runs at ready 0.97 with
+loads 0.8 and 0.9, at ready 0.99 and at ready 1.0 passed. The 64-port runs
+on the present RTL took 2 to 5 minutes each at 205 to 232 cycles per second,
+three at a time.
 
 Harness tests at 64 ports
 -------------------------

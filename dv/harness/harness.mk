@@ -51,7 +51,7 @@ HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-aft
 
 # Tests that fail on known RTL issues; they run, and their failure is reported
 # but does not fail the target
-HARNESS_KNOWN := harness-egress-r097-l095 harness-egress-r090-l095 harness-egress-isolation harness-egress-hold
+HARNESS_KNOWN :=
 
 .PHONY: harness-build harness-model harness-long harness-all-pairs-64 throughput latency isolation \
         measure-throughput measure-latency measure-isolation
