@@ -459,10 +459,22 @@ does not fail the target. Remove it from the list once it passes.
        delivered exactly when the model admits it, one cell per slot taken,
        ``CONG_DROP`` the only status bit
    * - ``harness-long``
+     - yes
+     - ``harness-random`` on seeds 11, 12 and 13, then on seed 1 a
+       backpressure run of 12,000 slots, a random run of 20,000 slots at
+       load 0.9 with egress ready 0.97 per cycle, and ``harness-reset``
+     - as the tests it runs; every run goes ahead after a failure, and the
+       target records one result for all six
+   * - ``harness-egress-r097-l095``, ``harness-egress-r090-l095``,
+       ``harness-egress-isolation``, ``harness-egress-hold``
+     - yes
+     - four runs of the egress backpressure sweep (see Egress backpressure)
+     - as in that section
+   * - ``harness-egress-sweep``
      - no
-     - ``harness-random`` on three more seeds, long backpressure, random and
-       reset runs
-     - as the tests it runs
+     - every run of the egress backpressure sweep, ``EGRESS_JOBS`` at a
+       time
+     - as in that section, with a summary table at the end
    * - ``harness-sweep``
      - no
      - the tests of ``SWEEP_TESTS`` on every seed of ``SEEDS`` (see Seed
@@ -1043,6 +1055,11 @@ the machine more than on the test.
 
 Long runs and the throughput patterns on another seed
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+On the RTL with egress-paced credits, ``make harness-long`` passes in all
+six runs, the long random run included, and the target has joined
+``make test``. The rest of this section describes the RTL before that
+change.
 
 ``make harness-long`` ran ``harness-random`` on seeds 11, 12 and 13 (each
 about 4,400 slots, all passed) and its long backpressure run (12,000 slots,
@@ -1774,6 +1791,266 @@ Known issues
    * - throughput misses at 64 ports on hot spot, flows into one OM, ON-OFF
        bursts and the permutation
      - ``make throughput``
+
+Egress backpressure
+-------------------
+
+The egress backpressure runs check the figures of the Output module chapter,
+section Throughput under egress backpressure. Every run drives uniform
+Bernoulli traffic with destinations and classes drawn uniformly, with no
+receiver errors, and keeps the scoreboard on, so every cell is checked for
+order within its flow and for delivery exactly once, and the statistics are
+reconciled at the end. ``tready`` of each egress port is drawn per cycle
+from a generator of its own, seeded from the test seed, so the traffic does
+not change with the ready fraction. The testbench counts the cycles in
+which it drove ``tready`` high on each port. The egress rate of an output
+over a window is that count divided by two, in cells per slot, because a
+cell is two beats.
+
+Offered cells are counted by the cycle of their first beat in and delivered
+cells by the cycle of their first beat out, both in the measured window. A
+congestion drop is a cell that was accepted and never delivered, which the
+reconciliation matches with the ``THR_DROP`` and ``FULL_DROP`` counters of
+its input. The reference model takes one cell per output for every two
+``tready`` cycles of the port, and its figures are printed beside the
+fabric's for comparison only.
+
+.. list-table:: Egress backpressure runs
+   :header-rows: 1
+
+   * - Target
+     - Stimulus
+     - Pass criteria
+   * - ``harness-egress-rRRR-lLLL``
+     - every egress port ready on RRR/100 of cycles and uniform load
+       LLL/100 on every input, for RRR in 090, 097, 099 and 100 and LLL in
+       080, 090 and 095; 2,000 warm-up slots, then 20,000 measured slots
+     - with L at most r - 0.02, no congestion drop in the whole run, and
+       delivered within 1% of offered at every output and over all outputs.
+       With L above r, every output delivers within 1% of its egress rate.
+       Between the two (``harness-egress-r090-l090``) the specification gives
+       no figure, and the run checks the scoreboard and the statistics only
+   * - ``harness-egress-isolation``
+     - uniform load 0.95, first with every port always ready, then with
+       every fourth output (0, 4, 8 and so on) ready on 0.90 of cycles and
+       the others always ready; the same traffic in both phases, 2,000
+       warm-up and 20,000 measured slots each
+     - first phase as ``harness-egress-r100-l095``. In the second, every
+       always-ready output delivers within 1% of offered and within 1% of
+       its own delivered count in the first phase, none of its cells is
+       dropped, the same holds over all always-ready outputs together, and
+       every slow output delivers within 1% of its egress rate
+   * - ``harness-egress-hold``
+     - output 5 offered 1.0 cells per slot, 1/P from every input, and every
+       other output 0.9 (input load 0.906 at 16 ports and 0.902 at 64);
+       2,000 slots, then egress 5 held not ready for 1,000 slots and
+       released, 3,000 slots more, then the traffic stops and the run goes
+       on until every cell for output 5 has left
+     - no congestion drop, nothing lost or out of order. From 400 slots
+       after the release on, every window of 200 slots (each start slot,
+       while cells for output 5 wait in every slot of the window) delivers
+       at least 99% of the egress rate of the window. The other outputs
+       together deliver within 1% of offered in every window of 1,000
+       slots from 1,000 slots before the hold to the end of the traffic,
+       and each of them within 1% of the reference model's deliveries on
+       the same arrivals from the start of the hold to the end of the
+       traffic (4,000 slots). The model is the yardstick for a single
+       output because its queue at load 0.9 moves by more than 1% of its
+       cells over a few thousand slots
+
+The hold run also reports the first slot after the release from which every
+window of the held output meets the 99% bound. A window counts as one in
+which cells wait when the testbench sees at least one accepted and
+undelivered cell for the output at the start of every slot of the window.
+
+You run the whole set with ``make harness-egress-sweep``, which starts
+``EGRESS_JOBS`` runs at a time (2 unless set) and prints a table of the
+``RESULT`` lines. Each run records ``harness/<name>`` in ``build/results``,
+and ``harness/<name>-64`` at 64 ports, where you run the sweep with
+``make harness-egress-sweep HARNESS_PORTS=64``. The sweep records
+``harness/egress-sweep`` as well, which passes only when every run passes.
+Its summary is kept in ``build/verif/egress-sweep.txt``
+(``egress-sweep-64.txt`` at 64 ports). ``make test`` runs five of the runs
+at 16 ports: ``harness-egress-r097-l090`` (the load at which the outputs
+fell behind before credits were paced), ``harness-egress-r097-l095`` (the
+highest load that must run without a drop), ``harness-egress-r090-l095``
+(overloaded outputs), ``harness-egress-isolation`` and
+``harness-egress-hold``. Together they simulate 274,000 cycles, which took
+314 s of run time at 840 to 940 cycles per second on a loaded machine, and
+``harness-long`` 108,000 cycles in 62 s.
+
+Results
+~~~~~~~
+
+The 16-port figures come from ``make harness-egress-sweep`` on seed 1 on the
+present RTL, which paces credits with a 24-cell egress queue and a token
+for every drained cell. Delivered / offered and delivered / egress rate are
+over all outputs, with the worst single output in parentheses where the run
+checks each output against that figure. Drops are congestion drops over the
+whole run, and the model column gives the reference model's delivered /
+offered on the same traffic. Every run of the sweep passes at 16 ports.
+
+.. list-table:: Egress-rate runs, 16-port fabric (``make harness-egress-sweep``)
+   :header-rows: 1
+
+   * - Target
+     - Delivered / offered
+     - Delivered / egress rate
+     - Drops
+     - Model
+     - Result
+   * - ``harness-egress-r090-l080``
+     - 0.9999 (0.9985)
+     - 0.8895
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r097-l080``
+     - 0.9999 (0.9985)
+     - 0.8255
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r097-l090``
+     - 0.9999 (0.9978)
+     - 0.9269
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r097-l095``
+     - 1.0000 (1.0032)
+     - 0.9786
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r099-l080``
+     - 1.0000 (0.9984)
+     - 0.8089
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r099-l090``
+     - 0.9999 (0.9984)
+     - 0.9081
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r099-l095``
+     - 1.0000 (1.0017)
+     - 0.9589
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r100-l080``
+     - 1.0000 (0.9985)
+     - 0.8010
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r100-l090``
+     - 0.9999 (0.9985)
+     - 0.8993
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r100-l095``
+     - 1.0000 (0.9984)
+     - 0.9495
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r090-l095``
+     - 0.9482
+     - 0.9999 (0.9990)
+     - 2,071
+     - 0.9483
+     - pass
+   * - ``harness-egress-r090-l090``
+     - 0.9961
+     - 0.9949
+     - 0
+     - 0.9965
+     - no figure; scoreboard and statistics pass
+
+.. list-table:: Isolation and hold runs, 16-port fabric (``make harness-egress-sweep``)
+   :header-rows: 1
+
+   * - Target
+     - Figure
+     - Value
+   * - ``harness-egress-isolation``
+     - always-ready outputs, delivered / offered, cells lost
+     - 0.9999, 0
+   * -
+     - always-ready outputs against the run with every port ready (worst
+       output)
+     - 1.0000 (1.0003)
+   * -
+     - slow outputs, delivered / egress rate (worst output)
+     - 1.0000 (1.0000)
+   * -
+     - run with every port ready, delivered / offered, drops
+     - 1.0000, 0
+   * - ``harness-egress-hold``
+     - cells for output 5 waiting at the release
+     - 1,117
+   * -
+     - first slot after the release from which every window meets 99%
+     - 104 (bound 400)
+   * -
+     - worst window from slot 400 on (3,536 windows)
+     - 0.9900 (198 cells of 200)
+   * -
+     - other outputs, worst of five windows of 1,000 slots
+     - 1.0035
+   * -
+     - other outputs against the model over 4,000 slots, worst output
+     - 1.0022
+   * -
+     - cells lost or out of order, congestion drops
+     - 0, 0
+
+The hold run passes on seed 1 with its worst window exactly at the bound.
+On seed 2 it fails: from slot 400 after the release the held output delivers
+195 cells in 200 slots, with the model at 200, and it is back at its rate
+only from slot 566 after the release. Seed 3 passes (back at rate from slot
+78). These two runs used the binary of the sweep directly with ``+seed=2``
+and ``+seed=3``.
+
+.. list-table:: Runs at 64 ports on the present RTL (``make harness-egress-<name> HARNESS_PORTS=64``)
+   :header-rows: 1
+
+   * - Target
+     - Figures
+     - Result
+   * - ``harness-egress-r090-l095-64``
+     - delivered / egress rate 0.9993 (worst output 0.9976), delivered /
+       offered 0.9468, 11,241 drops, model 0.9474 of offered
+     - pass
+   * - ``harness-egress-r097-l095-64``
+     - delivered / offered 0.9993, no drop, but output 19 delivers 19,277
+       cells against 19,080 offered (1.0103), with the model at 19,187
+     - fail
+   * - ``harness-egress-hold-64``
+     - 1,070 cells waiting at the release, back at rate from slot 1,712
+       after the release, worst window 197 cells of 200 (model 200), other
+       outputs 1.0011 of offered in their worst window and 0.9954 of the
+       model in the worst output, no loss
+     - fail
+   * - ``harness-egress-r090-l080-64``
+     - delivered / offered 1.0001 (worst output 1.0018), no drop, model
+       1.0001
+     - pass
+
+The other runs of the 64-port sweep were measured only on the RTL before
+the 24-cell egress queue (16-cell queue, no token above half of it). There
+every output of ``harness-egress-r090-l095-64`` ran at 0.8642 of its egress
+rate, the slow outputs of ``harness-egress-isolation-64`` at 0.8729,
+``harness-egress-r097-l095-64`` at 0.9678 of offered and
+``harness-egress-r090-l080-64`` at 0.9862, and the runs at ready 0.97 with
+loads 0.8 and 0.9, at ready 0.99 and at ready 1.0 passed. The 64-port runs
+on the present RTL took 2 to 5 minutes each at 205 to 232 cycles per second,
+three at a time.
 
 Harness tests at 64 ports
 -------------------------
