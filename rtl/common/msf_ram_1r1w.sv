@@ -3,9 +3,10 @@
 module msf_ram_1r1w
   import msf_pkg::*;
 #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 64,
-    localparam int unsigned ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH      = 32,
+    parameter  int unsigned DEPTH      = 64,
+    parameter  bit          WRITE_FALL = 1'b1,
+    localparam int unsigned ADDR_W     = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
     input  logic              re_i,
@@ -62,17 +63,28 @@ module msf_ram_1r1w
     // flops that drive them, and the macro wires do not speed up at the fast
     // corner, so a write port driven from the rising edge misses hold. These
     // flops move every write pin half a cycle away from the macro edge, and
-    // the word is still written at the same rising edge as before.
-    logic [           Rows-1:0] wen_fall;
-    logic [     MacroAddrW-1:0] waddr_fall;
-    logic [Cols*MacroWidth-1:0] wdata_fall;
+    // the word is still written at the same rising edge as before. A write
+    // port whose data needs more than half a cycle of logic clears
+    // WRITE_FALL and leaves hold at the macro pins to repair.
+    logic [           Rows-1:0] wen_row;
+    logic [           Rows-1:0] wen_macro;
+    logic [     MacroAddrW-1:0] waddr_macro;
+    logic [Cols*MacroWidth-1:0] wdata_macro;
 
-    always_ff @(negedge clk_i) begin
-      for (int unsigned r = 0; r < Rows; r++) begin
-        wen_fall[r] <= we_i && write_row == RowW'(r);
+    for (genvar r = 0; r < Rows; r++) begin : g_wen
+      assign wen_row[r] = we_i && write_row == RowW'(r);
+    end
+
+    if (WRITE_FALL) begin : g_write_fall
+      always_ff @(negedge clk_i) begin
+        wen_macro   <= wen_row;
+        waddr_macro <= macro_waddr;
+        wdata_macro <= wdata_wide;
       end
-      waddr_fall <= macro_waddr;
-      wdata_fall <= wdata_wide;
+    end else begin : g_write_rise
+      assign wen_macro   = wen_row;
+      assign waddr_macro = macro_waddr;
+      assign wdata_macro = wdata_wide;
     end
 
     // Tile the array by rows and columns
@@ -85,9 +97,9 @@ module msf_ram_1r1w
               .raddr_in (macro_raddr),
               .rdata_out(rdata_wide[r][c*MacroWidth+:MacroWidth]),
               .wclk     (clk_i),
-              .wen_in   (wen_fall[r]),
-              .waddr_in (waddr_fall),
-              .wdata_in (wdata_fall[c*MacroWidth+:MacroWidth]),
+              .wen_in   (wen_macro[r]),
+              .waddr_in (waddr_macro),
+              .wdata_in (wdata_macro[c*MacroWidth+:MacroWidth]),
               .wmask_in ({MacroWidth{1'b1}})
           );
         end else if (MacroDepth == 64) begin : g_d64
@@ -97,9 +109,9 @@ module msf_ram_1r1w
               .raddr_in (macro_raddr),
               .rdata_out(rdata_wide[r][c*MacroWidth+:MacroWidth]),
               .wclk     (clk_i),
-              .wen_in   (wen_fall[r]),
-              .waddr_in (waddr_fall),
-              .wdata_in (wdata_fall[c*MacroWidth+:MacroWidth]),
+              .wen_in   (wen_macro[r]),
+              .waddr_in (waddr_macro),
+              .wdata_in (wdata_macro[c*MacroWidth+:MacroWidth]),
               .wmask_in ({MacroWidth{1'b1}})
           );
         end else begin : g_d128
@@ -109,9 +121,9 @@ module msf_ram_1r1w
               .raddr_in (macro_raddr),
               .rdata_out(rdata_wide[r][c*MacroWidth+:MacroWidth]),
               .wclk     (clk_i),
-              .wen_in   (wen_fall[r]),
-              .waddr_in (waddr_fall),
-              .wdata_in (wdata_fall[c*MacroWidth+:MacroWidth]),
+              .wen_in   (wen_macro[r]),
+              .waddr_in (waddr_macro),
+              .wdata_in (wdata_macro[c*MacroWidth+:MacroWidth]),
               .wmask_in ({MacroWidth{1'b1}})
           );
         end

@@ -3,9 +3,10 @@
 module msf_ram_sp
   import msf_pkg::*;
 #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 64,
-    localparam int unsigned ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH      = 32,
+    parameter  int unsigned DEPTH      = 64,
+    parameter  bit          WRITE_FALL = 1'b1,
+    localparam int unsigned ADDR_W     = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
     input  logic              en_i,
@@ -56,11 +57,17 @@ module msf_ram_sp
     // flops that drive them, and the macro wires do not speed up at the fast
     // corner, so write data driven from the rising edge misses hold. These
     // flops move the data half a cycle away from the macro edge, and the word
-    // is still written at the same rising edge as before.
-    logic [Cols*MacroWidth-1:0] wdata_fall;
+    // is still written at the same rising edge as before. Write data that
+    // needs more than half a cycle of logic clears WRITE_FALL and leaves
+    // hold at the macro pins to repair.
+    logic [Cols*MacroWidth-1:0] wdata_macro;
 
-    always_ff @(negedge clk_i) begin
-      wdata_fall <= wdata_wide;
+    if (WRITE_FALL) begin : g_write_fall
+      always_ff @(negedge clk_i) begin
+        wdata_macro <= wdata_wide;
+      end
+    end else begin : g_write_rise
+      assign wdata_macro = wdata_wide;
     end
 
     // Tile the array by rows and columns
@@ -72,7 +79,7 @@ module msf_ram_sp
               .ce_in  (en_i && row == RowW'(r)),
               .we_in  (we_i),
               .addr_in(macro_addr),
-              .wd_in  (wdata_fall[c*MacroWidth+:MacroWidth]),
+              .wd_in  (wdata_macro[c*MacroWidth+:MacroWidth]),
               .rd_out (rdata_wide[r][c*MacroWidth+:MacroWidth])
           );
         end else begin : g_d256
@@ -81,7 +88,7 @@ module msf_ram_sp
               .ce_in  (en_i && row == RowW'(r)),
               .we_in  (we_i),
               .addr_in(macro_addr),
-              .wd_in  (wdata_fall[c*MacroWidth+:MacroWidth]),
+              .wd_in  (wdata_macro[c*MacroWidth+:MacroWidth]),
               .rd_out (rdata_wide[r][c*MacroWidth+:MacroWidth])
           );
         end
