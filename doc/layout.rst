@@ -165,8 +165,8 @@ reference pin adds nothing.
 The reference register is picked by name so that every run of a design
 picks the same one, and ``write_sdc`` keeps the pin in the constraints that
 each stage of the flow hands to the next. Any register of the block lies
-within the spread of its own tree, about 55 ps from the earliest to the
-latest sink at either corner, so a port path that the skew margin and the
+within the spread of its own tree, 55 ps from the earliest to the latest
+late arrival at WC and 51 ps at BC in ``msf_credit_lane``, so a port path that the skew margin and the
 hold uncertainty do not cover is left to hold repair. A latency set on a
 virtual clock is not used, because it is one number for both corners and
 the flow drops it once the clock is propagated.
@@ -339,9 +339,13 @@ falling edge, every write pin changes half a cycle away from the macro
 edge, so hold is met by about 1,000 ps and setup keeps half a cycle, while
 the word is still written at the same rising edge. The address, chip
 enable and write enable of an SRAM are shared with the read and stay on
-the rising edge, where hold repair buffers their few bits. ``make
-ram-map`` checks the wrappers with these flops against the behavioural
-array.
+the rising edge, where hold repair buffers their few bits. The falling-edge
+launch leaves half a cycle for the logic in front of the write port, so a
+write port whose data comes through more logic than that sets the wrapper
+parameter ``WRITE_FALL`` to 0 and keeps the rising-edge launch, with hold
+repaired at the macro pins. ``make ram-map`` checks the wrappers with the
+falling-edge flops against the behavioural array, and the same testbench
+with ``WRITE_FALL`` at 0 passed as well (run by hand, outside the target).
 
 The platform gives only layout views and timing for these macros, so
 ``rtl/macros`` holds a simulation model of each. The models assume what a
@@ -731,6 +735,78 @@ placed design after clock tree synthesis without repair, run outside
 macros removes these paths. The die of this unit is set by hand (see Flow
 settings), and its last run continued from a floorplan and pin placement
 that the flow had made with the same die given on the command line.
+
+Runs with the present constraints
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below use the port delays from a register clock pin, the
+registered ``crd_o`` of the credit lane and the falling-edge write pins of
+the RAM wrappers. Every run was made with ``NUM_CORES=2`` beside other jobs
+on the shared machine, which kept each flow process at 20 to 60 percent of
+a core.
+
+.. list-table:: Layout results with the present constraints at 2,083 ps
+   :header-rows: 1
+
+   * - Design
+     - Cells after synthesis
+     - Setup slack WC, BC (ps)
+     - Hold slack WC, BC (ps)
+     - Total negative slack, setup and hold (ps)
+     - Unrouted nets
+     - Router violations
+     - Result
+     - Measured by
+   * - ``msf_credit_lane``
+     - 22,952
+     - CREDIT_LANE_SETUP
+     - CREDIT_LANE_HOLD
+     - CREDIT_LANE_TNS
+     - CREDIT_LANE_UNROUTED
+     - CREDIT_LANE_DRC
+     - CREDIT_LANE_RESULT
+     - ``make pnr-unit UNIT=msf_credit_lane``
+   * - ``msf_voq_mgr``
+     - 21,715
+     - -532.6 before and -475.9 after setup repair in clock tree synthesis,
+       at the worse corner, 17 endpoints left
+     - -225.3 before hold repair in clock tree synthesis, 830 endpoints,
+       and -205.3 when the run was stopped, both with the 20 ps margin
+     - setup -51,352 after repair
+     - not finished
+     - not finished
+     - fail, setup of the falling-edge write data (stopped by hand in hold
+       repair)
+     - ``make pnr-unit UNIT=msf_voq_mgr``
+   * - ``msf_vomq_bank``
+     - VOMQ_BANK_CELLS
+     - VOMQ_BANK_SETUP
+     - VOMQ_BANK_HOLD
+     - VOMQ_BANK_TNS
+     - VOMQ_BANK_UNROUTED
+     - VOMQ_BANK_DRC
+     - VOMQ_BANK_RESULT
+     - ``make pnr-unit UNIT=msf_vomq_bank``
+
+In ``msf_credit_lane`` clock tree synthesis found no setup violation and 640
+endpoints that missed hold with the 20 ps margin, the worst by 16.9 ps at a
+read address of a register file, against 4,782 endpoints and -271.9 ps in
+the run before. Hold repair closed them with 937 buffers, where the run
+before stopped at the flow's buffer limit after 6,456.
+
+``msf_voq_mgr`` misses setup at the falling-edge write data of its VOQ head
+table (``u_head``), 532.6 ps short before repair. Its write data is the read
+of the link table, decoded and encoded again, which fits a whole cycle but
+not the half cycle that the falling-edge flops leave. Its worst hold
+endpoint, the output register of ``deq_o[169]``, which is fed from the cell
+read registers (``d3_beat_q`` and ``d4_beat_q``), stayed at -205.3 ps
+through the first 361 hold buffers, and its cause was not analysed. The falling-edge
+launch therefore suits a write port whose data comes from a flop or a port,
+as in the credit lane stores and the VOMQ bank. A table whose write data
+comes through logic (``msf_voq_table``) needs the rising-edge launch and
+hold repair at its macro pins, which ``WRITE_FALL`` at 0 selects. The
+run was stopped after clock tree synthesis had shown both misses, so that
+``msf_vomq_bank`` could start.
 
 The runs up to ``msf_alloc_occ`` were made before the sign-off report gave
 the total negative slack. Their totals follow from the worst slack, which
