@@ -759,12 +759,12 @@ a core.
      - Measured by
    * - ``msf_credit_lane``
      - 22,952
-     - CREDIT_LANE_SETUP
-     - CREDIT_LANE_HOLD
-     - CREDIT_LANE_TNS
-     - CREDIT_LANE_UNROUTED
-     - CREDIT_LANE_DRC
-     - CREDIT_LANE_RESULT
+     - no violation at the worse corner in clock tree synthesis
+     - -16.9 before and 20.0 after hold repair in clock tree synthesis, with the 20 ps margin
+     - hold -331.8 before repair, with the margin
+     - not finished
+     - not finished
+     - not finished, in global routing
      - ``make pnr-unit UNIT=msf_credit_lane``
    * - ``msf_voq_mgr``
      - 21,715
@@ -779,13 +779,13 @@ a core.
        repair)
      - ``make pnr-unit UNIT=msf_voq_mgr``
    * - ``msf_vomq_bank``
-     - VOMQ_BANK_CELLS
-     - VOMQ_BANK_SETUP
-     - VOMQ_BANK_HOLD
-     - VOMQ_BANK_TNS
-     - VOMQ_BANK_UNROUTED
-     - VOMQ_BANK_DRC
-     - VOMQ_BANK_RESULT
+     - not recorded
+     - not timed
+     - not timed
+     - not finished
+     - not finished
+     - not finished
+     - not finished, in floorplan
      - ``make pnr-unit UNIT=msf_vomq_bank``
 
 In ``msf_credit_lane`` clock tree synthesis found no setup violation and 640
