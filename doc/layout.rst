@@ -1169,9 +1169,16 @@ What was not run
   hold repair reached its buffer limit (``RSZ-0060``) after 6,456 buffers,
   with 4,782 endpoints failing before repair (worst -271.9 ps) and
   -157.7 ps left. See Clock latency and port budgets for the causes.
-* A layout of ``msf_credit_lane`` with its port delays taken from a
-  register clock pin. The slacks in Clock latency and port budgets are from
-  the tree before repair, on the placement parasitics estimate.
+* With the present constraints, a layout of ``msf_isched_ctr``,
+  ``msf_isched_meter``, ``msf_isched_req``, ``msf_clos_xbar_slice``,
+  ``msf_om_aq``, ``msf_credit_build``, ``msf_om_alloc`` and
+  ``msf_om_ctrl``, and a second layout of the units that passed under the
+  earlier constraints. Their passes in Results were timed with the ports
+  counted from the ideal edge. ``msf_credit_out`` and ``msf_egress`` were
+  left out on purpose.
+* A first run of ``msf_vomq_bank`` with the present constraints was stopped
+  by hand in macro placement, so that ``msf_credit_lane`` could take its
+  place. The run in Runs with the present constraints started afresh.
 * ``msf_isched_launch`` first ran with a minimum input delay of 40 ps and
   stopped in clock tree synthesis (see Constraints).
 * ``msf_om_aq`` was stopped in global routing (see Results).
