@@ -2048,9 +2048,12 @@ every output of ``harness-egress-r090-l095-64`` ran at 0.8642 of its egress
 rate, the slow outputs of ``harness-egress-isolation-64`` at 0.8729,
 ``harness-egress-r097-l095-64`` at 0.9678 of offered and
 ``harness-egress-r090-l080-64`` at 0.9862, and the runs at ready 0.97 with
-loads 0.8 and 0.9, at ready 0.99 and at ready 1.0 passed. The 64-port runs
-on the present RTL took 2 to 5 minutes each at 205 to 232 cycles per second,
-three at a time.
+loads 0.8 and 0.9, at ready 0.99 and at ready 1.0 passed. Runs of
+``harness-egress-isolation-64``, ``harness-egress-r097-l090-64`` and
+``harness-egress-r099-l095-64`` on the present RTL were started but stopped
+before they ended, so they give no figure. The 64-port runs on the present
+RTL took 2 to 5 minutes each at 205 to 232 cycles per second, three at a
+time.
 
 Harness tests at 64 ports
 -------------------------
