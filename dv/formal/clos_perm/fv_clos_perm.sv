@@ -196,7 +196,7 @@ module fv_clos_perm
       for (int unsigned s = 0; s < CFG.n; s++) begin
         x = i * CFG.n + s;
         om_req_exp[cim_col(i, t)][im_row(i, s, t)] = req_q[3][x];
-        crd_exp[x] = crd_q[3][cim_col(i, t)][s];
+        crd_exp[x] = crd_q[2][cim_col(i, t)][s];
       end
     end
   end
@@ -353,10 +353,10 @@ module fv_clos_perm
   for (genvar j = 0; j < K; j++) begin : g_om
     for (genvar s = 0; s < CFG.n; s++) begin : g_crd
       c_crd_route :
-      assert property (@(posedge clk_i) disable iff (!rst_n) 1'b1 |-> ##4 crd[((j+K-32'($past(
+      assert property (@(posedge clk_i) disable iff (!rst_n) $past(rst_n) |-> ##3 crd[((j+K-32'($past(
           tb.slot, 4
       ))%K)%K)*CFG.n+s] == $past(
-          om_crd[j][s], 4
+          om_crd[j][s], 3
       ));
     end
   end
