@@ -113,11 +113,14 @@ when it is installed, in `build/ccache`.
 The figures below were measured with seed 1, over 20,000 slots after
 warm-up at 0.98 load for throughput, each beside the reference model's
 figure on the same traffic, at 64 ports with the default
-`MEASURE_PORTS=64` and at 16 ports with `MEASURE_PORTS=16`. The present RTL
-is that of commit 4694c03, and later commits change only tests, documents
-and scripts. Every figure below was measured on it. The RTL of commit
-c2ae608, before the Clos core looked its selects up three cycles ahead,
-gave the same 64-port figures.
+`MEASURE_PORTS=64` and at 16 ports with `MEASURE_PORTS=16`. The 64-port
+figures were measured on the RTL of commit 2056f8d, with credits paced by
+the egress ports. Later commits change only the macro write path of the
+RAM wrappers, which synthesis and layout use and simulation does not,
+tests, scripts and documents. The 16-port figures of this table are those
+of the RTL before the credit pacing (commit 4694c03). With every egress
+port always ready, pacing never holds a credit back (doc/units/om.rst), and
+the 64-port figures did not change with it.
 
 | Figure | Target | 64 ports | 16 ports | Measured by |
 |---|---|---|---|---|
