@@ -212,6 +212,29 @@ Tests failing or not run
 
    * - Item
      - Reason
+   * - Recovery of a held egress port at 64 ports and on another seed
+     - ``harness-egress-hold`` passes at 16 ports on seeds 1 and 3 (back at
+       the egress rate from slots 104 and 78 after the release), but fails
+       at 64 ports on seed 1 (``make harness-egress-hold HARNESS_PORTS=64``)
+       and at 16 ports on seed 2 (``make harness-egress-hold
+       HARNESS_SEED=2``). At 64 ports the worst window of 200 slots,
+       starting 1,516 slots after the release, delivers 197 cells where the
+       reference model delivers 200, and the output meets the bound only
+       from slot 1,712. On seed 2 the window starting at slot 400 delivers
+       195, and the bound is met from slot 566. Nothing is lost or
+       reordered, and the other outputs keep their rate. The held output is
+       offered exactly its egress rate, so its backlog at the ingress never
+       drains, and its credit scheduler issues at most one credit per slot,
+       so a slot in which no credited cell has reached the OM cannot be made
+       up. The likely cause is that, not the recovery itself, which the
+       windows shortly after the release pass. It was not checked further.
+   * - One output above 1% of its offered cells at 64 ports
+     - In ``harness-egress-r097-l095-64`` (``make harness-egress-r097-l095
+       HARNESS_PORTS=64``) output 19 delivers 19,277 cells against 19,080
+       offered in the measured window, 1.0103, with no drop. The reference
+       model delivers 19,187 for it on the same traffic, so most of the
+       excess is its queue draining in the window at 98% utilization. Every
+       other output and the whole fabric (0.9993) are within 1%.
    * - Directed harness tests at 64 ports run outside CI, on one seed
      - Every directed harness test passes at 64 ports on seed 1 on the RTL
        of commit c2ae608 (``make harness-<name>-64``, the 22 targets of
