@@ -57,7 +57,7 @@ slang and SymbiYosys must be on `PATH`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the 16-port build |
 | `make lint-64`, `make elab-64` | the same checks on the 64-port build, outside CI, unit by unit and then the top level (doc/verification.rst, section "Lint and elaboration at 64 ports") |
-| `make test` | unit testbenches and the top-level set on the 16-port build |
+| `make test` | unit testbenches and the top-level set on the 16-port build, with `harness-long` and five egress backpressure runs |
 | `make elab` | Yosys elaboration of the 16-port build; fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | the mutant rows of units whose own tests pass (`make mutant-M07` runs one) |
 | `make coverage` | line, branch and user coverage of the unit and 16-port harness tests; at least 90% of the lines and branches of `rtl/`, and every cover point hit or listed (doc/verification.rst) |
@@ -67,6 +67,7 @@ slang and SymbiYosys must be on `PATH`.
 | `make harness-all-pairs-64` | every (source, output, class) flow of the 64-port fabric, in order and exactly once (outside CI) |
 | `make harness-64`, `make harness-NAME-64` | the directed harness tests on the 64-port fabric (outside CI, doc/verification.rst) |
 | `make harness-sweep SWEEP_TESTS=... SEEDS=...` | harness tests over a list of seeds, one result per test and seed (outside CI) |
+| `make harness-egress-sweep`, `make harness-egress-NAME` | the egress backpressure runs (ready fraction and load, isolation, a held port) with a summary table, at 64 ports with `HARNESS_PORTS=64` (outside CI, doc/verification.rst) |
 | `make latency`, `make isolation`, `make throughput` | the requirement figures, at 64 ports unless `MEASURE_PORTS=16` |
 | `make model` | the Murphi models of the plane and of the allocator pipeline (outside CI) |
 | `make perf`, `make perf-rtl` | the slot-level performance model, and the probed 16-port RTL (outside CI) |
@@ -136,6 +137,19 @@ the 64-port figures did not change with it.
 | throughput, permutation of review finding D1 (not a requirement figure) | reported | 0.8579, 158,554 drops (model 1.0000) | 0.9993, no drops (model 1.0000) | `make throughput` |
 | throughput, transpose (not a requirement figure) | reported | 0.4980, 620,118 drops (model 1.0000) | 0.8880, 27,159 drops (model 1.0000) | `make throughput` |
 
+Under egress backpressure each port's `tready` is drawn at random in every
+cycle, on a fraction r of cycles, with uniform load L on every input, over
+20,000 slots after warm-up (`make harness-egress-sweep`, with
+`HARNESS_PORTS=64` at 64 ports, on the same RTL as above; doc/units/om.rst
+gives the figures and doc/verification.rst the runs).
+
+| Figure | Target | 64 ports | 16 ports | Measured by |
+|---|---|---|---|---|
+| r in {0.90, 0.97, 0.99, 1.0}, L in {0.8, 0.9, 0.95}, L at most r - 0.02 (10 runs) | no drops, every output within 1% of offered | no drops in any run, every output within 1% in 9 runs; at r 0.97 and L 0.95 one output delivers 1.0103 of its offered cells, the fabric 0.9993 (miss) | no drops, every output within 1% in all 10 runs | `make harness-egress-sweep` |
+| r 0.90, L 0.95 | every output within 1% of its egress rate | 0.9993 of the egress rate, worst output 0.9976 | 0.9999, worst output 0.9990 | `make harness-egress-r090-l095` |
+| every fourth port at r 0.90, the others always ready, L 0.95 | always-ready outputs as in the run without slow ports | 1.0000 of that run, worst output 1.0004, no drop; slow outputs at 0.9952 of their egress rate or better | 1.0000, worst output 1.0003, no drop; slow outputs 1.0000 | `make harness-egress-isolation` |
+| one port held not ready for 1,000 slots, its output offered 1.0 | no loss, other outputs keep their rate, back at the egress rate from 400 slots after the release | no loss, other outputs within 1%; a window of 200 slots at 1,516 slots after the release delivers 197 of 200, bound met from slot 1,712 (miss) | no loss, bound met from slot 104 after the release | `make harness-egress-hold` |
+
 `make harness-all-pairs-64` delivered both cells of every one of the 16,384
 (source, output, class) flows of the 64-port fabric in order and exactly
 once on the present RTL. The permutation IP(i,s) to OP((i - s) mod k, s) of
@@ -177,12 +191,11 @@ listed with its reason in dv/coverage/missed.tsv.
 
 ## Status
 
-This is the cell build with the vector plane, the refined hold-down and the
-IM rotation, with every leaf under the 40,000-cell budget and every block
-and unit timed meeting 480 MHz in synthesis without wires. It is not
-release 1.0: the throughput target is missed on ON-OFF bursts, the 16-port
-fabric has not been timed whole, most units do not yet pass `make pnr`, and
-under light egress backpressure an output sustains less than the egress
-rate. `.ci/run` passes on commit 3f51264 on a fresh clone with an empty
-HOME (76 checks passed, the 7 known mutant survivors listed). See
-doc/known_issues.rst for everything that is not built or not passing.
+This is the cell build with the vector plane, the refined hold-down, the
+IM rotation and credits paced by the egress ports, with every leaf under the
+40,000-cell budget and every block and unit timed meeting 480 MHz in
+synthesis without wires. It is not release 1.0: the throughput target is
+missed on ON-OFF bursts, two egress backpressure runs miss at 64 ports, the
+16-port fabric has not been timed whole, and most units do not yet pass
+`make pnr`. See doc/known_issues.rst for everything that is not built or
+not passing.
