@@ -518,6 +518,12 @@ are taken from the word). It checks:
   24 class-0 grants in a row,
 * a stopped output that issues nothing while others run, and with a cap of
   32 a flow from a source that holds no idle credit, which must finish,
+* pacing: an egress model behind every output reports its level and
+  drained cells, the pacing tokens of every output are checked against a
+  model of the rule in every slot, and with outputs 0 to 2 draining at 30,
+  60 and 90 percent against 0.88 cells per slot offered, their credits over
+  3,000 slots must follow their drained cells within 48 and their egress
+  ports must not starve, while the other outputs run unpaced,
 * 4,000 slots of random traffic at about 0.88 cells per slot per output with
   2 percent of request words hit by one or two bit errors, 1 percent of
   credit words lost at the port, random returns of held credits, idle

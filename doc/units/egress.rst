@@ -161,4 +161,8 @@ head cell's second beat must mark that beat, one flip in the next cell's
 first beat must be corrected),
 header drops (both copies bad, wrong destination, void), 4,000 random cells
 with 45 percent ``tready`` and 85 percent port enable, and a reset in
-mid-traffic followed by traffic that starts again at sequence number zero.
+mid-traffic followed by traffic that starts again at sequence number zero. In
+every cycle it also checks ``pace_o`` against its own count of the cells
+at the port (each first beat adds one, each drop or last beat taken removes
+one) and against the last beats taken, and it requires the reported level
+to reach at least the point where ``rdy_o`` falls.
