@@ -166,13 +166,9 @@ module msf_egress
   // Read the expected number with the first beat
   assign tbl_re = first_beat && hdr_good;
 
-  // Keep the write ports of both RAMs on the rising edge
-  // Their enables come through the header and sequence checks, which do not
-  // fit the half cycle of a falling-edge launch.
   msf_ram_1r1w #(
-      .WIDTH     (SEQ_W),
-      .DEPTH     (FlowCount),
-      .WRITE_FALL(1'b0)
+      .WIDTH(SEQ_W),
+      .DEPTH(FlowCount)
   ) u_seq_tbl (
       .clk_i  (clk_i),
       .re_i   (tbl_re),
@@ -239,9 +235,8 @@ module msf_egress
   assign beat_waddr = {wr_slot_q, second_beat};
 
   msf_ram_1r1w #(
-      .WIDTH     (BEAT_W),
-      .DEPTH     (2 * FifoDepth),
-      .WRITE_FALL(1'b0)
+      .WIDTH(BEAT_W),
+      .DEPTH(2 * FifoDepth)
   ) u_beat_ram (
       .clk_i  (clk_i),
       .re_i   (beat_re),
