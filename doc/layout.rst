@@ -764,8 +764,9 @@ a core.
      - hold -331.8 before repair, with the margin
      - not finished
      - not finished
-     - not finished, in global routing
-     - ``make pnr-unit UNIT=msf_credit_lane``
+     - not finished, global routing overflow (see below)
+     - ``make pnr-unit UNIT=msf_credit_lane``, figures from the flow's
+       clock tree log
    * - ``msf_voq_mgr``
      - 21,715
      - -532.6 before and -475.9 after setup repair in clock tree synthesis,
@@ -779,20 +780,40 @@ a core.
        repair)
      - ``make pnr-unit UNIT=msf_voq_mgr``
    * - ``msf_vomq_bank``
-     - not recorded
-     - not timed
-     - not timed
+     - 11,694
+     - no violation in clock tree synthesis, 179.8 at the worse corner after
+       global routing
+     - -27.4 before and 20.0 after hold repair in clock tree synthesis, with
+       the 20 ps margin, and 20.2 at BC after global routing
+     - hold -2,226 before repair, with the margin, and 0, 0 after global
+       routing
      - not finished
-     - not finished
-     - not finished
-     - not finished, in floorplan
-     - ``make pnr-unit UNIT=msf_vomq_bank``
+     - 1,623 at 60 percent of the first optimization pass when stopped
+     - stopped by the operating system in detailed routing (memory
+       exhausted on the shared machine, 8.3 GB for the run)
+     - ``make pnr-unit UNIT=msf_vomq_bank``, figures from the flow's clock
+       tree log and global routing report
 
 In ``msf_credit_lane`` clock tree synthesis found no setup violation and 640
 endpoints that missed hold with the 20 ps margin, the worst by 16.9 ps at a
 read address of a register file, against 4,782 endpoints and -271.9 ps in
 the run before. Hold repair closed them with 937 buffers, where the run
-before stopped at the flow's buffer limit after 6,456.
+before stopped at the flow's buffer limit after 6,456. Global routing then
+could not remove its overflow. After the 30 extra iterations of its first
+round it dropped the clock's routing rule and started a second round, whose
+report after 15 iterations still had 3,541 congested grid cells and a total
+overflow of 6,997 tracks, around the nets of the ports (``row1_i``,
+``snap_sent_o``) and of the store read data. The 165 x 165 um die that the
+6,593 ports need holds the 42 register files and about 25,000 cells, so
+this run needs a routing answer (a larger die or fewer ports) rather than
+a timing one.
+
+``msf_vomq_bank`` closed hold in clock tree synthesis with 820 buffers at
+45 percent utilization and a placement density of 0.60, where an earlier
+run put 2,814 buffers at the write data of its macros and could not
+legalize them (see What was not run). Its detailed routing grew to 8.3 GB
+and was killed when the shared machine ran out of memory, after 45.7
+minutes of the run.
 
 ``msf_voq_mgr`` misses setup at the falling-edge write data of its VOQ head
 table (``u_head``), 532.6 ps short before repair. Its write data is the read
