@@ -764,7 +764,7 @@ a core.
      - hold -331.8 before repair, with the margin
      - not finished
      - not finished
-     - not finished, global routing overflow (see below)
+     - fail, global routing congestion (``GRT-0116``, see below)
      - ``make pnr-unit UNIT=msf_credit_lane``, figures from the flow's
        clock tree log
    * - ``msf_voq_mgr``
@@ -799,14 +799,14 @@ endpoints that missed hold with the 20 ps margin, the worst by 16.9 ps at a
 read address of a register file, against 4,782 endpoints and -271.9 ps in
 the run before. Hold repair closed them with 937 buffers, where the run
 before stopped at the flow's buffer limit after 6,456. Global routing then
-could not remove its overflow. After the 30 extra iterations of its first
-round it dropped the clock's routing rule and started a second round, whose
-report after 15 iterations still had 3,541 congested grid cells and a total
-overflow of 6,997 tracks, around the nets of the ports (``row1_i``,
-``snap_sent_o``) and of the store read data. The 165 x 165 um die that the
-6,593 ports need holds the 42 register files and about 25,000 cells, so
-this run needs a routing answer (a larger die or fewer ports) rather than
-a timing one.
+failed on congestion (``GRT-0116``) after 2 hours and 10 minutes of the
+run, at 1.3 GB. After the 30 extra iterations of its first round it dropped
+the clock's routing rule and ran 30 more, and its final report still had
+3,275 congested grid cells and a total overflow of 7,711 tracks, around the
+nets of the ports (``row1_i``, ``snap_sent_o``) and of the store read data.
+The 165 x 165 um die that the 6,593 ports need also holds the
+42 register files and the 22,952 cells of the flow's synthesis, so the lane
+is now limited by routing rather than by timing.
 
 ``msf_vomq_bank`` closed hold in clock tree synthesis with 820 buffers at
 45 percent utilization and a placement density of 0.60, where an earlier
@@ -1189,7 +1189,11 @@ What was not run
   store writes and a 165 x 165 um die stopped in clock tree synthesis when
   hold repair reached its buffer limit (``RSZ-0060``) after 6,456 buffers,
   with 4,782 endpoints failing before repair (worst -271.9 ps) and
-  -157.7 ps left. See Clock latency and port budgets for the causes.
+  -157.7 ps left. See Clock latency and port budgets for the causes. The
+  run with the present constraints passed clock tree synthesis and failed
+  in global routing on congestion (see Runs with the present constraints).
+* A layout of ``msf_voq_mgr`` or ``msf_vomq_bank`` that passes (see Runs
+  with the present constraints).
 * With the present constraints, a layout of ``msf_isched_ctr``,
   ``msf_isched_meter``, ``msf_isched_req``, ``msf_clos_xbar_slice``,
   ``msf_om_aq``, ``msf_credit_build``, ``msf_om_alloc`` and
