@@ -141,57 +141,49 @@ Not built
        reaches the OM's ``q_mismatch`` drop, because errors reach the banks
        only with cells whose routing copies agree.
    * - Layout of every unit and of the 16-port fabric
-     - ``make pnr-unit`` passes for ``msf_isched_launch``, ``msf_om_rows``,
-       ``msf_voq_table``, ``msf_egress``, ``msf_ingress_rx``,
-       ``msf_alloc_port``, ``msf_alloc_occ``, ``msf_isched_table``,
-       ``msf_regs``, ``msf_credit_out``, ``msf_stats_acc`` and
-       ``msf_isched_credit_rx``. Units with many RAM macros fail in clock tree synthesis on hold at
-       the macro write pins, whose clock branch is wire-dominated and
-       arrives late (doc/layout.rst, section "Clock latency and port
-       budgets"). ``msf_voq_mgr`` missed hold at 5,836 endpoints before
-       repair, worst -663.7 ps at the write data of its cell RAM, and
-       -492.9 ps remained when repair stopped at its buffer limit after
-       8,318 buffers, with setup at -191.7 ps. ``msf_vomq_bank`` repaired
-       hold at 45 percent utilization but 31 of its 2,814 hold buffers could
-       not be placed (``DPL-0036``), and at 35 percent utilization and at a
-       placement density of 0.50 its power grid failed (``PDN-0179``).
-       ``msf_om_alloc`` was stopped after two hours, in the second pass of
-       detailed routing with 5,814 violations left, to free memory for
-       other runs. ``msf_credit_build`` was killed for lack of memory in
-       detailed routing in an earlier run, and
-       ``msf_om_aq``, ``msf_isched_req`` and ``msf_clos_xbar_slice`` were
-       stopped before routing finished. ``msf_isched_ctr``, ``msf_om_ctrl``
-       and ``msf_isched_meter`` have not been laid out. The 16-port fabric is too large for a flat layout on this
-       machine.
-   * - Layout of ``msf_credit_lane``
-     - Two attempts failed in clock tree synthesis, where hold repair stops
-       at its buffer limit (``RSZ-0060``). In the first, the store write
-       data went from the port ``row1_i`` through one gate into the
-       register-file macros. The stores now take their write data and
-       addresses from registers, and the die is 165 x 165 um for the 6,593
-       ports. In the second attempt (``make pnr-unit
-       UNIT=msf_credit_lane``) 4,782 endpoints missed hold before repair,
-       worst -271.9 ps, and -157.7 ps remained after 6,456 buffers. The
-       tree built again without repair (``syn/pnr/latency.tcl``,
-       doc/layout.rst, section "Clock latency and port budgets") shows
-       three causes. The SDC takes the earliest input change as 200 ps
-       after the ideal edge for a neighbour tree of about 150 ps, while the
-       unit's own tree reaches its registers at 456 to 512 ps at WC and
-       311 to 362 ps at BC, so 2,694 port-fed endpoints miss hold at WC.
-       ``crd_o`` is encoded from ``word0_i`` and ``word1_i`` with no
-       register between, and misses setup by 98.5 ps at WC before repair
-       (63.4 ps after) under either budget model, so that path needs a
-       register in the RTL. The register-file write data misses hold at BC
-       (1,987 endpoints, -113.3 ps before repair) whatever the port
-       budgets, because the macro branch of the tree is wire-dominated and
-       arrives about 120 ps after the flops that write it. Port budgets
-       timed from the unit's own clock latency were checked on this tree
-       only. They would change every unit's port timing, so every unit
-       would need a new layout, and no layout has been run with them.
+     - No unit passes ``make pnr-unit`` with the present constraints, which
+       count every port delay from a register clock pin of the unit
+       (layout chapter, section Constraints). The twelve units that passed
+       before were timed from the ideal clock edge and have not been laid
+       out again. ``msf_credit_lane`` now passes clock tree synthesis with
+       its registered ``crd_o`` and falling-edge store writes, but fails
+       global routing on congestion (overflow of 7,711 tracks on its 165 x
+       165 um die). ``msf_voq_mgr`` misses setup by 475.9 ps at the
+       falling-edge write data of its VOQ head table, whose data comes
+       through logic, and a hold miss of -205.3 ps at ``deq_o`` is not
+       analysed. ``msf_vomq_bank`` met setup and hold after global routing
+       and did not finish detailed routing. ``msf_egress`` on its present
+       RTL misses setup by 348.3 ps at the falling-edge write enable of its
+       beat RAM, and with rising-edge writes stops in hold repair at the
+       beat RAM's write data. ``msf_credit_out``, ``msf_isched_ctr``,
+       ``msf_isched_meter``, ``msf_isched_req``, ``msf_clos_xbar_slice``,
+       ``msf_om_aq``, ``msf_credit_build``, ``msf_om_alloc`` and
+       ``msf_om_ctrl`` have not been laid out with the present constraints.
+       The 16-port fabric is too large for a flat layout on this machine.
+   * - Outputs of laid-out units that do not leave a flop
+     - ``make pnr-outputs`` lists the outputs of the units of
+       ``PNR_UNITS`` that come through logic. ``crd_o`` and ``fold_vld_o``
+       of ``msf_credit_lane``, ``ret_vld_o`` of ``msf_isched_launch`` and
+       ``snap_om_o`` of ``msf_isched_req`` now leave flops without changing
+       any cycle at the ports. The others remain, among them the grant
+       outputs of ``msf_credit_out``, the snapshot and row outputs of
+       ``msf_credit_lane`` and ``msf_isched_ctr``, the read data of the
+       table wrappers and several read and write controls of
+       ``msf_om_ctrl``, because registering one moves a hand-over between
+       units by a cycle.
+   * - Falling-edge write flops of the RAM wrappers
+     - The RAM wrappers launch the macro write pins from falling-edge
+       flops, which carry no reset. They take the idle write enable at the
+       first falling edge while the fabric is still in reset. The
+       gate-level check has not been run with them, and
+       ``dv/gate/lean_cells.py`` has not been checked for the falling-edge
+       flop cell.
    * - Gate-level test on the PDK models
-     - ``make gate`` passed on a netlist of the present RTL, commit 4694c03
-       (3,756,729 cells): every control output known from the first cycle
-       after reset, all 128 cells delivered correctly, 0 errors. Icarus
+     - ``make gate`` passed on a netlist of the RTL of commit 4694c03
+       (3,756,729 cells), before the credit pacing, the registered credit
+       lane output and the falling-edge RAM writes: every control output
+       known from the first cycle after reset, all 128 cells delivered
+       correctly, 0 errors. It has not been run on the present RTL. Icarus
        runs it on primitives built from the Liberty functions, which are
        checked against the PDK models cell by cell and on six units,
        because the full fabric on the PDK models needs more memory than

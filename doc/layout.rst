@@ -793,6 +793,37 @@ a core.
        exhausted on the shared machine, 8.3 GB for the run)
      - ``make pnr-unit UNIT=msf_vomq_bank``, figures from the flow's clock
        tree log and global routing report
+   * - ``msf_egress``, falling-edge write pins
+     - 4,950
+     - -348.3, 27.7
+     - 55.5, 20.1
+     - setup -348.3, hold 0
+     - 0 of 6,940
+     - 0
+     - fail, setup at WC from ``om_i`` to the falling-edge write enable of
+       the beat RAM
+     - ``make pnr-unit UNIT=msf_egress``
+   * - ``msf_egress``, rising-edge write pins (``WRITE_FALL`` 0)
+     - 4,950
+     - not timed
+     - -12.6 after 1,281 hold buffers in clock tree synthesis, at the
+       write data of the beat RAM
+     - hold -656.4 after repair
+     - not finished
+     - not finished
+     - fail, hold repair stopped at the buffer limit (``RSZ-0060``)
+     - ``make pnr-unit UNIT=msf_egress``
+
+``msf_egress`` was laid out on its present RTL, with the 24-cell queue and
+the pace report, in both launches of the RAM write pins. With the
+falling-edge launch every net routed and only the write enable of the beat
+RAM misses setup at WC, by 348.3 ps, because it comes from ``om_i`` through
+the header decode and check, which do not fit the half cycle. With the
+rising-edge launch the write data of the beat RAM, which comes straight
+from ``om_i``, misses hold at the macro pins, and repair stopped at the
+buffer limit. A launch of the data and address on the falling edge and of
+the enable on the rising edge would meet both, and the RAM wrappers do not
+offer it yet. The RTL keeps the falling-edge launch, the better of the two.
 
 In ``msf_credit_lane`` clock tree synthesis found no setup violation and 640
 endpoints that missed hold with the 20 ps margin, the worst by 16.9 ps at a

@@ -160,24 +160,27 @@ gives every pattern with the same plane, hold-down and rotation.
 Blocks are synthesized and timed on ASAP7 at `CFG_64` with the layout SDC,
 one at a time and as whole units with their hierarchy kept (`make
 synth-block`, `make synth-unit-NAME`, doc/timing.rst). Every leaf is under
-the 40,000-cell budget, and every block and every unit timed whole meets
-480 MHz at the slow corner in synthesis without wires: `msf_ingress_sched`
-by 48.9 ps, `msf_credit_sched` by 163.7 ps, `msf_om` by 57 ps,
-`msf_slot_alloc` by 539.7 ps, and `msf_clos_core`, timed through models of
-its leaves (`make sta-hier`), by 1,179.8 ps. The 16-port fabric has no
-whole-unit timing figure (doc/known_issues.rst). Layout runs unit by
-unit at `CFG_64` from one config (syn/pnr/config.mk) and one SDC
-(syn/constraints.sdc): `msf_isched_launch`, `msf_om_rows`,
-`msf_voq_table`, `msf_egress`, `msf_ingress_rx`, `msf_alloc_port`,
-`msf_alloc_occ`, `msf_isched_table`, `msf_regs`, `msf_credit_out`, `msf_stats_acc` and
-`msf_isched_credit_rx` pass `make pnr-unit` with every net
-routed, no router violation, and positive setup and hold slack at WC and BC
-(doc/layout.rst). `msf_credit_lane`, `msf_voq_mgr` and `msf_vomq_bank` stop
-in clock tree synthesis on hold at their port-fed registers and RAM write
-pins, and the other units have not been laid out or did not finish
-(doc/known_issues.rst). `make gate` passes on a netlist of the present RTL:
-every control output is known from the first cycle after reset, and all 128
-cells of its test arrive correctly.
+the 40,000-cell budget. On the RTL of commit 4694c03, before the credit
+pacing and the registered credit lane output, every block and every unit
+timed whole met 480 MHz at the slow corner in synthesis without wires:
+`msf_ingress_sched` by 48.9 ps, `msf_credit_sched` by 163.7 ps, `msf_om` by
+57 ps, `msf_slot_alloc` by 539.7 ps, and `msf_clos_core`, timed through
+models of its leaves (`make sta-hier`), by 1,179.8 ps. These have not been
+run again on the present RTL, and the 16-port fabric has no whole-unit
+timing figure (doc/known_issues.rst).
+
+Layout runs unit by unit at `CFG_64` from one config (syn/pnr/config.mk)
+and one SDC (syn/constraints.sdc), which counts every port delay from a
+register clock pin of the unit, so that a neighbour is modelled as a block
+clocked through a tree like its own. No unit passes `make pnr-unit` with
+these constraints yet. Twelve units passed with the earlier constraints,
+which counted from the ideal edge, and have not been laid out again.
+`msf_credit_lane` fails global routing on congestion, `msf_voq_mgr` and
+`msf_egress` miss setup at falling-edge RAM write pins, `msf_vomq_bank` did
+not finish detailed routing, and the other units have not been laid out
+with these constraints (doc/layout.rst, doc/known_issues.rst). `make gate`
+passed on a netlist of the RTL of commit 4694c03 and has not been run on
+the present RTL.
 
 `make formal` proves at the proof size that every stage and plane lane is a
 permutation in every slot (unbounded), and, bounded, that cells are
