@@ -59,8 +59,10 @@ Targets missed
        drops with the revision (``make perf``). The two patterns are not the
        same traffic, and the difference is not explained.
    * - Timing of the 16-port fabric, and tie fanout in the Clos core
-     - Every block of ``make synth-block`` and every unit timed whole meets
-       480 MHz at the slow corner: ``msf_ingress_sched`` by 48.9 ps,
+     - On the RTL of commit 4694c03, before the credit pacing and the
+       registered credit lane output, every block of ``make synth-block``
+       and every unit timed whole met 480 MHz at the slow corner, and none
+       has been timed again since: ``msf_ingress_sched`` by 48.9 ps,
        ``msf_credit_sched`` by 163.7 ps, ``msf_om`` by 57 ps,
        ``msf_slot_alloc`` by 539.7 ps (``make synth-unit-NAME``) and
        ``msf_clos_core`` by 1,179.8 ps through models of its leaves (``make

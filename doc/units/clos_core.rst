@@ -132,18 +132,22 @@ not, so a consumer must qualify ``sop`` and the payload with ``vld``.
 Request and credit lanes
 ------------------------
 
-A lane carries one word per cycle. A word driven in phase ph of real slot X
-arrives in phase ph of real slot X + ``LANE_LAT`` (2). Each lane stage is
-two registers, so a stage adds exactly one slot and a word keeps its phase.
-Both registers are needed because four words of a lane are in flight at
-once. A request stage and the second credit stage are a crossbar register
-followed by a delay register in its own ``msf_clos_lane_dly`` instance.
-The first credit stage is a lane register, a crossbar per OM that puts each
-word on its lane, followed by the CIM crossbar register. The CIM register
-therefore crosses the word of phase 1 in phase 0 of the next slot, and its
-select is the slot's CIM select loaded one cycle later, at the end of
-phase 0. Every lane
-register is reset, because the far end reads the word in every cycle.
+A lane carries one word per cycle. A request word driven in phase ph of
+real slot X arrives in phase ph of real slot X + ``LANE_LAT`` (2). Each
+request stage is two registers, a crossbar register followed by a delay
+register in its own ``msf_clos_lane_dly`` instance, so a stage adds exactly
+one slot and a word keeps its phase. Both registers are needed because four
+words of a lane are in flight at once. The credit scheduler drives each
+credit word from a register one cycle into its slot (word 0 in phase 1,
+word 1 in phase 0 of the next slot). The credit direction is three
+crossbar registers with no delay register: the lane register, a crossbar
+per OM that puts each word on its lane, then the CIM and the IM crossbar
+registers. A credit word therefore reaches its port in the phase it was
+built for, two slots after its meeting slot, as a request word does. The
+credit lane and IM selects change between phase 0 and phase 1, and the
+credit CIM select at the slot boundary, trailing the slot's selects by one,
+two and three cycles. Every lane register is reset, because the far end
+reads the word in every cycle.
 
 .. list-table:: Lane timing, word of phase ph
    :header-rows: 1
@@ -236,17 +240,17 @@ slot although every select register loads in every cycle.
    * - ``u_crd_lane_sel``
      - one per OM
      - credit lane select of OM(j)
-     - 0
+     - 1
      - the credit lane register of OM(j)
    * - ``u_crd_cim_sel``
      - 1
      - CIM permutation
-     - 1
+     - 2
      - every credit CIM crossbar
    * - ``u_crd_im_sel``
      - one per IM
      - IM permutation of IM(i)
-     - 2
+     - 3
      - the credit IM crossbar of IM(i)
 
 Every lookup counts the cycles of the period in its own copy of the time
@@ -273,10 +277,12 @@ Assertions
    * - ``a_im_beats``, ``a_cim_beats``, ``a_com_beats``
      - the select does not change between the two beats of a cell
    * - ``a_lane_beats``
-     - no lane select changes between the two cycles of a slot
+     - the request lane selects and the credit CIM select do not change
+       between the two cycles of a slot
    * - ``a_lane_dly_slot``, ``a_lane_dly_beats``
-     - the delayed credit CIM select equals the slot's CIM select in
-       phase 1 and does not change into phase 0 of the next slot
+     - the credit CIM select is the CIM select of the slot before, and the
+       credit lane and IM selects do not change from phase 1 into phase 0
+       of the next slot
    * - ``a_crd_lane_match``
      - the credit lane select of OM 0 equals the IM permutation of
        IM (0 - X) mod k
