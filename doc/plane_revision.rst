@@ -212,9 +212,10 @@ per cycle to each port of IM (j - X) mod k. A port and an OM therefore meet
 once every k slots in each direction, and every frame of k slots holds
 exactly one meeting of every (port, OM) pair. A meeting carries two words,
 which reach the port as word 0 in phase 0 and word 1 in phase 1. The OM
-drives each word from a register one cycle earlier than that on the lane's
-timing, and the credit lanes of the Clos core take one register less (Clos
-core, section Request and credit lanes).
+drives each word one cycle later than that, from a register (word 0 in
+phase 1 and word 1 in phase 0 of the next slot), and the credit lanes of
+the Clos core take one register less, so the words still reach the port in
+those phases (Clos core, section Request and credit lanes).
 
 .. list-table:: Bits per port and cycle
    :header-rows: 1
