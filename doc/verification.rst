@@ -2017,43 +2017,131 @@ only from slot 566 after the release. Seed 3 passes (back at rate from slot
 78). These two runs used the binary of the sweep directly with ``+seed=2``
 and ``+seed=3``.
 
-.. list-table:: Runs at 64 ports on the present RTL (``make harness-egress-<name> HARNESS_PORTS=64``)
+.. list-table:: Egress-rate runs, 64-port fabric (``make harness-egress-sweep HARNESS_PORTS=64``)
    :header-rows: 1
 
    * - Target
-     - Figures
+     - Delivered / offered
+     - Delivered / egress rate
+     - Drops
+     - Model
      - Result
-   * - ``harness-egress-r090-l095-64``
-     - delivered / egress rate 0.9993 (worst output 0.9976), delivered /
-       offered 0.9468, 11,241 drops, model 0.9474 of offered
+   * - ``harness-egress-r090-l080-64``
+     - 1.0001 (1.0018)
+     - 0.8892
+     - 0
+     - 1.0001
+     - pass
+   * - ``harness-egress-r097-l080-64``
+     - 1.0000 (0.9987)
+     - 0.8251
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r097-l090-64``
+     - 1.0000 (0.9954)
+     - 0.9276
+     - 0
+     - 1.0000
      - pass
    * - ``harness-egress-r097-l095-64``
-     - delivered / offered 0.9993, no drop, but output 19 delivers 19,277
-       cells against 19,080 offered (1.0103), with the model at 19,187
-     - fail
-   * - ``harness-egress-hold-64``
-     - 1,070 cells waiting at the release, back at rate from slot 1,712
-       after the release, worst window 197 cells of 200 (model 200), other
-       outputs 1.0011 of offered in their worst window and 0.9954 of the
-       model in the worst output, no loss
-     - fail
-   * - ``harness-egress-r090-l080-64``
-     - delivered / offered 1.0001 (worst output 1.0018), no drop, model
-       1.0001
+     - 0.9993 (1.0103)
+     - 0.9787
+     - 0
+     - 0.9996
+     - fail, output 19 delivers 19,277 cells against 19,080 offered, with
+       the model at 19,187
+   * - ``harness-egress-r099-l080-64``
+     - 1.0000 (0.9986)
+     - 0.8084
+     - 0
+     - 1.0000
      - pass
+   * - ``harness-egress-r099-l090-64``
+     - 1.0000 (0.9986)
+     - 0.9089
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r099-l095-64``
+     - 1.0000 (0.9924)
+     - 0.9596
+     - 0
+     - 0.9999
+     - pass
+   * - ``harness-egress-r100-l080-64``
+     - 1.0000 (0.9986)
+     - 0.8004
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r100-l090-64``
+     - 1.0000 (0.9986)
+     - 0.8999
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r100-l095-64``
+     - 1.0000 (1.0032)
+     - 0.9502
+     - 0
+     - 1.0000
+     - pass
+   * - ``harness-egress-r090-l095-64``
+     - 0.9468
+     - 0.9993 (0.9976)
+     - 11,241
+     - 0.9474
+     - pass
+   * - ``harness-egress-r090-l090-64``
+     - 0.9952
+     - 0.9948
+     - 0
+     - 0.9959
+     - no figure; scoreboard and statistics pass
 
-The other runs of the 64-port sweep were measured only on the RTL before
-the 24-cell egress queue (16-cell queue, no token above half of it). There
-every output of ``harness-egress-r090-l095-64`` ran at 0.8642 of its egress
-rate, the slow outputs of ``harness-egress-isolation-64`` at 0.8729,
-``harness-egress-r097-l095-64`` at 0.9678 of offered and
-``harness-egress-r090-l080-64`` at 0.9862, and the runs at ready 0.97 with
-loads 0.8 and 0.9, at ready 0.99 and at ready 1.0 passed. Runs of
-``harness-egress-isolation-64``, ``harness-egress-r097-l090-64`` and
-``harness-egress-r099-l095-64`` on the present RTL were started but stopped
-before they ended, so they give no figure. The 64-port runs on the present
-RTL took 2 to 5 minutes each at 205 to 232 cycles per second, three at a
-time.
+.. list-table:: Isolation and hold runs, 64-port fabric (``make harness-egress-sweep HARNESS_PORTS=64``)
+   :header-rows: 1
+
+   * - Target
+     - Figure
+     - Value
+   * - ``harness-egress-isolation-64``
+     - always-ready outputs, delivered / offered, cells lost
+     - 1.0001, 0
+   * -
+     - always-ready outputs against the run with every port ready (worst
+       output)
+     - 1.0000 (1.0004)
+   * -
+     - slow outputs, delivered / egress rate, worst output
+     - 0.9952
+   * - ``harness-egress-hold-64``
+     - cells for output 5 waiting at the release
+     - 1,070
+   * -
+     - first slot after the release from which every window meets 99%
+     - 1,712 (bound 400, fail)
+   * -
+     - worst window from slot 400 on (3,531 windows)
+     - 0.9850 (197 cells of 200, at slot 1,516 after the release)
+   * -
+     - other outputs, worst of five windows of 1,000 slots
+     - 1.0011
+   * -
+     - other outputs against the model over 4,000 slots, worst output
+     - 0.9954
+   * -
+     - cells lost or out of order, congestion drops
+     - 0, 0
+
+The 64-port runs were measured on the RTL of commit 2056f8d, the RTL of the
+README's 64-port figures. The sweep on the same RTL at 16 ports gave the
+16-port figures above run for run. A run of ``harness-egress-hold-64`` with
+``+hold=0``, the same traffic without the held port, met the bound (worst
+window 200 of 200), but its output held a backlog of only 50 cells, so it
+does not show whether a saturated output without a stall also falls short
+in a window.
 
 Harness tests at 64 ports
 -------------------------
