@@ -96,14 +96,12 @@ Targets missed
    * - CI time
      - ``.ci/run`` builds every unit test and the 16-port harness with
        coverage, runs the mutants, the proofs and the coverage report. It
-       passed on a fresh clone with an empty HOME (commit 3f51264,
-       eight-core machine, ``make -k -j4 JOBS=2``) in 2,221 s for the make
-       step and 37 minutes in all, with a gate-level simulation, a layout and
-       two harness builds beside it on the same machine. Earlier runs took
-       3,977 s beside heavier jobs and 1,611 s on a quieter machine. The time on a two-core machine has not
-       been measured against the half-hour aim. Coverage adds about 47
-       percent CPU to the harness build and about 1.8 times to its run
-       time.
+       passed on a fresh clone with an empty HOME (commit 9c30789,
+       eight-core machine, ``make -k -j4 JOBS=2``) in 1,503 s for the make
+       step and about 25 minutes in all, with other jobs on the machine for
+       its first part. The time on a two-core machine has not been measured
+       against the half-hour aim. Coverage adds about 47 percent CPU to the
+       harness build and about 1.8 times to its run time.
 
 Not built
 ---------

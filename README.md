@@ -188,8 +188,8 @@ conserved through the VOMQs and the OM buffer in their computed slots, in
 flow order under the refined hold rule, and that a designated pair of the
 age override is granted. `make model` checks the plane words, the restart
 handshake and the refined hold in Murphi.
-`make coverage` measured 98.3% of the lines and 96.5% of the branches of
-`rtl/` (`.ci/run` on commit 3f51264), and every cover point is hit or
+`make coverage` measured 98.4% of the lines and 96.9% of the branches of
+`rtl/` (`.ci/run` on commit 9c30789), and every cover point is hit or
 listed with its reason in dv/coverage/missed.tsv.
 
 ## Status
@@ -200,5 +200,7 @@ IM rotation and credits paced by the egress ports, with every leaf under the
 synthesis without wires. It is not release 1.0: the throughput target is
 missed on ON-OFF bursts, two egress backpressure runs miss at 64 ports, the
 16-port fabric has not been timed whole, and most units do not yet pass
-`make pnr`. See doc/known_issues.rst for everything that is not built or
-not passing.
+`make pnr`. `.ci/run` passes on commit 9c30789 on a fresh clone with an
+empty HOME (82 checks passed, the 7 known mutant survivors listed), and
+later commits change only documents. See doc/known_issues.rst for
+everything that is not built or not passing.
