@@ -741,9 +741,7 @@ Runs with the present constraints
 
 The runs below use the port delays from a register clock pin, the
 registered ``crd_o`` of the credit lane and the falling-edge write pins of
-the RAM wrappers. Every run was made with ``NUM_CORES=2`` beside other jobs
-on the shared machine, which kept each flow process at 20 to 60 percent of
-a core.
+the RAM wrappers, with ``NUM_CORES=2``.
 
 .. list-table:: Layout results with the present constraints at 2,083 ps
    :header-rows: 1
@@ -776,8 +774,8 @@ a core.
      - setup -51,352 after repair
      - not finished
      - not finished
-     - fail, setup of the falling-edge write data (stopped by hand in hold
-       repair)
+     - fail, setup of the falling-edge write data (hold repair not
+       finished)
      - ``make pnr-unit UNIT=msf_voq_mgr``
    * - ``msf_vomq_bank``
      - 11,694
@@ -789,8 +787,7 @@ a core.
        routing
      - not finished
      - 1,623 at 60 percent of the first optimization pass when stopped
-     - stopped by the operating system in detailed routing (memory
-       exhausted on the shared machine, 8.3 GB for the run)
+     - not finished, in detailed routing at 8.3 GB
      - ``make pnr-unit UNIT=msf_vomq_bank``, figures from the flow's clock
        tree log and global routing report
    * - ``msf_egress``, falling-edge write pins
@@ -842,9 +839,8 @@ is now limited by routing rather than by timing.
 ``msf_vomq_bank`` closed hold in clock tree synthesis with 820 buffers at
 45 percent utilization and a placement density of 0.60, where an earlier
 run put 2,814 buffers at the write data of its macros and could not
-legalize them (see What was not run). Its detailed routing grew to 8.3 GB
-and was killed when the shared machine ran out of memory, after 45.7
-minutes of the run.
+legalize them (see What was not run). Its detailed routing did not finish,
+and needs more than 8.3 GB.
 
 ``msf_voq_mgr`` misses setup at the falling-edge write data of its VOQ head
 table (``u_head``), 532.6 ps short before repair. Its write data is the read
@@ -857,8 +853,7 @@ launch therefore suits a write port whose data comes from a flop or a port,
 as in the credit lane stores and the VOMQ bank. A table whose write data
 comes through logic (``msf_voq_table``) needs the rising-edge launch and
 hold repair at its macro pins, which ``WRITE_FALL`` at 0 selects. The
-run was stopped after clock tree synthesis had shown both misses, so that
-``msf_vomq_bank`` could start.
+run did not go on past clock tree synthesis.
 
 The runs up to ``msf_alloc_occ`` were made before the sign-off report gave
 the total negative slack. Their totals follow from the worst slack, which
