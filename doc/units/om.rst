@@ -525,10 +525,10 @@ Measured results
 ----------------
 
 All figures come from ``make unit-om``, which builds ``tb_om`` at
-``CFG_64`` and runs it with the fixed seeds of the test. The testbench
-file list turns C++ optimization off, because the generated model is large
-and the run is short. On the shared machine the last run took 225 s to build
-with two jobs and 46 s of CPU time to run. The hostile phase is about three
+``CFG_64`` and runs it with the fixed seeds of the test, here on the RTL
+with the 24-cell egress queue (the run of ``.ci/run`` on commit 9c30789).
+The testbench file list turns C++ optimization off, because the generated
+model is large and the run is short. The hostile phase is about three
 quarters of the simulated slots.
 
 .. list-table::
@@ -537,16 +537,18 @@ quarters of the simulated slots.
    * - Figure
      - Value
    * - cells delivered and checked
-     - 51,910
+     - 56,160
    * - of which delivered in exactly their planned slot
-     - 14,428
+     - 14,517
    * - zero-load latency, first beat in to first beat out, checked on every
        cell of the burst phase
      - 12 cycles (6 slots)
    * - fill test, cells held with every egress stalled
      - 1,024, with 784 rows free and no write refused
-   * - stalled output back on its plan after release
-     - 67 slots as seen by the model (0.9 load, 20-slot stall)
+   * - stalled output after release (0.9 load, 20-slot stall, 24-cell
+       egress)
+     - reported ``stop``, planned again, 486 cells delivered in their
+       planned slot in the 600 slots after the release
    * - hostile phase, most cells held on each of the four seeds
      - 1,024
    * - hostile phase, writes that found no bank
@@ -554,7 +556,7 @@ quarters of the simulated slots.
    * - hostile phase, writes that shared a read slot
      - 0
    * - clash phase, writes that shared a read slot
-     - 80, with all 8 outputs leaving their plan and every cell delivered
+     - 96, with all 8 outputs leaving their plan and every cell delivered
    * - corrected, uncorrectable and header-drop events checked
      - 177 (24 of them in the address queues), 86 and 77
 
