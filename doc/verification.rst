@@ -1056,104 +1056,13 @@ the machine more than on the test.
 Long runs and the throughput patterns on another seed
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-On the RTL with egress-paced credits, ``make harness-long`` passes in all
-six runs, the long random run included, and the target has joined
-``make test``. The rest of this section describes the RTL before that
-change.
-
-``make harness-long`` ran ``harness-random`` on seeds 11, 12 and 13 (each
-about 4,400 slots, all passed) and its long backpressure run (12,000 slots,
-14,332 slots simulated, passed). Its long random run failed (below). The
-target stops at the first failure, so its reset run, which is
-``harness-reset`` on seed 1, was run alone (``make harness-sweep
-SWEEP_NAME=long-reset SWEEP_TESTS=reset SEEDS=1``) and passed.
-
-The long random run offers random cells at load 0.9 with egress ready 0.97
-per cycle for 20,000 slots. It fails because the fabric drops cells for
-congestion, which the test does not allow. The runs below reduce it. Each
-is ``make harness-sweep SWEEP_TESTS=random`` with the plusargs given. The
-drain is the time from the end of the traffic to the last delivery, so it
-shows the backlog that the run left behind. A congestion drop is a threshold
-or buffer-full drop.
-
-.. list-table:: ``harness-random`` with egress backpressure, 16-port fabric
-   :header-rows: 1
-
-   * - Plusargs
-     - Seed
-     - Congestion drops
-     - Drain in cycles
-     - Result
-   * - ``+load=0.9 +ready=0.97 +slots=20000`` (the long random run)
-     - 1
-     - 5,643
-     - 2,963
-     - fail
-   * - ``+load=0.9 +ready=0.97 +slots=20000``
-     - 101
-     - 5,214
-     - 2,965
-     - fail
-   * - ``+load=0.9 +ready=0.97 +slots=10000``
-     - 1
-     - 0
-     - 2,262
-     - pass
-   * - ``+load=0.9 +ready=0.97 +slots=5000``
-     - 1
-     - 0
-     - 1,195
-     - pass
-   * - ``+load=0.9 +ready=0.97 +slots=2000``
-     - 1
-     - 0
-     - 703
-     - pass
-   * - ``+load=0.9 +ready=0.99 +slots=20000``
-     - 1
-     - 0
-     - 242
-     - pass
-   * - ``+load=0.9 +ready=1.0 +slots=20000``
-     - 1
-     - 0
-     - 107
-     - pass
-   * - ``+load=0.9 +ready=1.0 +slots=5000``
-     - 1
-     - 0
-     - 137
-     - pass
-   * - ``+load=0.8 +ready=0.97 +slots=20000``
-     - 1
-     - 0
-     - 101
-     - pass
-   * - ``+load=0.7 +ready=0.97 +slots=5000``
-     - 1
-     - 0
-     - 100
-     - pass
-
-In the failing runs every accepted cell was delivered exactly once, in order
-and to its own port, or counted as a threshold or buffer-full drop, and the
-statistics reconciled. The failure is therefore a loss of throughput, not a
-data error or a hang. Each output is offered about 0.873 cells per slot
-(load 0.9 less the 3% of cells that the receiver drops), and the egress
-takes 0.97 cells per slot on average, so an ideal output-queued switch with
-the same buffers would not fall behind. Under that backpressure the fabric
-falls behind steadily, and its backlog grows with the length of the run
-until the ingress buffers overflow between 10,000 and 20,000 slots. With
-egress ready 0.99 or 1.0 it keeps up, and so it does at load 0.8 (0.776
-cells per slot) with ready 0.97. Its sustained rate per output with ready
-0.97 therefore lies between about 0.78 and 0.87 cells per slot. The
-specification sets no throughput figure under egress backpressure, and the
-reference model sees only stalled ports, so neither decides the case. The
-test keeps its check, and the case is listed as a known issue. A likely
-cause, which was not checked against the RTL, is the rule of the output
-module chapter (section Reads): an output whose planned read meets a full
-egress FIFO leaves its plan, and its credit scheduler issues no credits
-until its queue is empty.
+``make harness-long`` runs ``harness-random`` on seeds 11, 12 and 13, a
+backpressure run of 12,000 slots, a random run of 20,000 slots at load 0.9
+with egress ready 0.97 per cycle, and ``harness-reset``, and all six pass
+on the present RTL. The random run at ready 0.97 failed with 5,643
+congestion drops before the credits were paced by the egress ports,
+because an output that left its plan stopped its credits until its queue
+was empty (Output module, section Throughput under egress backpressure).
 
 ``make throughput MEASURE_PORTS=16 HARNESS_SEED=7`` ran every pattern on
 seed 7. No run reported a scoreboard error, and every pattern reconciled.
