@@ -329,7 +329,7 @@ package msf_pkg;
 
   // Egress fill level and drained cells, for credit pacing
   localparam int unsigned EG_LEVEL_W = 6;
-  localparam int unsigned EG_PACE_LOW = 4;  // cells held below which credits run unpaced
+  localparam int unsigned EG_PACE_LOW = 4;  // most cells held with credits unpaced
 
   typedef struct packed {
     logic [EG_LEVEL_W-1:0] level;  // cells held by the egress
