@@ -202,5 +202,5 @@ missed on ON-OFF bursts, two egress backpressure runs miss at 64 ports, the
 16-port fabric has not been timed whole, and most units do not yet pass
 `make pnr`. `.ci/run` passes on commit 9c30789 on a fresh clone with an
 empty HOME (82 checks passed, the 7 known mutant survivors listed), and
-later commits change only documents. See doc/known_issues.rst for
+later commits change only documents and one comment. See doc/known_issues.rst for
 everything that is not built or not passing.
