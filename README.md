@@ -106,8 +106,8 @@ when it is installed, in `build/ccache`.
   allocator and the off-plan stop of the credit scheduler.
 - Credits paced by each output's egress port, which reports its fill level
   and every cell it sends, so an output runs at the rate its port takes and
-  the cells a slow port cannot take wait at their ingress ports; 24-cell
-  egress queues.
+  the cells a slow port cannot take wait at their ingress ports, with
+  egress queues of 24 cells.
 - SECDED on every cell memory, header routing fields stored twice,
   sequence check per (source, class) at the egress.
 - A 64-port simulation model built from shared unit libraries, in about 28
