@@ -174,16 +174,14 @@ Not built
    * - Falling-edge write flops of the RAM wrappers
      - The RAM wrappers launch the macro write pins from falling-edge
        flops, which carry no reset. They take the idle write enable at the
-       first falling edge while the fabric is still in reset. The
-       gate-level check has not been run with them, and
-       ``dv/gate/lean_cells.py`` has not been checked for the falling-edge
-       flop cell.
+       first falling edge while the fabric is still in reset. ``make gate``
+       passes with them, and its check of the lean cell models against the
+       PDK models found no mismatch.
    * - Gate-level test on the PDK models
-     - ``make gate`` passed on a netlist of the RTL of commit 4694c03
-       (3,756,729 cells), before the credit pacing, the registered credit
-       lane output and the falling-edge RAM writes: every control output
-       known from the first cycle after reset, all 128 cells delivered
-       correctly, 0 errors. It has not been run on the present RTL. Icarus
+     - ``make gate`` passes on a netlist of the present RTL, commit ded3ff4
+       (3,852,461 cells, with the falling-edge flops of the RAM wrappers):
+       every control output known from the first cycle after reset, all
+       128 cells delivered correctly, 0 errors. Icarus
        runs it on primitives built from the Liberty functions, which are
        checked against the PDK models cell by cell and on six units,
        because the full fabric on the PDK models needs more memory than

@@ -1132,13 +1132,19 @@ start the compile while the machine has less memory available than the cap.
        peak, simulation 3,153 s and 3.6 GB peak, pass (128 cells, 0 errors)
      - ``make gate``, its second step (``dv/gate/run.sh``) started again by
        hand once the machine had the memory free
-   * - a netlist of the RTL of commit 4694c03, the present RTL (3,756,729
+   * - a netlist of the RTL of commit 4694c03 (3,756,729
        cells, 289,548 cell instances inlined, 40,143 of them flops), 9 GB
      - synthesis 12.2 minutes and 4.6 GB peak, compile 232 s and 7.62 GB peak, simulation
        2,325 s and 3.6 GB peak, pass (128 cells, 0 errors)
      - ``make gate``, as its two steps (``dv/gate/synth.sh`` and
        ``dv/gate/run.sh``), the second started once the machine had the
        memory free
+   * - a netlist of the present RTL, commit ded3ff4, with the falling-edge
+       flops of the RAM wrappers (3,852,461 cells, 293,969 cell instances
+       inlined, 43,848 of them flops, 46 cell types), 9 GB
+     - compile 162 s and 7.94 GB peak, simulation 1,590 s and 3.7 GB peak,
+       pass (128 cells, 0 errors)
+     - ``make gate``
 
 In the 14 GB run the testbench counted all 128 cells as delivered, each at
 its destination with its data, source and class and in order within its

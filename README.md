@@ -183,8 +183,9 @@ which counted from the ideal edge, and have not been laid out again.
 `msf_egress` miss setup at falling-edge RAM write pins, `msf_vomq_bank` did
 not finish detailed routing, and the other units have not been laid out
 with these constraints (doc/layout.rst, doc/known_issues.rst). `make gate`
-passed on a netlist of the RTL of commit 4694c03 and has not been run on
-the present RTL.
+passes on a netlist of the present RTL: every control output is known from
+the first cycle after reset, and all 128 cells of its test arrive
+correctly.
 
 `make formal` proves at the proof size that every stage and plane lane is a
 permutation in every slot (unbounded), and, bounded, that cells are
