@@ -20,20 +20,20 @@ FORMAL_SIMS := \
   grant_bound_sim:fv_grant_bound:163:pass:3
 
 FORMAL_FILES_clos_perm_sim := rtl/common/msf_pkg.sv rtl/central/msf_clos_xbar_slice.sv rtl/central/msf_clos_xbar.sv \
-  rtl/central/msf_clos_sel_lookup.sv rtl/central/msf_clos_lane_dly.sv rtl/central/msf_clos_core.sv dv/formal/clos_perm/fv_clos_perm.sv
+  rtl/central/msf_clos_sel_lookup.sv rtl/central/msf_clos_lane_dly.sv rtl/central/msf_clos_core.sv dv/formal/common/fv_timebase.sv dv/formal/clos_perm/fv_clos_perm.sv
 FORMAL_FILES_vomq_bank_sim := -f rtl/common.f rtl/central/msf_vomq_bank.sv \
-  dv/formal/vomq_cons/fv_vomq_bank.sv
+  dv/formal/common/fv_timebase.sv dv/formal/vomq_cons/fv_vomq_bank.sv
 FORMAL_FILES_vomq_cons_sim := -f rtl/common.f rtl/central/msf_alloc_port.sv rtl/central/msf_alloc_occ.sv \
   rtl/central/msf_alloc_slice.sv rtl/central/msf_slot_alloc.sv rtl/central/msf_vomq_bank.sv \
-  dv/formal/vomq_cons/fv_vomq_cons.sv
+  dv/formal/common/fv_timebase.sv dv/formal/vomq_cons/fv_vomq_cons.sv
 FORMAL_FILES_om_cons_sim := -f rtl/common.f rtl/output/msf_om_alloc.sv rtl/output/msf_om_resv.sv \
   rtl/output/msf_om_rows.sv rtl/output/msf_om_aq.sv rtl/output/msf_om_ctrl.sv \
   rtl/output/msf_om_slice.sv rtl/output/msf_om_word.sv rtl/output/msf_om_head.sv \
-  rtl/output/msf_om_data.sv rtl/output/msf_om.sv dv/formal/om_cons/fv_om_cons.sv
+  rtl/output/msf_om_data.sv rtl/output/msf_om.sv dv/formal/common/fv_timebase.sv dv/formal/om_cons/fv_om_cons.sv
 FORMAL_FILES_grant_bound_sim := rtl/common/msf_pkg.sv rtl/common/msf_rr_arb.sv \
   rtl/central/msf_alloc_port.sv rtl/central/msf_alloc_occ.sv \
   rtl/central/msf_alloc_slice.sv rtl/central/msf_slot_alloc.sv \
-  dv/formal/grant_bound/fv_grant_bound.sv
+  dv/formal/common/fv_timebase.sv dv/formal/grant_bound/fv_grant_bound.sv
 
 formal_field = $(word $(2),$(subst :, ,$(1)))
 FORMAL_PROOF_NAMES := $(foreach row,$(FORMAL_PROOFS),$(call formal_field,$(row),1))

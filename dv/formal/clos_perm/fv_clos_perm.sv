@@ -62,15 +62,21 @@ module fv_clos_perm
     return i * CFG.n + s;
   endfunction
 
-  // Reset for the first cycles
-  logic [1:0] reset_cnt_q = '0;
-  logic       rst_n;
+  // Reset for the first cycles, and slots counted independently of the core
+  logic                  rst_n;
+  tb_t                   fv_tb;
+  logic [SLOT_W_MAX-1:0] slot_q;
+  logic                  ph_q;
 
-  always_ff @(posedge clk_i) begin
-    if (reset_cnt_q != 2'd3) reset_cnt_q <= reset_cnt_q + 2'd1;
-  end
+  fv_timebase u_timebase (
+      .clk_i  (clk_i),
+      .start_i('0),
+      .rst_no (rst_n),
+      .tb_o   (fv_tb)
+  );
 
-  assign rst_n = reset_cnt_q == 2'd3;
+  assign slot_q = fv_tb.slot;
+  assign ph_q   = fv_tb.ph;
 
   // Tag every cell and message with its source and free data bits
   fv_link_t [P-1:0] launch;
@@ -124,20 +130,6 @@ module fv_clos_perm
       .om_crd_i(om_crd),
       .crd_o   (crd)
   );
-
-  // Count slots independently of the core
-  logic [SLOT_W_MAX-1:0] slot_q;
-  logic                  ph_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
-      slot_q <= '0;
-      ph_q   <= 1'b0;
-    end else begin
-      ph_q <= !ph_q;
-      if (ph_q) slot_q <= slot_q + 1'b1;
-    end
-  end
 
   // Delay the cells two cycles and the lane words two slots, cycle by cycle
   fv_link_t [1:0][P-1:0] launch_q;

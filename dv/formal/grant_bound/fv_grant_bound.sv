@@ -84,30 +84,20 @@ module fv_grant_bound
 
   // Reset for the first cycles, then a free-running time base from any slot,
   // so that the first decisions fall anywhere between two age ticks
-  logic  [1:0] reset_cnt_q = '0;
-  logic        rst_n;
-  slot_t       slot_q;
-  logic        ph_q;
-  tb_t         tb;
+  logic  rst_n;
+  slot_t slot_q;
+  logic  ph_q;
+  tb_t   tb;
 
-  always_ff @(posedge clk_i) begin
-    if (reset_cnt_q != 2'd3) reset_cnt_q <= reset_cnt_q + 2'd1;
-  end
+  fv_timebase u_timebase (
+      .clk_i  (clk_i),
+      .start_i(slot_t'(start_in)),
+      .rst_no (rst_n),
+      .tb_o   (tb)
+  );
 
-  assign rst_n = reset_cnt_q == 2'd3;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
-      slot_q <= slot_t'(start_in);
-      ph_q   <= 1'b0;
-    end else begin
-      ph_q <= !ph_q;
-      if (ph_q) slot_q <= slot_q + 1'b1;
-    end
-  end
-
-  assign tb.slot = slot_q;
-  assign tb.ph   = ph_q;
+  assign slot_q = tb.slot;
+  assign ph_q   = tb.ph;
 
   // Hold the class weights from reset on, as the registers do in operation
   logic [2:0][7:0] weight_q;

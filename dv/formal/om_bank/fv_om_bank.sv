@@ -38,24 +38,15 @@ module fv_om_bank
   typedef logic [PLAN_W-1:0] plan_t;
 
   // Reset for the first cycles, then a free-running time base
-  logic [1:0] reset_cnt_q = '0;
-  logic       rst_n;
-  tb_t        tb;
+  logic rst_n;
+  tb_t  tb;
 
-  always_ff @(posedge clk_i) begin
-    if (reset_cnt_q != 2'd3) reset_cnt_q <= reset_cnt_q + 2'd1;
-  end
-
-  assign rst_n = (reset_cnt_q == 2'd3);
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
-      tb <= '0;
-    end else begin
-      tb.ph <= !tb.ph;
-      if (tb.ph) tb.slot <= tb.slot + 1'b1;
-    end
-  end
+  fv_timebase u_timebase (
+      .clk_i  (clk_i),
+      .start_i('0),
+      .rst_no (rst_n),
+      .tb_o   (tb)
+  );
 
   logic slot_end;
   assign slot_end = rst_n && tb.ph;

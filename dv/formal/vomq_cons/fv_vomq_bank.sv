@@ -39,36 +39,28 @@ module fv_vomq_bank
   assign idx_in   = J_B'(free_i[3+:J_B] ^ free_i[4+:J_B]);
 
   // Reset for the first cycles, then a free-running time base
-  logic  [1:0] reset_cnt_q = '0;
-  logic        rst_n;
-  slot_t       slot_q;
-  logic        ph_q;
-  tb_t         tb;
+  logic  rst_n;
+  slot_t slot_q;
+  logic  ph_q;
+  tb_t   tb;
 
-  always_ff @(posedge clk_i) begin
-    if (reset_cnt_q != 2'd3) reset_cnt_q <= reset_cnt_q + 2'd1;
-  end
+  fv_timebase u_timebase (
+      .clk_i  (clk_i),
+      .start_i('0),
+      .rst_no (rst_n),
+      .tb_o   (tb)
+  );
 
-  assign rst_n = reset_cnt_q == 2'd3;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_n) begin
-      slot_q <= '0;
-      ph_q   <= 1'b0;
-    end else begin
-      ph_q <= !ph_q;
-      if (ph_q) slot_q <= slot_q + 1'b1;
-    end
-  end
-
-  assign tb.slot = slot_q;
-  assign tb.ph   = ph_q;
+  assign slot_q = tb.slot;
+  assign ph_q   = tb.ph;
 
   // COM input position of the bank, any constant
   logic [J_B-1:0] idx_q;
+  logic           idx_set_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
-    if (reset_cnt_q == 2'd0) idx_q <= idx_in;
+    if (!idx_set_q) idx_q <= idx_in;
+    idx_set_q <= 1'b1;
   end
 
   // Reference counts, served before the arrival of the same logical slot
