@@ -1,13 +1,17 @@
 Verification
 ============
 
-The fabric is verified at its top level, ``msf_fabric_cell`` in ``CFG_64``,
-by a C++ testbench around the Verilator model. The testbench drives all 64
-AXI4-Stream ingress ports and the APB4 port, reads the 64 egress ports with
+The fabric is verified at its top level by a C++ testbench around the
+Verilator model of the 16-port fabric (``msf_fabric_cell_16``), which
+``make test`` runs, or of the 64-port fabric (``msf_fabric_cell`` in
+``CFG_64``), which the measurements use. The testbench drives every
+AXI4-Stream ingress port and the APB4 port, reads every egress port with
 configurable backpressure, and checks every cell against a scoreboard and a
 transaction-level reference model. It is written from ``doc/interface.rst``
 and the top's port list alone. Expected values come from the reference model
-or from the stimulus, never from the design.
+or from the stimulus, never from the design. The units with a testbench of
+their own (``make unit-NAME``) are described in their chapters, and the
+formal proofs and mutants at the end of this chapter.
 
 The model is built once with ``--assert`` and random initial state, and every
 test runs on that one binary, chosen by plusargs. Assertions in the RTL stop
@@ -56,60 +60,50 @@ The testbench builds either fabric. ``HARNESS_PORTS=16`` (the default for
 fabric it runs on. The measurement targets build the 64-port fabric unless
 you set ``MEASURE_PORTS``. The two builds keep separate models under
 ``build/verif/obj16`` and ``build/verif/obj64``. The Verilator C++ is
-compiled at ``-O1`` (``-O0`` for the slow-path code) with two jobs, because
-compile time, not run time, dominates a test run.
+compiled at ``-O1`` (``-O0`` for the slow-path code) with
+``HARNESS_JOBS`` jobs (2 by default), because compile time, not run time,
+dominates a test run. The build verilates first and compiles after, so that
+Verilator's memory is free before the compiler starts.
 
-.. list-table:: Build cost of the fabric model
+.. list-table:: Cost of the builds
    :header-rows: 1
 
    * - Build
-     - Verilation
-     - C++ compile
+     - CPU time
      - Peak memory
      - Simulation speed
-   * - 16 ports
-     - about 3 minutes
-     - about 5 minutes (8.3 minutes in all)
+   * - ``make harness-build`` (16 ports)
+     - 1,031 s
      - 2.5 GB
-     - 1,700 cycles per second at 0.98 load, 2,000 to 2,900 in the
-       ``make test`` set
-   * - 64 ports, before the timing changes
-     - about 18 minutes
-     - about 10 minutes with six jobs (915 files, 0.9 GB of C++)
-     - 13.4 GB in verilation
-     - about 90 cycles per second
-   * - 64 ports, RTL with the per-VOQ count step in flops
-     - about 22 minutes
-     - not finished: 13 of about 1,450 files in 15 minutes with five jobs
-       (1.8 GB of C++, 0.84 GB of it ``msf_ingress_sched``)
-     - 13.4 GB in verilation, about 3 GB per compiler job
+     - about 1,700 cycles per second at 0.98 load
+   * - ``make harness-build COVERAGE=1`` (16 ports)
+     - 1,515 s
      - not measured
-   * - 64 ports, this release, repeated units as libraries
-     - 5.4 minutes (3.4 for the seven units, 78 MB of C++, and 2.0 for the
-       fabric, 101 MB)
-     - 22.3 minutes (11.9 for the units and 10.4 for the fabric), 27.7
-       minutes in all and 1,100 CPU seconds
-     - 1.2 GB
-     - 32 cycles per second on the shared machine, 81 to 87 per CPU second
-
-The build verilates first and compiles after, so that Verilator's memory is
-free before the compiler starts. The 64-port figures of this release come
-from ``taskset -c 0,1 make harness-build HARNESS_PORTS=64 JOBS=2`` under
-``/usr/bin/time -v``, with an empty compiler cache, on a machine that other
-jobs kept loaded (the build got 66% of its two cores). The simulation speed
-comes from ``make harness-all-pairs-64`` and ``make latency``.
+     - 66 cycles per second in ``harness-regs``, against 120 for the plain
+       build run beside it
+   * - ``make harness-build HARNESS_PORTS=64``
+     - 912 s
+     - 1.33 GB
+     - 81 to 87 cycles per CPU second
+   * - ``make lint-64``
+     - 150 s
+     - 0.7 GB
+     -
+   * - ``make elab-64``
+     - 290 s
+     - 1.3 GB
+     -
 
 Verilator generates the logic of every instance as code of its own, whether
-or not the module is inlined, so the repeated units made up nearly all of
-the 1.8 GB of C++ of the flat 64-port model. ``msf_ingress_sched`` alone
-generates 12.2 MB per port at ``CFG_64``, about half of it the unrolled
-search function of its 80-input ``msf_rr_arb`` instances. The 64-port build
-therefore compiles each unit that repeats across ports, central points and
-OMs once, as a library that all its instances share. The units are listed
-in ``HARNESS_LIB_UNITS`` (``msf_ingress_rx``, ``msf_voq_mgr``,
-``msf_ingress_sched``, ``msf_egress``, ``msf_vomq_bank``, ``msf_om`` and
-``msf_credit_sched``). ``dv/harness/unit_lib.sh`` verilates each of them
-alone at ``CFG_64`` with ``--lib-create``, compiles it into
+or not the module is inlined, so the repeated units make up nearly all of
+the C++ of a flat 64-port model (1.8 GB, of which ``msf_ingress_sched``
+alone is 12.2 MB per port). The 64-port build therefore compiles each unit
+that repeats across ports, central points and OMs once, as a library that
+all its instances share. The units are listed in ``HARNESS_LIB_UNITS``
+(``msf_ingress_rx``, ``msf_voq_mgr``, ``msf_ingress_sched``, ``msf_egress``,
+``msf_vomq_bank``, ``msf_om`` and ``msf_credit_sched``).
+``dv/harness/unit_lib.sh`` verilates each of them alone at ``CFG_64`` with
+``--lib-create``, compiles it into
 ``build/verif/obj64_units/<unit>/lib<unit>.a`` and writes the generated
 wrapper to ``build/verif/obj64_units/<unit>.sv``. The fabric is then
 verilated with the wrappers in place of the units' own files. A change
@@ -124,15 +118,13 @@ therefore reports circular logic (``UNOPTFLAT``) through ``deq_i`` of
 settles those signals by iteration. ``make elab-64`` checks the real logic
 for loops across units.
 
-Verilator's hierarchical mode (``hier_block`` in a configuration file)
-cannot take these units in release 5.052, for two reasons. A block with a
-type parameter whose default is a struct stops the verilation of the block
-with an internal error in ``V3LinkDot``, and every unit has such parameters.
-A block instantiated with any parameter override, which every unit is
-(``CFG``), is compiled into the parent again in the final run, so no code
-is shared. A coverage build at 64 ports (``COVERAGE=1``) leaves
-``HARNESS_LIB_UNITS`` empty and builds the flat model, which does not
-finish in reasonable time.
+Verilator's hierarchical mode (``hier_block``) cannot take these units in
+release 5.052. A block whose type parameter defaults to a struct stops
+verilation with an internal error in ``V3LinkDot``, and a block
+instantiated with a parameter override (``CFG``) is compiled into its
+parent again, so no code is shared. A coverage build at 64 ports
+(``COVERAGE=1``) leaves ``HARNESS_LIB_UNITS`` empty and builds the flat
+model, which does not finish in reasonable time.
 
 You can pass extra plusargs to every run with ``HARNESS_ARGS``, for example
 ``HARNESS_ARGS=+enable_delay=2000`` to write ``CTRL.ENABLE`` 2,000 cycles
@@ -225,7 +217,8 @@ Traffic patterns
 ----------------
 
 Every pattern draws one arrival per input and slot at most. Classes are drawn
-uniformly from 0 to 3 per cell, or per burst for ON-OFF traffic.
+uniformly from 0 to 3 per cell, or per burst for ON-OFF traffic. P is the
+number of ports and k the module size (64 and 8, or 16 and 4).
 
 .. list-table::
    :header-rows: 1
@@ -235,7 +228,7 @@ uniformly from 0 to 3 per cell, or per burst for ON-OFF traffic.
      - Destination of a cell from input src
    * - Uniform Bernoulli
      - ``uniform``
-     - uniform over all 64 outputs
+     - uniform over all P outputs
    * - ON-OFF, mean burst 10
      - ``burst10``
      - one uniform destination per burst; burst and idle lengths geometric,
@@ -248,15 +241,15 @@ uniformly from 0 to 3 per cell, or per burst for ON-OFF traffic.
      - output src with probability 0.6, otherwise uniform
    * - Hot spot
      - ``hotspot``
-     - output (src + 32) mod 64 with probability 0.5, otherwise uniform, so
+     - output (src + P/2) mod P with probability 0.5, otherwise uniform, so
        every output is loaded like its input
    * - Flows into one OM
      - ``om_flows``
-     - every input of IM i sends uniformly to the eight outputs of OM
-       (i + 3) mod 8
+     - every input of IM i sends uniformly to the outputs of OM
+       (i + 3) mod k
    * - Permutation of finding D1
      - ``permutation``
-     - IP(i,s) to OP((i - s) mod 8, s)
+     - IP(i,s) to OP((i - s) mod k, s)
    * - Transpose
      - ``transpose``
      - IP(i,s) to OP(s,i)
@@ -465,10 +458,11 @@ does not fail the target. Remove it from the list once it passes.
        load 0.9 with egress ready 0.97 per cycle, and ``harness-reset``
      - as the tests it runs; every run goes ahead after a failure, and the
        target records one result for all six
-   * - ``harness-egress-r097-l095``, ``harness-egress-r090-l095``,
-       ``harness-egress-isolation``, ``harness-egress-hold``
+   * - ``harness-egress-r097-l090``, ``harness-egress-r097-l095``,
+       ``harness-egress-r090-l095``, ``harness-egress-isolation``,
+       ``harness-egress-hold``
      - yes
-     - four runs of the egress backpressure sweep (see Egress backpressure)
+     - five runs of the egress backpressure sweep (see Egress backpressure)
      - as in that section
    * - ``harness-egress-sweep``
      - no
@@ -557,10 +551,10 @@ from it, and then has their credits hold-returned as in
 wrapped bound is counted as an OM plane error, which the reconciliation
 reports. The cap-1 probe of ``harness-resync-race`` then shows whether the
 discarded credit stays outstanding. You can set the four counts with
-``+count0`` to ``+count3``. On the RTL with the age override no hold return
-fires in this test or in ``harness-starvation`` (``cp_hold_return`` is
-missed), so the test passes without exercising a return past the wrap.
-``harness-hold-return-wrap`` below does return credits past the wrap.
+``+count0`` to ``+count3``. With the age override of the slot allocator in
+place, no hold return fires in this test or in ``harness-starvation``, so
+the test passes without exercising a return past the wrap. ``harness-hold-return-wrap`` below does return credits past
+the wrap.
 
 Credit-hold return tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -594,9 +588,9 @@ the time is a multiple of NV), where NV is the number of VOQs of a port (64
 at 16 ports). The test adds 64 slots of plane loop to that period and allows
 every probe cell two periods and 200 slots of path, 3,472 cycles at 16
 ports. Without returns the probe cells would wait until the 6,000-slot
-stream ends. With ``CREDIT_HOLD_TIME`` 65,535, where no return falls inside
-the run (``+hold=65535``), the longest probe delay was 11,970 cycles, and
-with 512 it was 1,144 cycles (seed 1, 16 ports). The test also fails when no probe cell waited at least half of
+stream ends. On seed 1 at 16 ports the longest probe delay is 1,144
+cycles, against 11,970 cycles with ``+hold=65535``, where no return falls
+inside the run. The test also fails when no probe cell waited at least half of
 ``CREDIT_HOLD_TIME``, because the output was then never held at its cap and
 no return was needed.
 
@@ -618,11 +612,12 @@ which has nothing else to serve, issues about one credit per slot in that
 time. Every return therefore takes back at least the credits issued in NV
 slots less those still on the credit lane, about 43 at 16 ports after the
 probe flow's share. The ports show no return, but the 16-port coverage build
-counts them in cover point ``cp_hold_return``. It counted 126 returns in
-this test (seed 1), so by that estimate more than 5,000 credits of one
-(source, output, class 3) went back, and the returned, requested and granted
-counters of that flow passed their 12-bit wrap. The number of credits was
-not measured.
+counts them in cover point ``cp_hold_return``, which counts 126 returns in
+this test on seed 1. By that estimate more than 5,000 credits of one
+(source, output, class 3) go back, and the returned, requested and granted
+counters of that flow pass their 12-bit wrap. The number of credits is not
+measured.
+
 The probe bound is 1,172 cycles in this test. At cap 128 the class-3 cells
 are returned before they fill the cap, so the probe cells are rarely held
 back, and the test skips the check that one of them waited. It therefore
@@ -741,20 +736,16 @@ The test also checks that:
   round, is delivered.
 
 A credit that reached input 5 during the fill would free a cell, and the
-counts would no longer match the model. With the ``IDLE_LIMIT`` write taken
-out of a scratch copy of the test, three cells of input 5 left on parked idle
-credits, and the run failed with 1,027 cells accepted and 37 threshold drops
-against the model's 1,024 and 40. The run of ``make harness-full-drop``
-(seed 1, 16 ports) takes 14,370 cycles, 42 s on the shared machine, and up
-to 137 s when two other runs of the test share it. Seeds 1 and 2,
-``+margin=0`` and ``+cap=16`` pass as well. You can change the cap with
-``+cap``, the helpers' extra cells with ``+margin`` and the extra cells per
-VOQ with ``+extra``.
+counts would no longer match the model. Without the ``IDLE_LIMIT`` write,
+three cells of input 5 leave on parked idle credits, and the test fails
+with 1,027 cells accepted and 37 threshold drops against the model's 1,024
+and 40. The test passes on seeds 1 and 2 and with ``+margin=0`` and
+``+cap=16``. You can change the cap with ``+cap``, the helpers' extra cells
+with ``+margin`` and the extra cells per VOQ with ``+extra``.
 
 On the coverage build (``make harness-full-drop COVERAGE=1``, seed 1) the
 run hits ``cp_full_drop`` 32 times and ``cp_thr_drop`` 40 times, as many
-times as drops are counted. Building that model took 44 minutes on the shared machine, and
-the run took 73 s.
+times as drops are counted.
 
 Lone flow test
 ~~~~~~~~~~~~~~
@@ -991,14 +982,11 @@ ports the folders end in ``-64``.
 Results of the sweep
 ^^^^^^^^^^^^^^^^^^^^
 
-The sweep ran on the 16-port fabric with the default tests and plusargs, in
-two sweeps side by side, one run at a time each, on a machine that other
-jobs kept at a load average of 18 to 23 on 8 cores. One took the seeds from
-101 upwards (``make harness-sweep SEEDS="101 ... 130" SWEEP_JOBS=1``) and
-the other from 130 downwards (``SWEEP_NAME=sweep-high``). Both were stopped
-at the end of the time given to them. Of the 240 runs, 229 ran. Seed 121 ran
-``random`` and ``reset`` only, and seed 122 ``random``, ``reset`` and
-``backpressure`` only.
+The sweep was run on the 16-port fabric with the default tests and
+plusargs on seeds 101 to 130 (``make harness-sweep SEEDS="101 ... 130"``).
+It made 229 of the 240 runs, because it ended before seed 121 had run more
+than ``random`` and ``reset`` and seed 122 more than ``random``, ``reset``
+and ``backpressure``.
 
 .. list-table:: ``make harness-sweep`` on the 16-port fabric, seeds 101 to 130
    :header-rows: 1
@@ -1007,65 +995,51 @@ at the end of the time given to them. Of the 240 runs, 229 ran. Seed 121 ran
      - Runs
      - Passed
      - Slots per run
-     - Seconds per run
    * - ``random``
      - 30
      - 30
      - 4,355 to 4,531
-     - 8 to 79
    * - ``reset``
      - 30
      - 30
      - 4,076 to 4,081
-     - 6 to 73
    * - ``backpressure``
      - 29
      - 29
      - 5,327 to 5,343
-     - 7 to 87
    * - ``vomq-race``
      - 28
      - 28
      - 4,727 to 4,733
-     - 8 to 59
    * - ``resync-race``
      - 28
      - 28
      - 10,080 to 10,135
-     - 17 to 144
    * - ``slot-wrap``
      - 28
      - 28
      - 14,567
-     - 26 to 182
    * - ``egress-stall``
      - 28
      - 28
      - 7,888 to 8,014
-     - 17 to 115
    * - ``output-disable``
      - 28
      - 28
      - 5,320 to 5,527
-     - 10 to 78
 
 All 229 runs passed, so none reported a scoreboard error, an RTL assertion,
-a watchdog stop or a statistics mismatch. The seconds depend on the load of
-the machine more than on the test.
+a watchdog stop or a statistics mismatch.
 
 Long runs and the throughput patterns on another seed
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 ``make harness-long`` runs ``harness-random`` on seeds 11, 12 and 13, a
 backpressure run of 12,000 slots, a random run of 20,000 slots at load 0.9
-with egress ready 0.97 per cycle, and ``harness-reset``, and all six pass
-on the present RTL. The random run at ready 0.97 failed with 5,643
-congestion drops before the credits were paced by the egress ports,
-because an output that left its plan stopped its credits until its queue
-was empty (Output module, section Throughput under egress backpressure).
+with egress ready 0.97 per cycle, and ``harness-reset``. All six pass.
 
-``make throughput MEASURE_PORTS=16 HARNESS_SEED=7`` ran every pattern on
-seed 7. No run reported a scoreboard error, and every pattern reconciled.
+``make throughput MEASURE_PORTS=16 HARNESS_SEED=7`` runs every pattern on
+seed 7. No run reports a scoreboard error, and every pattern reconciles.
 The target fails on its known misses.
 
 .. list-table:: ``make throughput MEASURE_PORTS=16 HARNESS_SEED=7``
@@ -1138,8 +1112,8 @@ The target fails on its known misses.
 Other loads
 ^^^^^^^^^^^
 
-Some of the tests were also run with plusargs that CI does not use, each
-through ``make harness-sweep`` with ``HARNESS_ARGS`` as given.
+Some of the tests were also run through ``make harness-sweep`` with
+plusargs that CI does not use, given in ``HARNESS_ARGS``.
 
 .. list-table:: Runs at other loads, 16-port fabric
    :header-rows: 1
@@ -1461,9 +1435,10 @@ every excluded line. No other source line is excluded.
 Results
 ~~~~~~~
 
-``make coverage`` was run by ``.ci/run`` on a fresh clone of commit
-3f51264, over the thirteen unit tests and the twenty-three harness tests of
-``make test``. Every test passed.
+The figures come from ``make coverage`` on commit 3f51264, over the
+thirteen unit tests and the twenty-three harness tests that ``make test``
+then ran. Every test passed. Cover points hit in later runs of single tests
+on the coverage build are given in Cover points.
 
 .. list-table::
    :header-rows: 1
@@ -1489,36 +1464,6 @@ The lowest files are ``msf_stats_acc`` (66.7% of lines and 44.4% of
 branches) and ``msf_slot_alloc`` (65.1% of lines). Line coverage
 counts the lines of a block once the block runs, so it is the weaker of the
 two figures.
-
-Cost of the coverage builds
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The figures below come from ``/usr/bin/time`` on ``make harness-build``
-with and without ``COVERAGE=1``, both with ``JOBS=2``, on a shared
-eight-core machine whose load stayed near 20 throughout, so the CPU times
-compare and the wall times do not.
-
-.. list-table::
-   :header-rows: 1
-
-   * - 16-port harness model
-     - Plain
-     - Coverage
-   * - Verilator CPU time
-     - 215 s
-     - 230 s
-   * - generated C++
-     - 182 MB
-     - 287 MB
-   * - build, user CPU time
-     - 1,031 s
-     - 1,515 s
-   * - build, wall time
-     - 1,631 s
-     - 4,548 s
-   * - ``harness-regs``, both run at once
-     - 120 cycles per second
-     - 66 cycles per second
 
 Measurements
 ------------
@@ -1559,28 +1504,25 @@ kept in ``build/verif/throughput.txt`` (``throughput-64.txt`` at 64 ports).
 Results
 ~~~~~~~
 
-The figures were measured with seed 1, with ``CTRL.ENABLE`` written 2,000
+The figures were measured on seed 1, with ``CTRL.ENABLE`` written 2,000
 cycles after reset and taking effect when ``STATUS.INIT_DONE`` sets. The
-64-port figures come from the targets as written (``MEASURE_PORTS=64``) and
-the 16-port figures from the same targets with ``MEASURE_PORTS=16``. The
-16-port figures were measured on the final RTL. The 64-port figures were
-measured before the timing changes of ``msf_om_ctrl``, ``msf_om_rows``,
-``msf_egress``, ``msf_credit_out``, ``msf_isched_elig``, ``msf_voq_mgr`` and
-``msf_rr_arb``, which were checked against the earlier RTL at unit level
-(identical unit-test totals, and cycle-by-cycle comparisons for the ingress
-blocks and the arbiter) and left every 16-port figure unchanged. The
-16-port patterns are scaled as described in Traffic patterns (hot spot to
-(src + 8) mod 16, permutation over 4 x 4 modules). The model columns give
-the reference model on the same traffic.
+64-port figures come from the targets as written and the 16-port figures
+from the same targets with ``MEASURE_PORTS=16``, with the patterns scaled
+as Traffic patterns gives them. The model columns give the reference model
+on the same traffic. The 64-port figures were measured before the timing
+changes of ``msf_om_ctrl``, ``msf_om_rows``, ``msf_egress``,
+``msf_credit_out``, ``msf_isched_elig``, ``msf_voq_mgr`` and
+``msf_rr_arb``. Those changes left the unit-test totals and every 16-port
+figure unchanged, and the ingress blocks and the arbiter behave cycle by
+cycle as before.
 
-The transpose was added after the other figures. Its 16-port figure comes
-from ``make throughput MEASURE_PORTS=16`` on the RTL of this release, a run
-in which every other 16-port figure came within 0.0007 of the table (bursts
-of 30 with 5,627 drops, the permutation with 93,852). It has not been
-measured at 64 ports, because the 64-port model of this release has not been
-built. The transpose and the permutation are not figures of the
-requirements. The ``RESULT`` line still compares them with 0.99 and no drops
-and marks them "not a requirement figure".
+The 16-port transpose figure comes from a later run on the RTL of this
+release, in which every other 16-port figure came within 0.0007 of the
+table (bursts of 30 with 5,627 drops, the permutation with 93,852). The
+transpose has not been measured at 64 ports. The transpose and the
+permutation are not figures of the requirements. The ``RESULT`` line still
+compares them with 0.99 and no drops and marks them "not a requirement
+figure".
 
 .. list-table::
    :header-rows: 1
@@ -1670,10 +1612,10 @@ and marks them "not a requirement figure".
      - 2.40 to 2.40 cycles
      - ``make isolation``
 
-``make harness-all-pairs-64`` passes: two cells of each of the 16,384
+``make harness-all-pairs-64`` passes. Two cells of each of the 16,384
 (source, output, class) flows of the 64-port fabric arrive in order, exactly
-once, at their own ports (13,664 cycles in 152 s). The rest of the CI set
-has not been run at 64 ports.
+once, at their own ports. Harness tests at 64 ports gives the results of the
+other directed tests at 64 ports.
 
 Every run reconciles every accepted cell with the drop counters, and the
 voids sent equal the voids discarded. The delivered / offered figures count
@@ -1780,20 +1722,18 @@ and ``harness/<name>-64`` at 64 ports, where you run the sweep with
 ``harness/egress-sweep`` as well, which passes only when every run passes.
 Its summary is kept in ``build/verif/egress-sweep.txt``
 (``egress-sweep-64.txt`` at 64 ports). ``make test`` runs five of the runs
-at 16 ports: ``harness-egress-r097-l090`` (the load at which the outputs
-fell behind before credits were paced), ``harness-egress-r097-l095`` (the
-highest load that must run without a drop), ``harness-egress-r090-l095``
+at 16 ports: ``harness-egress-r097-l090`` (a load at which outputs fall
+behind without credit pacing), ``harness-egress-r097-l095`` (the highest
+load that must run without a drop), ``harness-egress-r090-l095``
 (overloaded outputs), ``harness-egress-isolation`` and
-``harness-egress-hold``. Together they simulate 274,000 cycles, which took
-314 s of run time at 840 to 940 cycles per second on a loaded machine, and
-``harness-long`` 108,000 cycles in 62 s.
+``harness-egress-hold``. Together they simulate 274,000 cycles.
 
 Results
 ~~~~~~~
 
-The 16-port figures come from ``make harness-egress-sweep`` on seed 1 on the
-present RTL, which paces credits with a 24-cell egress queue and a token
-for every drained cell. Delivered / offered and delivered / egress rate are
+The 16-port figures come from ``make harness-egress-sweep`` on seed 1. The
+RTL paces credits with a 24-cell egress queue and a token for every drained
+cell. Delivered / offered and delivered / egress rate are
 over all outputs, with the worst single output in parentheses where the run
 checks each output against that figure. Drops are congestion drops over the
 whole run, and the model column gives the reference model's delivered /
@@ -1920,10 +1860,10 @@ offered on the same traffic. Every run of the sweep passes at 16 ports.
      - 0, 0
 
 The hold run passes on seed 1 with its worst window exactly at the bound.
-On seed 2 it fails: from slot 400 after the release the held output delivers
-195 cells in 200 slots, with the model at 200, and it is back at its rate
-only from slot 566 after the release. Seed 3 passes (back at rate from slot
-78). These two runs used the binary of the sweep directly with ``+seed=2``
+It fails on seed 2. From slot 400 after the release the held output
+delivers 195 cells in 200 slots, with the model at 200, and it is back at
+its rate only from slot 566 after the release. Seed 3 passes, back at rate
+from slot 78. Both seeds were run on the sweep's binary with ``+seed=2``
 and ``+seed=3``.
 
 .. list-table:: Egress-rate runs, 64-port fabric (``make harness-egress-sweep HARNESS_PORTS=64``)
@@ -2045,10 +1985,11 @@ and ``+seed=3``.
      - 0, 0
 
 The 64-port runs were measured on the RTL of commit 2056f8d, the RTL of the
-README's 64-port figures. The sweep on the same RTL at 16 ports gave the
-16-port figures above run for run. A run of ``harness-egress-hold-64`` with
-``+hold=0``, the same traffic without the held port, met the bound (worst
-window 200 of 200), but its output held a backlog of only 50 cells, so it
+README's 64-port figures, on which the 16-port sweep gives the 16-port
+figures above run for run. ``harness-egress-r097-l095-64`` and
+``harness-egress-hold-64`` fail. A run of ``harness-egress-hold-64`` with
+``+hold=0``, the same traffic without the held port, meets the bound (worst
+window 200 of 200), but its output holds a backlog of only 50 cells, so it
 does not show whether a saturated output without a stall also falls short
 in a window.
 
@@ -2176,14 +2117,10 @@ specification, section "Wait bound").
 Results at 64 ports
 ~~~~~~~~~~~~~~~~~~~
 
-The model was built with ``make harness-build HARNESS_PORTS=64
-HARNESS_JOBS=2`` in 16.9 minutes (1,057 CPU seconds) with a peak of 1.24 GB,
-from an empty build directory and without a compiler cache, as measured by
-``/usr/bin/time -v``. Each target below was then run alone, on seed 1, while
-two layouts, a gate-level simulation and other 64-port runs kept the machine
-loaded (load average 17 to 21 on 8 cores). CPU is user plus system time.
-Every run but ``harness-regs-64`` ends with the statistics reconciliation,
-which reads every counter over APB and takes 9,800 of its cycles.
+Each target below was run alone on seed 1. CPU is user plus system time,
+and the elapsed time depends on the load of the machine. Every run but
+``harness-regs-64`` ends with the statistics reconciliation, which reads
+every counter over APB and takes 9,800 of its cycles.
 
 .. list-table:: Directed harness tests at 64 ports, seed 1
    :header-rows: 1
@@ -2332,11 +2269,10 @@ is empty. In every run the scoreboard found every accepted cell delivered
 exactly once and in order or counted as a drop, and the reconciliation found
 no plane error and as many voids discarded as sent. Only
 ``harness-lone-flow-64``, whose background offers OM 1 3.9 times its rate,
-and ``harness-full-drop-64`` allow congestion drops. The first counted
+and ``harness-full-drop-64`` allow congestion drops. The first counts
 391,190, against 390,821 in the reference model, and the second 72, as the
-model did. Every other run counted none. The 22 runs took 95 minutes in
-all on the loaded machine. The table below gives
-the figures that the tests check beyond the scoreboard.
+model does. Every other run counts none. The table below gives the figures
+that the tests check beyond the scoreboard.
 
 .. list-table:: Checked figures of the 64-port runs, seed 1
    :header-rows: 1
@@ -2410,31 +2346,22 @@ The hold returns are not counted at 64 ports, because that model has no
 coverage build, so the 5,900 returned credits of
 ``harness-hold-return-wrap-64`` remain an estimate. The runs cover seed 1
 only. ``harness-long``, other seeds and the flat coverage build have not been
-run at 64 ports. ``make harness-64`` itself was not run as one target. Its
-targets were run one by one in the order of the results table above.
-``harness-full-drop-64`` came last, after the test was added, on a model
-rebuilt with the same RTL and the new test. Every run above used the RTL
-from before the Clos core looked its selects up three cycles ahead (Clos
-core chapter, section "Select distribution"). On the RTL with that change
-every target except ``harness-lone-flow-64`` was run again, one at a time
-in the order hold-return, quiet-resume, vomq-full, output-disable, reset,
-backpressure, random, credit-cap32, idle-class, cap-change, egress-stall,
-starvation, vomq-race, full-drop, return-wrap, slot-wrap, resync-race and
-hold-return-wrap, after regs, enable-after-reset and rx-errors, and every
-one passed. ``harness-lone-flow-64`` was not run on it for lack of time.
-Its model was built in 10.9 minutes (912 CPU seconds) with a peak of
-1.33 GB.
+run at 64 ports. ``make harness-64`` has not been run as one target, and its
+targets were run one at a time. The figures above come from the RTL before
+the Clos core looked its selects up three cycles ahead (Clos core chapter,
+section "Select distribution"). On the RTL with that change every target
+except ``harness-lone-flow-64`` was run again and passed.
+``harness-lone-flow-64`` has not been run on it.
 
 Lint and elaboration at 64 ports
 --------------------------------
 
 ``make lint`` and ``make elab`` check the 16-port build in CI, and ``make
-lint-64`` and ``make elab-64`` check the 64-port build on demand. Both tools
-flatten a design they read whole. Verilator ``--lint-only`` on the whole
-64-port build passed 14 GB within six minutes and was stopped by the memory
-limit, and Yosys reading through slang flattens every instance as well. The
-64-port checks therefore read each unit alone at ``CFG_64`` and then the top
-level around the units.
+lint-64`` and ``make elab-64`` check the 64-port build on demand. Verilator
+and Yosys both flatten a design they read whole, and the flat 64-port
+design needs more than 14 GB in Verilator ``--lint-only``. The 64-port
+checks therefore read each unit alone at ``CFG_64`` and then the top level
+around the units. Builds gives their cost.
 
 ``make lint-64`` (``dv/lint/lint64.sh``) runs these steps. A Verilator step
 fails on any warning, and the slang step on any error.
@@ -2483,40 +2410,23 @@ definitions and RAM macros as ``make elab`` and runs these steps.
        undriven and multiply driven nets at the unit ports)
 
 The skeleton keeps the read ports of the RAM models with their address to
-data path, so a loop through a RAM read is reported, never hidden.
-
-.. list-table:: Cost of the 64-port checks
-   :header-rows: 1
-
-   * - Target
-     - Wall time
-     - Peak memory
-   * - ``make lint-64``
-     - 10.4 minutes (150 CPU seconds)
-     - 0.7 GB
-   * - ``make elab-64``
-     - 11.5 minutes (290 CPU seconds) for 12 units of up to 124,366 cells
-       and 249,502 cells in the flattened skeleton check
-     - 1.3 GB
-
-The times were measured under ``/usr/bin/time -v`` on the shared machine
-while other jobs kept it loaded, so the CPU seconds are the better guide.
+data path, so a loop through a RAM read is reported, never hidden. At
+``CFG_64`` the unit step reads 12 units of up to 124,366 cells, and the
+flattened skeleton has 249,502 cells.
 
 Mutants
 -------
 
-The table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, drawn
-once by ``dv/mutants/draw.py`` across the units, half in control logic, each
-with the unit test that should catch it. ``make mutants`` applies each row
-to a copy of the tree, never to the product, and runs that test once the
-unmutated unit test has passed. Rows M05 and M17 left the table when the
-output module was split into leaves, because their lines are gone, and M31
-and M32 were drawn to replace them with ``draw.py --add``. M32 survived the
-unit test as it stood, and the hold spread case of ``make
-unit-ingress_sched`` was added to kill it. Rows M07, M11, M23 and M29 left
-the table when the plane ends and the allocator's row table were rewritten,
-because their lines are gone, and M33 to M36 were drawn in their place with
-``draw.py --add``. A mutant is killed only when its test builds
+The table ``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults, drawn
+by ``dv/mutants/draw.py`` across the units, 15 in control logic and 15 in
+data logic, each with the unit test that should catch it. ``make mutants``
+applies each row to a copy of the tree, never to the product, and runs that
+test once the unmutated unit test has passed. Rows M05 and M17 left the
+table when the output module was split into leaves, and rows M07, M11, M23
+and M29 when the plane ends and the allocator's row table were rewritten,
+because their lines are gone. M31 to M36 were drawn in their place with
+``draw.py --add``. The hold spread case of ``make unit-ingress_sched`` was
+added to kill M32. A mutant is killed only when its test builds
 and then fails, by a check, an assertion or the testbench's cycle watchdog.
 A build error, a wall-clock time-out or a line that can no longer be found
 fails the run. A survivor fails it too, unless ``dv/mutants/waivers.tsv``
@@ -2543,12 +2453,11 @@ three kinds.
   identical. This fits a fault in a constant function, which elaboration
   evaluates.
 
-Each kind of Yosys proof was checked on a scratch copy against a real
-fault in the same unit before it was relied on: an event counted from the
-wrong field in ``msf_stats`` at ``CFG_16`` leaves 16 cut points unproved, a
-wrong correction flag in ``msf_secded_dec`` leaves one, and a shifted
-schedule table in ``msf_clos_core`` at ``CFG_64`` makes the netlists
-differ.
+Each kind of Yosys proof fails on a real fault in the same unit. An event
+counted from the wrong field in ``msf_stats`` at ``CFG_16`` leaves 16 cut
+points unproved, a wrong correction flag in ``msf_secded_dec`` leaves one,
+and a shifted schedule table in ``msf_clos_core`` at ``CFG_64`` makes the
+netlists differ.
 
 .. list-table:: Surviving mutants
    :header-rows: 1
@@ -2581,6 +2490,28 @@ differ.
        kill the mutant. Synthesis treats the bits as undefined, and eqy
        proves 192 of 194 partitions but leaves ``err_new_ev_q`` and
        ``err_new_idx_q`` unknown.
+   * - M33 (``msf_credit_build``)
+     - equivalent
+     - The class test of a credit field becomes "at most ``NUM_CLS``". For
+       the park group, index ``NUM_CLS``, the grant branch then gives the
+       park code of the other branch, and no group index lies above
+       ``NUM_CLS``. Proved at ``CFG_16`` and ``CFG_64`` (``M33-cfg16``,
+       ``M33-cfg64``).
+   * - M34 (``msf_isched_cred``)
+     - waived
+     - The fault sets ``inc_q`` at the end of every phase-0 cycle, but
+       ``inc_q`` is read only in phase 0, and the phase-1 branch writes its
+       true value before the next phase 0. It can show only if the block's
+       local phase copy (``msf_isched_phase``, checked by ``a_phase_copy``)
+       fails to alternate, so no test can kill it. The Yosys equivalence
+       passes take the phase as a free input and cannot prove it.
+   * - M35 (``msf_om_rows``)
+     - equivalent
+     - The fault lowers the divisor of the bank-size bound that picks
+       ``ROWS``. The configured ``om_bank_rows`` (64) is below both
+       quotients either way, so ``ROWS`` keeps its value. The netlists are
+       identical at ``CFG_16`` and ``CFG_64`` (``M35-cfg16``,
+       ``M35-cfg64``).
 
 .. list-table:: Proofs of ``make mutant-proofs``
    :header-rows: 1
@@ -2610,11 +2541,11 @@ differ.
      - data widths 1 to 128
      - 35,275 cut points proved, 146 s
 
-The figures are from one run of ``make mutant-proofs`` on a shared machine
-at a load of about 20 on 8 cores. eqy runs two jobs at a time, and the
-Yosys proofs run on one thread. The M21 proof (``bash
-dv/mutants/equiv/run.sh M21``) is kept as the record of its waiver and is
-not part of the target. It ran after the table above and failed as the
+eqy runs two jobs at a time, and the Yosys proofs run on one thread. The
+proofs of M33 and M35 (``M33-cfg16``, ``M33-cfg64``, ``M35-cfg16`` and
+``M35-cfg64``) are part of the target, and their results are not given in
+this table. The M21 proof (``bash dv/mutants/equiv/run.sh M21``) is kept as
+the record of its waiver and is not part of the target. It fails as the
 waiver states.
 
 Formal proofs
@@ -2705,10 +2636,12 @@ The wrappers model the units' neighbours as follows.
   deliver it.
 * In both VOMQ wrappers one cell at a time, chosen freely, is marked and
   followed. In ``vomq_cons`` one flow (source port, output, class), chosen
-  freely at reset, may take any grant of its (OM, class) while it is not
-  held, and is held after each cell for the number of slots that
-  ``fv_hold_slots`` in ``dv/formal/common/fv_hold_rule.svh`` returns, which
-  is 1 + k q for the release slot t + 1 + k q of the ingress scheduler. A
+  freely at reset, may take any grant of its (OM, class) that
+  ``fv_hold_admits`` in ``dv/formal/common/fv_hold_rule.svh`` allows. The
+  function states the hold-down rule of the ingress scheduler. A flow whose
+  last cell was granted with occupancy q is released more than k q slots
+  after that grant, and a held flow may take a grant into a VOMQ of 1 to
+  ``HOLD_DEPTH`` cells when its cell still leaves after the last one. A
   change of the ingress rule is made in that function. The ingress
   scheduler itself is not part of the proof.
 * ``om_full`` gives each output at most one credit per slot and never more
@@ -2776,12 +2709,8 @@ The wrappers model the units' neighbours as follows.
      - 2 s to 32 s to build
      - pass
 
-The times come from a run of ``make -j2 formal JOBS=2`` that took 6
-minutes 52 seconds, on a host shared with other jobs (load average 10 to
-15 on 8 cores). ``grant_bound`` is the longest task. An earlier run of the
-same tasks under a load average of about 20 took 9 minutes 19 seconds,
-with ``grant_bound`` at 405 s, which is over the eight minutes aimed at
-for ``make formal``.
+``make -j2 formal JOBS=2`` takes about 7 minutes, and ``grant_bound`` is
+its longest task.
 
 The bounded depths count cycles from the first cycle of reset, and slot 0
 begins in cycle 3. At 44 cycles ``vomq_cons`` reaches slot 20, while the
@@ -2799,12 +2728,13 @@ counted decisions, and no pair is ever designated, so the simulation
 checks the wrapper's readiness, alignment and counting but not the age
 override. Runs with h = 6 and h = 10 reached 8 and 7 decisions.
 
-Unbounded engines did not close on the VOMQ and OM wrappers: ``abc pdr``
-was stopped undecided after 10 minutes on ``vomq_cons`` (task ``prove`` in
+Unbounded engines do not decide the VOMQ and OM wrappers. ``abc pdr`` was
+undecided after 10 minutes on ``vomq_cons`` (task ``prove`` in
 ``vomq_cons.sby``), after 15 minutes on ``vomq_bank`` (task
-``bank_prove``), and after 10 minutes on the OM wrapper without its data
-path. k-induction on ``vomq_bank`` was stopped after 5 minutes without a
-result. These tasks are not part of ``make formal``.
+``bank_prove``) and after 10 minutes on the OM wrapper without its data
+path, and k-induction on ``vomq_bank`` was undecided after 5 minutes. These
+tasks are not part of ``make formal``, so ``vomq_bank``, ``vomq_cons`` and
+``om_full`` are bounded proofs only.
 
 Every proof that passes was also run on copies of the RTL with one
 deliberate fault each, and each of these runs failed.
@@ -2856,7 +2786,8 @@ deliberate fault each, and each of these runs failed.
      - class cleared in the departing header
      - ``a_mark_fields``
    * - ``vomq_cons``
-     - hold of k q slots instead of 1 + k q in ``fv_hold_slots``
+     - hold of k q slots instead of 1 + k q in the wrapper's hold rule, run
+       on its earlier form without held-flow grants
      - ``a_flow_order``
    * - ``om_full``
      - spare reads of two outputs not arbitrated
@@ -2881,17 +2812,16 @@ deliberate fault each, and each of these runs failed.
      - the designated weighted pair never replaces the pairs of its group
      - ``a_weighted_designated``
 
-The ``om_full`` faults were run while the wrapper instantiated
+The ``om_full`` faults were run on a wrapper that instantiated
 ``msf_om_ctrl`` and ``msf_om_data`` with a copy of the wiring of
-``msf_om``. On the wrapper around ``msf_om`` two of them were run again.
-With every output's read data taken from bank 0 the run fails
+``msf_om``. On the present wrapper around ``msf_om`` only two of them have
+been run. With every output's read data taken from bank 0 it fails
 ``a_order_once`` in step 18, and with ``freed`` one too high it fails
 ``a_credit_return`` in step 6. abc bmc3 finds both failures, but
 SymbiYosys stops with an internal error while it writes the trace of this
 wrapper, so ``om_full`` records them as failures without naming the
-assertion. The names above come from the same runs with smtbmc (yices),
-which writes the trace. The other three faults have not been run on this
-wrapper.
+assertion. smtbmc (yices) writes the trace and names them. The other three
+faults have not been run on this wrapper.
 
 One fault was not caught within the depth: when a planned read does not
 pop its address queue, the output stops for good, which ``a_read_bound``
@@ -2909,24 +2839,22 @@ depth of 76 cycles. That depth reaches the first designation when the
 first decision is for a logical slot T with T mod 16 = 0, so
 ``a_strict_designated`` and ``a_weighted_designated`` are checked on it,
 but it cannot reach the wait bound itself, and ``a_grant_bound`` holds
-there trivially. The steps before step 74 take
-about 30 s together, and the last two take the rest of the task.
+there trivially.
 
 Task ``bound`` runs the same wrapper to 118 cycles, which reaches both
 bounds. It is not part of ``make formal``. On the allocator as built, abc
-bmc3 had not decided step 108 when it was stopped after 13 minutes (at a
-depth of 116), and ``abc pdr`` on task ``override`` as an unbounded proof
-was stopped undecided after 5 minutes. The wait bound is therefore proved
-only as far as its first step, the grant of a designated pair. Beyond that
-it rests on the argument of the slot allocator specification and on the
-wait-count assertions that the allocator unit test runs.
+bmc3 does not decide step 108 within 13 minutes, and ``abc pdr`` on task
+``override`` as an unbounded proof is undecided after 5 minutes. The wait
+bound is therefore proved only as far as its first step, the grant of a
+designated pair. Beyond that it rests on the argument of the slot allocator
+specification and on the wait-count assertions that the allocator unit
+test runs.
 
 Both checks fail when the age override is taken out. On a copy of
 ``msf_alloc_port`` in which neither designated pair replaces the pairs of
-its group, task ``override`` fails ``a_strict_designated`` in step 75
-after 50 s, and task ``bound`` (at a depth of 116) fails ``a_grant_bound``
-in step 108 after 762 s, with (OM 1, class 0) of port 1 waiting 50 counted
-decisions.
+its group, task ``override`` fails ``a_strict_designated`` in step 75, and
+task ``bound`` (at a depth of 116) fails ``a_grant_bound`` in step 108,
+with (OM 1, class 0) of port 1 waiting 50 counted decisions.
 
 ``dv/formal/om_bank`` holds the proof of the OM bank allocator alone (see
 the OM unit specification), which ``make formal`` runs as ``om_bank``.
