@@ -8,14 +8,14 @@ configuration through ``dv/murphi/run.sh``, which generates each verifier
 with two threads, compiles it with ``cc -O2 -mcx16`` and runs it under a
 3 GB memory cap, stopping it after five minutes. The script fails on any
 error, on a verifier that does not finish, on a cover that is not reached
-and on a missing tool.
+and on a missing tool. ``make model`` is not part of CI.
 
 Each fix that the models check has a constant that switches it off, and
-``make model`` runs the former counterexample, or the faulty variant the
-fix rules out, with the fix switched off as well. Such a run must stop with exactly its expected error message, so a
-fault that no longer shows, or shows differently, also fails the run. These
-runs search on one thread, because with two threads the first error found
-can differ between runs. ``make model`` is not part of CI.
+``make model`` also runs the counterexample, or the faulty variant that the
+fix rules out, with the fix switched off. Such a run must stop with exactly
+its expected error message, so a fault that no longer shows, or shows
+differently, also fails the run. These runs search on one thread, because
+with two threads the first error found can differ between runs.
 
 Request and credit plane
 ------------------------
@@ -23,8 +23,9 @@ Request and credit plane
 ``dv/murphi/plane.m`` models one OM with ``NOUT`` outputs, its credit
 schedulers and the ingress ports that send to it, with the word format and
 the port restart of the revised plane chapter (sections "Request and credit
-plane" and "Port restart"). The RTL does not implement that revision yet,
-so the model checks it before its RTL is written. Each port has
+plane" and "Port restart"). The model checks the plane as specified there,
+including the open count and the port restart, which the RTL does not build
+(Findings). Each port has
 one VOQ per (output, class) and an ordered request lane to the OM, and the
 OM has an ordered credit lane back to each port. Both ends keep the
 cumulative counters in groups of ``NOUT`` counters (requested, returned, idle
@@ -185,9 +186,9 @@ specification is written.
        1 loss, no flush
      - passes, 99,501 states, 4 s
 
-The times are from one ``make model`` run on a shared machine at a load of
-15 to 23 on 8 cores, with two threads for the passing runs and one for the
-others. ``plane_port_reset`` must fail the liveness check,
+The times are wall-clock times of one ``make model`` run, with two
+threads for the passing runs and one for the others. ``plane_port_reset``
+must fail the liveness check,
 ``plane_restart_loss`` must stop with "OM: restarted port leaves credits
 outstanding", and ``plane_residue_leak`` with "OM: restarted port leaves
 the credits of a lost absolute return outstanding", an error the model
@@ -272,10 +273,8 @@ Allocator and port pipeline
 n = k = m = 2 with the offsets of ``msf_pkg`` (``GRANT_LEAD`` 5,
 ``ALLOC_AHEAD`` 6, ``RPT_AHEAD`` 7, ``ALLOC_INFLIGHT`` 2), the IM rotation
 (s + t + (f xor i)) mod m and the refined hold of the revised chapter
-(section "Slot allocator and hold-down") with ``HOLD_DEPTH`` 2. The RTL
-still uses the rotation (s + t + f) and the reference hold alone, so the
-model checks the revision before its RTL is written. Within a real slot Y
-the steps run in this order:
+(section "Slot allocator and hold-down") with ``HOLD_DEPTH`` 2, as the RTL
+builds them. Within a real slot Y the steps run in this order:
 
 #. The VOMQ bank handles logical slot Y. It serves every VOMQ scheduled in
    Y, then writes the cells and voids launched in Y.
@@ -357,18 +356,18 @@ review row P1.
 ``pipeline_hold_empty`` must stop with "flow out of order at the COM" and
 ``pipeline_alloc_row`` with "allocator and VOMQ bank disagree on
 occupancy". The times are from the same ``make model`` run as the plane
-figures.
+times.
 
 The covers show that a VOMQ reaches its limit, that a grant finds two cells
 ahead of it, that two ports share a VOMQ, that voids are launched, that a
 flow with a cell waiting is held at its grant and that a held flow enters a
 VOMQ that holds cells by the refined rule.
 
-Earlier copies of the model were also tested against faults. With the
-release slot set to T + 1 (no k q) the order check fails in
-``pipeline_order``. With the allocator serving the wrong logical slot the
-count check fails. With the hold and the in-flight subtraction both removed
-the order check fails. Those faults are not switches of the model.
+Three faults that are not switches of the model were run on earlier
+copies of it, and each was caught. With the release slot set to T + 1 (no
+k q) the order check fails in ``pipeline_order``. With the allocator
+serving the wrong logical slot the count check fails. With the hold and the
+in-flight subtraction both removed the order check fails.
 
 Decisions made for the pipeline model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -391,8 +390,8 @@ What the pipeline model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Only k = 2 is checked, with at most five cells in a run. The progress
-check runs in ``pipeline_choice`` only, because its proof takes most of the
-five minutes in ``pipeline_order`` on a loaded machine. With more cells, or
+check runs in ``pipeline_choice`` only, because in ``pipeline_order`` its
+proof takes most of the five minutes. With more cells, or
 with the OM choice and the queue-building traffic together, a run passes
 five minutes, which is why the two configurations are separate. Classes and
 their weights, credits, the OM and the egress are not modelled. The slot
@@ -435,9 +434,10 @@ at least five cells of other ports into one VOMQ in consecutive slots.
 A search with the test switched off (``MODEL_LIMIT=600 bash
 dv/murphi/run.sh build/murphi pipeline_key_test``, depth 4, two cells from
 each of IP(0,0) and IP(0,1), one from IP(1,1), two from IP(1,0) and
-``HOLD_RULE`` 2) explored about 7.9 million states in ten minutes on one
-thread, with 2.8 million still queued, and found no error. At the RTL's depth of 32 the test decides for every q above 1,
-so the order of held flows at depth steps rests on the RTL assertion and on
+``HOLD_RULE`` 2) does not finish in ten minutes on one thread. It explores
+about 7.9 million states, with 2.8 million still queued, and finds no
+error. At the RTL's depth of 32 the test decides for every q above 1, so
+the order of held flows at depth steps rests on the RTL assertion and on
 directed tests until a larger model is run.
 
 The vector words keep the plane exact in normal operation. Every credit
@@ -477,9 +477,9 @@ found is:
 #. The OM clears its counters for the port with the idle credit still in
    the outstanding count.
 
-``plane_residue_leak`` (``CLEAR_RECLAIM`` 0) shows the case that the
-earlier model was too small for: an absolute word of returns lost during
-the rotation wait. The trace found is:
+``plane_residue_leak`` (``CLEAR_RECLAIM`` 0) leaks a credit when an
+absolute word of returns is lost during the rotation wait. The trace found
+is:
 
 #. The port holds a granted credit and an idle credit when it takes
    ``STOPPED`` from word 0 of a credit meeting. It drops its cells and
@@ -503,15 +503,15 @@ can still bring a grant after the port has returned what it held. The
 model returns such a grant at once, because the port has no cell left to
 credit, but step 3 of the restart only says that the port returns every
 credit it holds at that moment. The specification should state that a
-grant or park that arrives during the rotation wait is returned at once. With the open count, the OM frees exactly the
-credits that the port left behind in every state in which it clears, and
-the output's outstanding count returns to its idle level, in all three
-lossy restart runs.
+grant or park that arrives during the rotation wait is returned at once.
 
-The receive rule also treats an all-zero word as idle, and it is a valid
-codeword of the former format. The model does not send idle words, so it
-neither shows nor refutes a fault there. The revised format sends the
-check bits inverted, so a lane stuck at zero shows as a code error.
+With the open count, the OM frees exactly the credits that the port left
+behind in every state in which it clears, and the output's outstanding
+count returns to its idle level, in all three lossy restart runs.
+
+The model sends no idle words, so it neither shows nor refutes a fault with
+an all-zero word. The word format sends the check bits inverted, so a lane
+stuck at zero shows as a code error.
 
 The returned bound of the specification is the open count, which a faulty
 port cannot use to return credits that other sources hold. The RTL still
