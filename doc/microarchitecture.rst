@@ -378,106 +378,32 @@ Each output keeps at most ``credit_cap`` credited cells outstanding (128 at
 most), and the outputs of an OM share its buffer, so nothing behind the VOMQs
 can refuse a cell.
 
-In real slot X, port IP(i,s) drives one request message (``req_msg_t``). It
-follows the IM and CIM connections of slot X, passes straight through the
-COM, and reaches OM (i + X) mod k in slot X + ``LANE_LAT``. The OM therefore
-receives the messages of all ports of IM (j - X) mod k in that slot. In the
-other direction, OM j drives one credit message (``crd_msg_t``) to each port
-of IM (j - X) mod k, indexed by port number s. Each port meets each OM once
-every k slots in each direction. Every message carries its own SECDED and is
-discarded, and counted, if the code shows any error.
-
-Both ends keep modular 12-bit cumulative counters.
-
-.. list-table:: Plane counters
-   :header-rows: 1
-
-   * - Counter
-     - Per
-     - Kept by
-     - Meaning
-   * - requested (``RCTR_REQ``)
-     - source, output, class
-     - port
-     - cells that need a granted credit
-   * - returned (``RCTR_RET``)
-     - source, output, class
-     - port
-     - granted credits given back unused
-   * - idle used (``RCTR_IUSE``)
-     - source, output
-     - port
-     - idle credits taken by a cell
-   * - idle returned (``RCTR_IRET``)
-     - source, output
-     - port
-     - idle credits given back unused
-   * - granted (``CCTR_GRANT``)
-     - source, output, class
-     - OM
-     - credits issued
-   * - parked (``CCTR_PARK``)
-     - source, output
-     - OM
-     - idle credits issued
-
-An increment message carries the change since the counter was last sent, and
-the receiver adds it to its copy. An absolute message carries the counter
-itself, and the receiver replaces its copy. Each end sends one absolute
-message in every ``resync_interval`` messages on a lane, cycling through all
-of its counters for that far end, so a lost or corrupted message only delays
-traffic until the counter's next absolute value. Messages on one lane arrive
-in the order sent, so an absolute value already contains every increment sent
-before it.
-
-A receiver never lets a message move its state beyond what the sender could
-have done. The OM applies a change of returned or idle-returned credits only
-up to the output's outstanding count, which holds every credit that can
-still come back and does not wrap, and a port applies a change of granted
-credits only up to what it has requested. A change outside that range is
-discarded and counted as a plane error. The revised plane chapter specifies
-a tighter bound per (source, output).
-
-Port side
-~~~~~~~~~
+Ports ask for credits and outputs grant them over the request and credit
+plane, which rides the slot schedule beside the cell path. In real slot X,
+port IP(i,s) drives one request word per cycle toward OM (i + X) mod k,
+which receives it in slot X + ``LANE_LAT``, and OM j drives one credit word
+per cycle to each port of IM (j - X) mod k. Each port therefore meets each
+OM once every k slots in each direction, and a meeting carries two words.
+Both ends keep modular 12-bit cumulative counters (requested, returned, idle
+used and idle returned at the port, granted and parked at the OM). A word
+carries increments of whole groups of n counters, one per output of the OM,
+or the absolute value of one group, so a lost or corrupted word only delays
+traffic until the counter's next absolute value. A receiver applies a change
+only within the range that the sender could have reached, and discards and
+counts any other change as a plane error.
 
 When a cell is enqueued and its VOQ has no cell waiting for a credit, the
-port uses the idle credit it holds for the output, if any, and counts it as
-idle used. Otherwise the cell is requested. Granted credits go to the oldest
-uncredited cells of the VOQ, so every VOQ holds its credited cells at the
-head. Because a port accepts a change of granted credits only up to what it
-has requested, a grant never exceeds the uncredited cells.
+port uses the idle credit it holds for the output, if any. Otherwise the
+cell is requested. Each output's credit scheduler issues at most one credit
+per slot, class 0 first, classes 1 to 3 by weighted round-robin and sources
+round-robin within a class, and parks one idle credit at a source when no
+request waits. A port returns an idle credit that it has held unused for
+``idle_ret_time`` slots while the output is starved, and the credited cells
+of a VOQ whose head has not launched for ``credit_hold_time`` slots, so a
+port starved by strict priority cannot collect an output's whole cap.
 
-A pending change of the idle used counter of an OM is sent ahead of every
-other counter of that OM, so a return that rests on an idle use never
-reaches the OM before the use.
-
-A port holds an idle credit for an output while parked less used less
-returned is one. It returns the idle credit through the idle-returned
-counter when it has held it unused for ``idle_ret_time`` slots and the last
-credit message from that OM marked the output as starved (at its cap with
-requests waiting). A quiet fabric therefore keeps its idle credits.
-
-A port also returns the granted credits of a VOQ whose credited head cell has
-not launched for at least ``credit_hold_time`` slots, and requests them again at once.
-A port starved by strict priority therefore cannot collect an output's whole
-cap.
-
-Output side
-~~~~~~~~~~~
-
-Each output's credit scheduler issues at most one credit per slot to a
-(source, class) with pending requests (requested less granted), class 0
-first, classes 1 to 3 by weighted round-robin, and round-robin over sources
-within a class. It issues nothing while outstanding credits are at
-``credit_cap`` or while the OM reports the output off the plan. When it has
-room, no request waits, and the source holds no idle credit for the output,
-it parks one idle credit at a source, up to ``idle_limit`` parked idle
-credits per output.
-
-The outstanding count of an output rises by one for every credit or idle
-credit issued, and falls by one for every credited cell that leaves the OM
-buffer or is dropped there, and by every returned credit reported.
+The revised plane chapter specifies the word format, the counters, the
+range checks, the loop bound and both ends in full.
 
 Output module
 -------------
@@ -569,6 +495,5 @@ unit chapters, and w is the VOMQ wait of 1 to k slots.
      -
 
 That gives 47 to 53 cycles at k = 4 and 47 to 61 cycles at k = 8, against
-the requirement of 80. ``make latency`` measured 47 to 54 cycles (mean 51.5)
-on the 16-port build, with the idle credits in place and again after a quiet
-period longer than ``IDLE_RET_TIME``.
+the requirement of 80. The verification chapter, section Measurements,
+gives the figures that ``make latency`` measures.
