@@ -1,41 +1,26 @@
 Revised plane, hold-down and schedule
 =====================================
 
-This chapter specifies the revision of the request and credit plane, of
-the hold-down rule and of the IM rotation. The slot-level performance model
-chose each of them (the performance model chapter gives the runs), and the
-design review table lists what was found against them (rows P1 to P11).
-The RTL implements the IM rotation, the refined hold-down with its count
-report and allocator rule, lanes in ``msf_clos_core`` that carry one word
-per cycle, and both ends of the vector plane. Port restart is not built,
-and the known issues list where the RTL departs from this chapter. Where
-this chapter and the microarchitecture chapter differ, this chapter
-describes the RTL as built.
+The RTL departs from the plan of the first build in three places: the IM
+rotation, the hold-down rule and the request and credit plane. The
+slot-level performance model chose each of them (the performance model
+chapter gives the runs), and the design review table lists what was found
+against them (rows P1 to P11). The RTL implements the IM rotation, the
+refined hold-down with its count report and allocator rule, lanes in
+``msf_clos_core`` that carry one word per cycle, and both ends of the vector
+plane. Port restart is not built, and the known issues list where the RTL
+departs from this chapter. The microarchitecture chapter gives the
+schedule, the count report and the allocator rules as built, and this
+chapter gives the reasons for them and the plane in full.
 
 Slot schedule
 -------------
 
-Throughout, t is a slot number, f = floor(t / k) mod m is the frame number,
-IP(i,s) is port s of IM i and OP(j,d) is port d of OM j. The global port
-number is i n + s on the ingress side and j n + d on the egress side.
-
-.. list-table:: Connection in slot t
-   :header-rows: 1
-
-   * - Stage
-     - Connection
-   * - IM(i)
-     - IP(i,s) to CIM r = (s + t + (f xor i)) mod m
-   * - CIM(r)
-     - input i to output p = (i + t) mod k
-   * - VOMQ(r,p,j)
-     - between CIM(r) output p and COM(r) input p, one per OM j
-   * - COM(r)
-     - input p to OM j = (p - t) mod k
-
-The CIM and COM rotations are those of *Split Buffering in Clos-Network
-Switches*, section "Deterministic Cyclic Interconnection Scheduling". The
-frame term in the IM rotation makes every input visit every central point
+IP(i,s) connects to CIM r = (s + t + (f xor i)) mod m in slot t, with the
+frame number f = floor(t / k) mod m (microarchitecture chapter, section
+"Slot schedule"). The CIM and COM rotations are those of *Split Buffering
+in Clos-Network Switches*, section "Deterministic Cyclic Interconnection
+Scheduling". The frame term makes every input visit every central point
 once per k m slots, because for a fixed i the map from f to f xor i is a
 bijection. The functions ``im_to_cim``, ``cim_to_out``, ``com_to_om`` and
 ``vomq_wait`` in ``msf_pkg`` are the only definition of the schedule, and
@@ -56,73 +41,23 @@ the two permutations. ``im_to_cim`` and every unit that calls it use
 permutation per IM, and each slice of ``msf_slot_alloc`` shifts its column
 rows by its own table.
 
-VOMQ(r,p,j) is served in the slots with j = (p - t) mod k, and within a slot
-the service comes before the arrival. A cell that enters an empty VOMQ from
-IM i in slot t leaves in slot t + w(i,j), with
-w(i,j) = ((i - j - 1) mod k) + 1. With q cells ahead of it, it leaves in
-slot t + w + k q.
-
 Slot allocator and hold-down
 ----------------------------
 
-Every slot, each port reports ``cnt_rpt_t``. For every (OM j, class c) it
-holds the number of launchable cells and launchable flows, and for each
-depth step s from 1 to ``HOLD_DEPTH`` the number of held flows that may
-enter a VOMQ of s cells, with their credited cells. Every count saturates
-at 3. A flow is one VOQ, that is one (destination, class) of the port. A
-cell is launchable when it holds a credit and its flow is released. The
-report driven in real slot Y counts the grants received up to real slot
-Y - 1 and evaluates the holds for logical slot Y + ``RPT_AHEAD``.
+Each port reports, for every (OM, class), its launchable cells and flows
+and, for each depth step s from 1 to ``HOLD_DEPTH`` (2), the held flows
+that may enter a VOMQ of s cells, with their credited cells (``cnt_rpt_t``
+of ``lcnt_t`` fields, 320 bits in all). The allocator reads the VOMQ of the
+central point that ``im_to_cim`` gives for the port's IM, the same one that
+the cell path uses, so the row that a slice reads depends on its IM i. A
+pair is feasible for released flows, or for held flows into a VOMQ of 1 to
+``HOLD_DEPTH`` cells. The microarchitecture chapter (section "Slot
+allocator and hold-down") gives the report fields and both rules.
 
-.. list-table:: Count report per (OM, class) (``lcnt_t``)
-   :header-rows: 1
-
-   * - Field
-     - Bits
-     - Meaning
-   * - ``cells``
-     - 2
-     - credited cells of released flows
-   * - ``flows``
-     - 2
-     - released flows with a credited cell
-   * - ``step_flows[s]``, s = 1 to ``HOLD_DEPTH``
-     - 2 each
-     - held flows with a credited cell whose least admissible occupancy
-       (below) is s or less
-   * - ``step_cells``
-     - 2
-     - credited cells of the flows counted in ``step_flows[HOLD_DEPTH]``
-
-``HOLD_DEPTH`` is 2, so ``lcnt_t`` is 10 bits and ``cnt_rpt_t`` 320 bits.
-
-The allocator holds the exact occupancy of all k m k VOMQs, counted from the
-grants. When it decides logical slot T it first applies that slot's
-services, then for every port (i,s) looks at central point
-r = ``im_to_cim(i, s, T)`` = (s + T + (f xor i)) mod m, p = (i + T) mod k,
-the same central point that the cell path uses. The row that a slice of the
-allocator reads therefore depends on its IM i. With o the occupancy of
-VOMQ(r,p,j), a pair (j, c) is feasible when either rule holds.
-
-* Released flows: the reported cells, less the port's grants to (j, c) in
-  the last ``ALLOC_INFLIGHT`` decisions, are above zero, the reported flows,
-  less those grants with q of one or more, are above zero, o is below the
-  VOMQ depth, and, if o is one or more, those flows are at least two.
-* Held flows: o is between 1 and ``HOLD_DEPTH``, ``step_flows[o]`` less the
-  port's grants to (j, c) with q of one or more in the last
-  ``ALLOC_INFLIGHT`` decisions is above zero, and ``step_cells`` less all
-  its grants to (j, c) in those decisions is above zero.
-
-The last condition of the first rule keeps a released lone flow out of a
-VOMQ that already holds cells, because the hold that follows would cost it
-more than waiting for an empty VOMQ. The fallback of ``msf_alloc_port``
-relaxes it as the slot allocator chapter describes.
-
-Among feasible pairs class 0 goes first. Classes 1 to 3 share the rest by
-weighted round-robin with the programmable weights. Within the chosen class
-the OM with the shortest VOMQ wins, and ties go round-robin. The grant
-(``grant_t``: OM, class, q) goes out on the grant bus in real slot
-T - ``GRANT_LEAD``, and the allocator adds the cell to VOMQ(r,p,j).
+A released lone flow is kept out of a VOMQ that already holds cells,
+because the hold that follows would cost it more than waiting for an empty
+VOMQ. The fallback of ``msf_alloc_port`` relaxes that rule as the slot
+allocator chapter describes.
 
 Hold-down and its refinement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -286,7 +221,7 @@ the OM: four ``REQ`` groups and four ``RET`` groups (one per class), one
 Word format
 ~~~~~~~~~~~
 
-.. list-table:: Request word body (``req_body_t``, 88 bits, most significant first)
+.. list-table:: Request word body (``req_wbody_t``, 88 bits, most significant first)
    :header-rows: 1
 
    * - Field
@@ -308,7 +243,7 @@ Word format
      - 78
      - two increment fields or one absolute field
 
-.. list-table:: Credit word body (``crd_body_t``, 88 bits, most significant first)
+.. list-table:: Credit word body (``crd_wbody_t``, 88 bits, most significant first)
    :header-rows: 1
 
    * - Field
