@@ -805,9 +805,9 @@ with the RTL's other points outside the plan, and the forwarding check
 above counts the same events in the testbench.
 
 The stimulus and checks of a slot run in one ``always`` block, and the
-test sequence hands it one slot at a time. Verilator would otherwise copy
-the slot task into each of its callers, and the build of the unit test
-took about four minutes instead of about one.
+test sequence hands it one slot at a time, because Verilator otherwise
+copies the slot task into each of its callers and the build takes about
+four times as long.
 
 .. list-table:: Cases
    :header-rows: 1
@@ -909,9 +909,7 @@ took about four minutes instead of about one.
        write), with no fatal error, and each double-bit error must be
        counted exactly once as fatal
 
-The figures below were measured by ``make unit-ingress_sched`` (seed 1),
-which ran in 240 to 470 s on a shared machine after a build of 75 to 205 s
-with ``JOBS=2``.
+The figures below come from ``make unit-ingress_sched`` (seed 1).
 
 .. list-table:: Measured at ``CFG_64``
    :header-rows: 1
@@ -1039,9 +1037,7 @@ with ``JOBS=2``.
 Of the 103 voids of the random case, 102 replace cells with a bad status.
 The model expects every void of every case.
 
-The figures below were measured by ``make unit-ingress_sched16`` (seed 1),
-which ran in 56 to 124 s on a shared machine after a build of 48 to 205 s
-with ``JOBS=2``.
+The figures below come from ``make unit-ingress_sched16`` (seed 1).
 
 .. list-table:: Measured at ``CFG_16``
    :header-rows: 1
@@ -1174,9 +1170,9 @@ with ``JOBS=2``.
      - 1 calendar and 5 credit-table errors, 9 corrections, no fatal
        error; each double-bit error counted once as fatal
 
-A coverage build of ``make unit-ingress_sched16`` (``COVERAGE=1``) hit
+A coverage build of ``make unit-ingress_sched16`` (``COVERAGE=1``) hits
 ``c_ins_forward`` 1,121 times and ``c_ins_forward_shared`` 24 times. The
-forwarding check runs in every slot, so each of them was checked against
+forwarding check runs in every slot, so each of them is checked against
 the model, including those of the cases other than calendar forwarding and
 hold meet, whose random grants also include q of 3. The same build takes
 both arms of the forwarded counter row of ``msf_isched_ctr``
@@ -1184,15 +1180,14 @@ both arms of the forwarded counter row of ``msf_isched_ctr``
 runs under the request and credit word checks of every case, the faults
 and refused changes of the plane faults case included.
 
-The calendar forwarding and ecc cases were run by hand against copies of
-the RTL in which ``msf_isched_ecc_table`` was changed as the table below
-says (copies, not build options, and outside CI). Each change was run with
-``make unit-ingress_sched16``, and the first row also with ``make
+The calendar forwarding and ecc cases were run against copies of the RTL
+in which ``msf_isched_ecc_table`` was changed as the table below says.
+These copies are made by hand and are not part of CI. Each change was run
+with ``make unit-ingress_sched16``, and the first row also with ``make
 unit-ingress_sched``. A change that the RTL's own assertions also catch was
-run a second time built with ``--no-assert``, to show that the
-testbench's checks catch it alone. These runs were made while the run at
-k = 4 took only the calendar forwarding, hold meet and ecc cases, and they
-were not repeated with every case.
+run again built with ``--no-assert``, to show that the testbench's checks
+catch it alone. The runs at k = 4 had only the calendar forwarding, hold
+meet and ecc cases then, and they have not been repeated with every case.
 
 .. list-table:: Faulty copies of ``msf_isched_ecc_table``
    :header-rows: 1
@@ -1245,11 +1240,10 @@ VOQ.
 Timing
 ------
 
-The unit meets 480 MHz at the ASAP7 slow corner when synthesized whole
-with its leaves kept (``make synth-unit-msf_ingress_sched``): 158,222
-cells, 48.9 ps of slack and no failing endpoint, before wires are added.
-The worst path is the read-modify-write of credits-in copy A inside
-``msf_isched_cred``. Three choices keep the paths across its leaves short.
+``make synth-unit-msf_ingress_sched`` synthesizes and times the unit whole
+with its leaves kept. The timing chapter gives its cell count and slack,
+and the RTL they were measured on. The worst path is the read-modify-write
+of credits-in copy A inside ``msf_isched_cred``. Three choices keep the paths across its leaves short.
 The hold sweep's count reaches the fold and the snapshot from a flop (see
 "Credited counts"). The credit receiver applies both words from registered
 rows. Every block that loads wide state on the phase takes it from its own
