@@ -473,8 +473,5 @@ The model also
 clears its arrays with loops rather than aggregate assignments, and every
 phase runs through a single slot task, because Verilator expands an
 aggregate assignment element by element and inlines a task at every call.
-With these measures ``make unit-slot_alloc`` built in 102 s and ``make
-unit-slot_alloc64`` in 412 to 463 s with ``JOBS=2``, on a shared machine
-with a load average of about 20. The age counters, the designated pairs and
-the wait counts of 64 port deciders make the 64-port C++ larger than it was
-without the override, but the build was not timed on an idle machine.
+With ``JOBS=2``, ``make unit-slot_alloc`` builds in 102 s and ``make
+unit-slot_alloc64`` in 412 to 463 s.
