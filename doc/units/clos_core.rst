@@ -33,22 +33,22 @@ Ports
      - cell into OM j from COM r, indexed [j][r]
    * - ``req_i[P]``
      - in
-     - request lane word of every port in every cycle (``req_msg_t``)
+     - request lane word of every port in every cycle (``req_word_t``)
    * - ``om_req_o[k][n]``
      - out
      - request lane words at OM j, indexed [j][lane], lane = CIM r
    * - ``om_crd_i[k][n]``
      - in
      - credit lane word of OM j for port s of IM (j - slot) mod k, indexed
-       [j][s] (``crd_msg_t``)
+       [j][s] (``crd_word_t``)
    * - ``crd_o[P]``
      - out
      - credit lane word at every port, indexed i n + s
 
-The lane types ``req_msg_t`` and ``crd_msg_t`` are type parameters. The core
-carries them whole in every cycle and reads no field of them, so it carries
-the vector plane words ``req_word_t`` and ``crd_word_t`` as well as a
-message held for both cycles of a slot.
+The lane types are the type parameters ``req_word_t`` and ``crd_word_t``,
+by default the plane words of ``msf_pkg``. The core carries them whole in
+every cycle and reads no field of them, so it also carries a message type
+held for both cycles of a slot, as the unit test does.
 
 Time base
 ---------
@@ -332,13 +332,12 @@ base. Beside the core with the message types it drives a second core with
 ``req_word_t`` and ``crd_word_t`` lanes, with a different word in every
 cycle that carries the slot, the phase, the sender and a random tag, and
 checks every word at the far end in the same phase two slots later. In the
-64-port build ``make unit-clos_core`` checked 689,900 cell beats, 383,552
+64-port build ``make unit-clos_core`` checks 689,900 cell beats, 383,552
 lane slots of the message core and 383,552 lane words of the word core.
 
-The select pipeline was checked against the core before it by comparing
-the cells that leave the 16-port fabric. The harness was built on both
-versions of the RTL and run with seed 1 and ``+dump=FILE``, and ``cmp``
-found the dumps byte-identical for ``harness-random`` (21,820 cells),
-``harness-all-pairs`` (2,048 cells) and the uniform throughput pattern over
-4,000 slots (94,028 cells). This comparison was run by hand and is not a
+The select lookup three cycles ahead leaves the cells that leave the
+16-port fabric unchanged. With seed 1 and ``+dump=FILE``, the dumps of
+``harness-random`` (21,820 cells), ``harness-all-pairs`` (2,048 cells) and
+the uniform throughput pattern over 4,000 slots (94,028 cells) are
+byte-identical to those of the RTL without it. This comparison is not a
 make target.
