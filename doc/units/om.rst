@@ -259,8 +259,7 @@ plan, at the start of the second cycle. The critical path is one half of
 that chain: the candidate mask of a lane (banks already written and free
 rows), the two ranked picks with and without reserved banks, the choice
 between them, and the update of the written-bank masks that feed the next
-lane, four times in series (37 cells, 119 ps of slack, see
-:doc:`../timing`).
+lane, four times in series (:doc:`../timing` gives its slack).
 
 Argument
 ~~~~~~~~
@@ -346,12 +345,11 @@ by hand with ``sby``.
    * - ``headroom`` (in ``run.sh``)
      - 3 (the bound)
      - abc bmc3, 26 cycles
-     - no failure within 26 cycles (about 11 slots after reset), 27 s of
-       process time
+     - no failure within 26 cycles (about 11 slots after reset)
    * - ``tight``
      - 2 (8 rows for 8 cells)
      - abc bmc3, 40 cycles, failure expected
-     - undecided: no failure within 24 cycles after 30 minutes
+     - undecided, no failure within 24 cycles in 30 minutes
    * - ``headroom_prove``
      - 3
      - abc pdr, unbounded
@@ -359,7 +357,7 @@ by hand with ``sby``.
    * - ``clash_cover``
      - 3
      - smtbmc yices, cover of a clash, 30 cycles
-     - undecided: not reached within 29 cycles after 20 minutes
+     - undecided, not reached within 29 cycles in 20 minutes
 
 So at the proof size the bounded run agrees with the bound, and a buffer
 with too few rows fails. Neither run reaches a clash, which needs an almost
@@ -524,12 +522,11 @@ found no bank is never exercised either, since no run reaches it.
 Measured results
 ----------------
 
-All figures come from ``make unit-om``, which builds ``tb_om`` at
-``CFG_64`` and runs it with the fixed seeds of the test, here on the RTL
-with the 24-cell egress queue (the run of ``.ci/run`` on commit 9c30789).
-The testbench file list turns C++ optimization off, because the generated
-model is large and the run is short. The hostile phase is about three
-quarters of the simulated slots.
+All figures come from ``make unit-om`` on commit 9c30789, which builds
+``tb_om`` at ``CFG_64`` and runs it with the fixed seeds of the test. The
+testbench file list turns C++ optimization off, because the generated model
+is large and the run is short. The hostile phase is about three quarters of
+the simulated slots.
 
 .. list-table::
    :header-rows: 1
