@@ -196,8 +196,11 @@ holds X (or the simulator's random value) until written.
 
 The address width is ``$clog2(DEPTH)``, or 1 when ``DEPTH`` is 1. Both
 wrappers assert that the controls are never X and that every enabled
-address is below ``DEPTH``. They do not yet map to the ASAP7 macros for
-layout. Arrays above 4,096 bits must be mapped before a flow run.
+address is below ``DEPTH``. With ``MSF_RAM_MACROS`` defined, which only the
+synthesis and layout scripts do, an array of 1,024 bits or more is built
+from the ASAP7 ``fakeram7`` and ``fakeregfile`` macros listed in
+``rtl/macros.f``. Simulation and the proofs keep the behavioural array.
+``make ram-map`` simulates the mapped wrappers against their behaviour.
 
 Reset synchronizer
 ------------------

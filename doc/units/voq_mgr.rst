@@ -351,5 +351,5 @@ are not injected. The link rules on ``cell_i`` and on the response
 cycle) are asserted by ``msf_link_check``.
 
 The slot driver of the testbench is one ``always`` block that the test
-phases hand one slot at a time. A task would be copied by Verilator into
-each of its callers, which made the build take about twice as long.
+phases hand one slot at a time, because Verilator copies a task into each
+of its callers, which doubles the build time.
