@@ -255,11 +255,12 @@ number of ports and k the module size (64 and 8, or 16 and 4).
      - IP(i,s) to OP(s,i)
 
 The unbalanced and flows-into-one-OM patterns follow *Split Buffering in
-Clos-Network Switches*, section "Performance Evaluation". All patterns are
-admissible at every load up to 1. The permutation and the transpose are the
-two permutations that the IM rotation is judged by (revised plane chapter,
-section "Slot schedule"). They are not patterns of the requirements, so their
-figures are reported beside the others and are not requirement targets.
+Clos-Network Switches*, section "Empirical Performance and Comparative
+Evaluation". All patterns are admissible at every load up to 1. The
+permutation and the transpose are the two permutations that the IM rotation
+is judged by (revised plane chapter, section "Slot schedule"). They are not
+patterns of the requirements, so their figures are reported beside the
+others and are not requirement targets.
 
 Tests
 -----
@@ -391,7 +392,7 @@ does not fail the target. Remove it from the list once it passes.
        deliver 4,095, 4,070, 4,040 and 4,010 cells, then each input sends
        100 more class-3 cells and class 0 at 0.98 to the next output, while
        the other inputs offer 0.03 of class 1 to each of the four outputs;
-       ``CREDIT_HOLD_TIME`` 512 (plane model known issue 4)
+       ``CREDIT_HOLD_TIME`` 512
      - every cell delivered exactly once, no plane errors, and the cap-1
        probe of ``harness-resync-race``
    * - ``harness-output-disable``
@@ -2884,8 +2885,8 @@ Planned tests for later builds
    * - idle-credited cell with a header error
      - the credit of a dropped cell that rode an idle credit returns to its
        output, and no plane error is counted when its returned change
-       reaches the OM before its idle used change (plane model known issue
-       3)
+       reaches the OM before its idle used change (protocol models
+       chapter, section Findings)
 
 Known limitations
 -----------------
