@@ -418,8 +418,8 @@ taking it would give the port an idle credit that the OM does not count.
 A cell that comes back with any status other than ``DEQ_OK`` is replaced by
 a void, and its credit goes back through the returned counter of its
 (output, class), exactly once, even when the cell rode an idle credit. The
-output module accepts returns up to granted plus idle used less returned,
-so the idle credit is not lost.
+credit scheduler accepts returns up to the output's outstanding count,
+which includes every idle credit issued, so the idle credit is not lost.
 
 Pick pipeline
 -------------
