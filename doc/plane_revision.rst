@@ -1,9 +1,9 @@
 Revised plane, hold-down and schedule
 =====================================
 
-The RTL departs from the plan of the first build in three places: the IM
-rotation, the hold-down rule and the request and credit plane. The
-slot-level performance model chose each of them (the performance model
+Three parts of the fabric were revised after its first build at 64 ports:
+the IM rotation, the hold-down rule and the request and credit plane. The
+slot-level performance model chose each revision (the performance model
 chapter gives the runs), and the design review table lists what was found
 against them (rows P1 to P11). The RTL implements the IM rotation, the
 refined hold-down with its count report and allocator rule, lanes in
