@@ -741,8 +741,9 @@ counts would no longer match the model. Without the ``IDLE_LIMIT`` write,
 three cells of input 5 leave on parked idle credits, and the test fails
 with 1,027 cells accepted and 37 threshold drops against the model's 1,024
 and 40. The test passes on seeds 1 and 2 and with ``+margin=0`` and
-``+cap=16``. You can change the cap with ``+cap``, the helpers' extra cells
-with ``+margin`` and the extra cells per VOQ with ``+extra``.
+``+cap=16``. You can change the cap with ``+cap``, the cells that inputs
+6, 7 and 8 send beyond the cap with ``+margin`` and the extra cells per VOQ
+with ``+extra``.
 
 On the coverage build (``make harness-full-drop COVERAGE=1``, seed 1) the
 run hits ``cp_full_drop`` 32 times and ``cp_thr_drop`` 40 times, as many
