@@ -58,6 +58,10 @@ table. Every figure on this page names the ``PERF_ARGS`` it was run with.
        the rest oldest first, two a slot at most (no limit by default)
    * - ``--source-share=N``, ``--share-soft``, ``--share-output``
      - the source share of the credit schedulers (section "Source share")
+   * - ``--share-class``, ``--share-strict0``
+     - the class policy of the share: within each class only, or class 0
+       strict with the share across the weighted classes (section "Source
+       share"); without either the share applies across all classes
 
 What the model contains
 -----------------------
@@ -1047,6 +1051,15 @@ traffic.
      - 0.9998 (0)
      - 0.8495 (177,196)
      - 0.5055 (619,503)
+   * - class 0 strict, soft share of 8 across the weighted classes (``--source-share=8 --share-soft --share-output --share-strict0``)
+     - 1.0000 (0)
+     - 0.9926 (0)
+     - 0.9714 (15,958)
+     - 1.0001 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
    * - reference model
      - 1.0000 (0)
      - 0.9937 (0)
@@ -1095,59 +1108,68 @@ Source share
 ~~~~~~~~~~~~
 
 The best candidate is the soft source share of 8 counted until departure
-(``--source-share=8 --share-soft --share-output``). The table repeats the
-bursts on three seeds (``--seed=N`` added to ``PERF_ARGS``, with
-``--pattern=burst10,burst30``).
+(``--source-share=8 --share-soft --share-output``), applied across all
+classes. The requirements ask for one strict class, so the credit
+schedulers are built with a class policy that keeps class 0 strict
+(``--share-strict0``). Class 0 goes first, its sources under the share
+ahead of those over it. Among the weighted classes, a class whose candidate
+is under the share goes ahead of one whose candidate is over it, and each
+group takes the classes in their turn order. The table repeats the bursts
+on three seeds for the three class policies (``--seed=N`` added to
+``PERF_ARGS``, with ``--pattern=burst10,burst30``).
 
-.. list-table:: Bursts at 64 ports on three seeds, delivered over offered (drops)
+.. list-table:: Bursts at 64 ports on seeds 1, 2 and 3, delivered over offered (drops)
    :header-rows: 1
 
-   * - Seed
-     - burst10, before
-     - burst10, share
-     - burst10, reference
-     - burst30, before
-     - burst30, share
-     - burst30, reference
-   * - 1
-     - 0.9862 (0)
-     - 0.9929 (0)
-     - 0.9937 (0)
-     - 0.9187 (87,920)
-     - 0.9804 (1,830)
-     - 0.9834 (980)
-   * - 2
-     - 0.9841 (0)
-     - 0.9914 (0)
-     - 0.9925 (0)
-     - 0.9198 (84,977)
-     - 0.9808 (1,648)
-     - 0.9841 (1,357)
-   * - 3
-     - 0.9869 (0)
-     - 0.9921 (0)
-     - 0.9933 (0)
-     - 0.9187 (84,586)
-     - 0.9799 (1,412)
-     - 0.9824 (1,870)
+   * - Policy (further ``PERF_ARGS``)
+     - burst10
+     - burst30
+   * - no share (the RTL configuration before the share)
+     - 0.9862, 0.9841, 0.9869 (no drops)
+     - 0.9187, 0.9198, 0.9187 (87,920, 84,977, 84,586)
+   * - share across all classes (``--source-share=8 --share-soft --share-output``)
+     - 0.9929, 0.9914, 0.9921 (no drops)
+     - 0.9804, 0.9808, 0.9799 (1,830, 1,648, 1,412)
+   * - share within each class (and ``--share-class``)
+     - 0.9925, 0.9909, 0.9916 (no drops)
+     - 0.9630, 0.9624, 0.9600 (26,855, 25,231, 27,800)
+   * - class 0 strict, share across the weighted classes (and ``--share-strict0``), built
+     - 0.9926, 0.9911, 0.9920 (no drops)
+     - 0.9714, 0.9714, 0.9685 (15,958, 13,553, 16,339)
+   * - reference model
+     - 0.9937, 0.9925, 0.9933 (no drops)
+     - 0.9834, 0.9841, 0.9824 (980, 1,357, 1,870)
 
-The share meets the throughput target on bursts of 10 on every seed. On
-bursts of 30 it stays below 0.99 and drops cells, as the reference model
-does (review finding D9), and comes within 0.004 of the reference model.
+Every share meets the throughput target on bursts of 10 on every seed, and
+comes within 0.002 of the reference model there. On bursts of 30 none
+reaches 0.99, and the reference model drops cells too (review finding D9).
+The share across all classes comes within 0.004 of the reference model.
+Keeping class 0 strict gives back about half of what the share across all
+classes gains over the share within each class: 0.9685 to 0.9714 with
+13,553 to 16,339 drops, against 0.9824 to 0.9841 in the reference model. A class-0 burst from a source over
+the share then takes the output's credits ahead of weighted sources under
+it, and bursts come in all four classes. The other patterns of the
+candidate table do not change with any of the three policies.
 
-The attribution with the share is in the last two columns of the table in
-"Bursts at 64 ports". At 16 ports (``--ports=16`` added to the commands
-above) the model gives 0.9926 on bursts of 10 and 0.9760 with 1,695 drops
-on bursts of 30 with the share, against 0.9852 and 0.9295 with 16,166 drops
-without it and 0.9931 and 0.9823 with 1,089 drops in the reference model.
-The isolation pair (``--pattern=isolation``) gives a background mean delay
-of 15.98 slots with the hot inputs and 15.92 without, with no background
-drop, with and without the share.
+The attribution with the share across all classes is in the last two
+columns of the table in "Bursts at 64 ports". At 16 ports (``--ports=16``
+added to the commands above) the share across all classes gives 0.9926 on
+bursts of 10 and 0.9760 with 1,695 drops on bursts of 30, and class 0
+strict gives 0.9923 and 0.9712 with 2,980 drops, against 0.9852 and 0.9295
+with 16,166 drops without the share and 0.9931 and 0.9823 with 1,089 drops
+in the reference model. The isolation pair (``--pattern=isolation``) gives
+a background mean delay of 15.98 slots with the hot inputs and 15.92
+without, with no background drop, with and without the share and with
+either class policy.
 
 The share changes only which source an output credits, never the hold
 rule, the allocator or a departure slot, so the order of every flow is kept
-by the port's check against the granted q exactly as before. It exists in
-the model only.
+by the port's check against the granted q exactly as before. The model
+counts a credit from its issue to the departure of its cell and clears no
+count, while the RTL also takes off credits returned over the plane and
+clears the counts of an output with nothing outstanding (Credit scheduler
+chapter, section Issuing credits). The model makes no returns, and its
+counts are exact, so neither rule would change its figures.
 
 Results
 -------

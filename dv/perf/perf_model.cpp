@@ -69,6 +69,7 @@ struct Options {
   bool share_soft = false;      // over the share only when no source under it waits
   bool share_output = false;    // count the share until the cell leaves the output
   bool share_class = false;     // apply the soft share within each class only
+  bool share_strict0 = false;   // class 0 strict over the share, then the weighted classes by share
   int plane = 0;       // 0 one counter per message, 1 vector words
   int resync = 8;      // vector plane: every resync-th meeting sends one absolute word
   int hold_depth = 0;  // refined hold: a held flow may enter a VOMQ of 1 to hold_depth cells
@@ -1108,6 +1109,24 @@ class Fabric {
     }
   }
 
+  // Order of (pass, class offset) in which an output looks for a candidate
+  std::vector<std::pair<int, int>> share_order() const {
+    std::vector<std::pair<int, int>> order;
+    int passes = opt_.share_soft ? 2 : 1;
+    if (opt_.share_strict0) {
+      for (int pass = 0; pass < passes; pass++) order.push_back({pass, 0});
+      for (int pass = 0; pass < passes; pass++)
+        for (int o = 1; o < NUM_CLS; o++) order.push_back({pass, o});
+    } else if (opt_.share_class) {
+      for (int o = 0; o < NUM_CLS; o++)
+        for (int pass = 0; pass < passes; pass++) order.push_back({pass, o});
+    } else {
+      for (int pass = 0; pass < passes; pass++)
+        for (int o = 0; o < NUM_CLS; o++) order.push_back({pass, o});
+    }
+    return order;
+  }
+
   // One credit or idle credit per output per slot
   void credit_sched(int64_t) {
     for (int v = 0; v < N; v++) {
@@ -1117,23 +1136,19 @@ class Fabric {
       // Take class 0 first, then classes 1 to 3 from the output's class
       // pointer. With a soft share, a second pass takes the sources over
       // the share, so a source under it goes first whatever its class,
-      // or only within its class with share_class.
-      int passes = opt_.share_soft ? 2 : 1;
-      int outer = opt_.share_class ? NUM_CLS : passes;
-      int inner = opt_.share_class ? passes : NUM_CLS;
-      for (int a = 0; a < outer && src < 0; a++) {
-        for (int b = 0; b < inner && src < 0 && pending_[v] > 0; b++) {
-          int pass = opt_.share_class ? b : a;
-          int o = opt_.share_class ? a : b;
-          int c = o == 0 ? 0 : 1 + (crd_wrr_[v] - 1 + o - 1) % (NUM_CLS - 1);
-          for (int n = 0; n < N; n++) {
-            int x = (credit_ptr_[v] + n) % N;
-            bool share_full = pass == 0 && opt_.source_share > 0 && src_up_[v][x] >= opt_.source_share;
-            if (!share_full && req_known_[v][x * NUM_CLS + c] - granted_[v][x * NUM_CLS + c] > 0) {
-              src = x;
-              cls = c;
-              break;
-            }
+      // or only within its class with share_class. With share_strict0,
+      // class 0 goes first with both passes, then the weighted classes
+      // with the sources under the share ahead of those over it.
+      for (const auto& [pass, o] : share_order()) {
+        if (src >= 0 || pending_[v] == 0) break;
+        int c = o == 0 ? 0 : 1 + (crd_wrr_[v] - 1 + o - 1) % (NUM_CLS - 1);
+        for (int n = 0; n < N; n++) {
+          int x = (credit_ptr_[v] + n) % N;
+          bool share_full = pass == 0 && opt_.source_share > 0 && src_up_[v][x] >= opt_.source_share;
+          if (!share_full && req_known_[v][x * NUM_CLS + c] - granted_[v][x * NUM_CLS + c] > 0) {
+            src = x;
+            cls = c;
+            break;
           }
         }
       }
@@ -1519,7 +1534,7 @@ const char* kUsage =
     "                  [--age-override=TICK] [--waits] [--seed=N]\n"
     "                  [--plane=counter|vector] [--resync=N] [--hold-depth=N] [--depth-rank]\n"
     "                  [--attribute] [--idle-limit=N] [--request-window=N] [--source-share=N]\n"
-    "                  [--share-soft] [--share-output] [--share-class]\n";
+    "                  [--share-soft] [--share-output] [--share-class] [--share-strict0]\n";
 
 }  // namespace
 
@@ -1542,6 +1557,7 @@ int main(int argc, char** argv) {
   bool share_soft = false;
   bool share_output = false;
   bool share_class = false;
+  bool share_strict0 = false;
   uint32_t seed = 1;
   int plane = 0;
   int resync = 8;
@@ -1599,6 +1615,8 @@ int main(int argc, char** argv) {
       share_output = true;
     } else if (!std::strcmp(argv[a], "--share-class")) {
       share_class = true;
+    } else if (!std::strcmp(argv[a], "--share-strict0")) {
+      share_strict0 = true;
     } else if (!std::strncmp(argv[a], "--seed=", 7)) {
       seed = static_cast<uint32_t>(std::strtoul(argv[a] + 7, nullptr, 10));
     } else if (!std::strcmp(argv[a], "--plane=counter")) {
@@ -1677,6 +1695,7 @@ int main(int argc, char** argv) {
     o.share_soft = share_soft;
     o.share_output = share_output;
     o.share_class = share_class;
+    o.share_strict0 = share_strict0;
     o.seed = seed;
     o.plane = plane;
     o.resync = resync;
