@@ -33,9 +33,8 @@ Ports
      - the port can take at least four more cells than it already holds
    * - ``pace_o``
      - out
-     - to the credit scheduler (``eg_pace_t``), registered: ``level``, the
-       cells held at the end of the cycle before, and ``drain``, high for
-       one cycle after the last beat of a cell was taken
+     - to the credit scheduler (``eg_pace_t``), registered (see Flow
+       control to the OM)
    * - ``m_axis_*``
      - out, in
      - AXI4-Stream master (``tvalid``, ``tready``, ``tdata``, ``tuser``,
@@ -131,11 +130,32 @@ flight and reads only while ``rdy_o`` is high, the queue never overflows. With
 ``CFG_64`` and ``CFG_16`` (24 cells) the port can hold 20 cells before
 ``rdy_o`` falls.
 
-The same count goes to the credit scheduler of the output as
-``pace_o.level``, one cycle after it changes, and ``pace_o.drain`` marks
-each cell whose last beat left the port. The credit scheduler paces the
-output's credits by them, so that the plan is fed no faster than the port
-drains.
+The port reports to the credit scheduler of its output on ``pace_o``.
+Every field comes from a flop, so each one shows the cycle before.
+
+.. list-table:: Pace report
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``level``
+     - the cells held, as counted above, at the end of the cycle before
+   * - ``drain``
+     - the last beat of a cell was taken in the cycle before
+   * - ``take``
+     - a first beat arrived from the OM in the cycle before and its
+       header passed the header check
+   * - ``src``
+     - the source port of that cell, valid with ``take``
+
+The credit scheduler paces the output's credits by ``level`` and
+``drain``, so that the plan is fed no faster than the port drains, and
+counts the credits of each source by ``take`` and ``src`` (Credit
+scheduler, section Issuing credits). ``take`` is reported for every cell
+whose header passes, including a cell that the sequence check then drops
+as repeated or old, because that cell has left the OM buffer as well. A
+cell dropped with ``hdr_drop`` is not reported, because its source field
+cannot be trusted.
 
 Reset
 -----
@@ -165,4 +185,8 @@ mid-traffic followed by traffic that starts again at sequence number zero. In
 every cycle it also checks ``pace_o`` against its own count of the cells
 at the port (each first beat adds one, each drop or last beat taken removes
 one) and against the last beats taken, and it requires the reported level
-to reach at least the point where ``rdy_o`` falls.
+to reach at least the point where ``rdy_o`` falls. It checks ``take`` and
+``src`` in every cycle against the first beat it sent in the cycle before,
+with ``take`` expected exactly when its own model finds the routing fields
+good, and it requires reports for delivered cells and for cells dropped as
+repeated or old, and none for header drops.

@@ -334,7 +334,12 @@ package msf_pkg;
   typedef struct packed {
     logic [EG_LEVEL_W-1:0] level;  // cells held by the egress
     logic                  drain;  // a cell left the port in the cycle before
+    logic                  take;   // a cell with a good header came from the OM in the cycle before
+    logic [PORT_W-1:0]     src;    // its source port
   } eg_pace_t;
+
+  // Credit scheduler source share counts
+  localparam int unsigned SHARE_W = 8;
 
   // AXI4-Stream sideband
   localparam int unsigned S_TUSER_W = 16;  // [7:0] destination, [10:8] class

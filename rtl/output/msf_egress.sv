@@ -310,13 +310,15 @@ module msf_egress
 
   assign rdy_o = rdy_q;
 
-  // Report the fill level and each drained cell to the credit scheduler
+  // Report the fill level, each drained cell and each cell taken from the OM
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pace_q <= '0;
     end else begin
       pace_q.level <= $bits(pace_q.level)'(held_next);
       pace_q.drain <= fifo_pop;
+      pace_q.take  <= first_beat && hdr_good;
+      pace_q.src   <= hdr_route.src;
     end
   end
 
@@ -441,6 +443,11 @@ module msf_egress
   a_pace_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(pace_o.level) == 32'(held_q))
   else $error("%m: pace level differs from the cells held");
+
+  a_pace_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pace_o.take == (head_vld_q && head_good_q) && (!pace_o.take || pace_o.src == head_src_q))
+  else $error("%m: take report differs from the cell taken");
 
   a_rdy_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -93,6 +93,7 @@ module tb_egress;
   int                    got_hdr;
   int                    model_held;
   int                    beats_seen;
+  int                    model_kind;  // last cell: 0 delivered, 1 repeated or old, 2 header drop
 
   function automatic void model_reset();
     foreach (model_exp[s, c]) model_exp[s][c] = '0;
@@ -106,17 +107,20 @@ module tb_egress;
     logic [M_TUSER_W-1:0] user;
     route_bad = (stim.route_a_bad && stim.route_b_bad) || stim.route.vd || stim.route.drp
              || 32'(stim.route.dst) != PortIdx || 32'(stim.route.src) >= NumPorts;
+    model_kind = 2;
     if (route_bad) begin
       exp_hdr++;
       model_held--;
       return;
     end
+    model_kind = 1;
     ahead = stim.meta.seq - model_exp[stim.route.src][stim.route.cls];
     if (ahead >= 16'h8000) begin
       exp_repeat++;
       model_held--;
       return;
     end
+    model_kind = 0;
     if (ahead != 0) exp_gap++;
     model_exp[stim.route.src][stim.route.cls] = stim.meta.seq + 1'b1;
     user = '0;
@@ -164,6 +168,8 @@ module tb_egress;
   logic  driving;
   int    tready_pct;
   int    port_en_pct;
+  int    om_kind;
+  int    om_src;
 
   // Build the two beats of a stimulus stim
   task automatic encode_cell(input stim_t stim, output link_t first, output link_t second);
@@ -227,6 +233,8 @@ module tb_egress;
           void'(flight_due.pop_front());
           encode_cell(stim, first, second);
           model_cell(stim);
+          om_kind = model_kind;
+          om_src = int'(stim.route.src);
           due = 1'b1;
         end
       end
@@ -298,6 +306,35 @@ module tb_egress;
       port_held <= port_held + int'(om.vld && om.sop) - int'(tvalid && tready && tlast)
           - int'(ev.hdr_drop) - int'(ev.seq_repeat);
       drain_due <= tvalid && tready && tlast;
+    end
+  end
+
+  // Check the take report against the first beats sent
+  // A cell whose routing fields the model finds good is reported with its
+  // source one cycle after its first beat, whatever its sequence number.
+  logic take_due;
+  int   take_src_due;
+  int   take_kind_due;
+  int   takes_delivered;
+  int   takes_repeated;
+  int   hdr_unreported;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_due <= 1'b0;
+    end else begin
+      if (pace.take !== take_due || (take_due && 32'(pace.src) != take_src_due)) begin
+        $fatal(1, "take report %0b source %0d, expected %0b source %0d", pace.take, pace.src,
+               take_due, take_src_due);
+      end
+      if (take_due) begin
+        if (take_kind_due == 0) takes_delivered++;
+        else takes_repeated++;
+      end
+      take_due <= om.vld && om.sop && om_kind != 2;
+      take_src_due <= om_src;
+      take_kind_due <= om_kind;
+      if (om.vld && om.sop && om_kind == 2) hdr_unreported++;
     end
   end
 
@@ -375,6 +412,7 @@ module tb_egress;
     {got_tx, got_gap, got_repeat, got_err, got_hdr} = '0;
     beats_seen = 0;
     {pace_max, pace_drains} = '0;
+    {takes_delivered, takes_repeated, hdr_unreported} = '0;
     do_reset();
 
     // In-order flows
@@ -493,6 +531,12 @@ module tb_egress;
     end
     $display("tb_egress: pace reports checked, up to %0d cells held, %0d drains", pace_max,
              pace_drains);
+    if (takes_delivered == 0 || takes_repeated == 0 || hdr_unreported == 0) begin
+      $fatal(1, "take reports: %0d delivered, %0d repeated, %0d header drops", takes_delivered,
+             takes_repeated, hdr_unreported);
+    end
+    $display("tb_egress: take reports checked for %0d delivered and %0d repeated cells, none for %0d header drops",
+             takes_delivered, takes_repeated, hdr_unreported);
     $display("PASS tb_egress: %0d beats checked", beats_seen);
     $finish;
   end
