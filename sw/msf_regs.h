@@ -19,6 +19,7 @@
 #define MSF_RESYNC_INTERVAL   0x0028u
 #define MSF_ALLOC_WEIGHT      0x002Cu
 #define MSF_CREDIT_WEIGHT     0x0030u
+#define MSF_CREDIT_SHARE      0x0038u
 #define MSF_PORT_EN_IN_LO     0x0040u
 #define MSF_PORT_EN_IN_HI     0x0044u
 #define MSF_PORT_EN_OUT_LO    0x0048u
@@ -53,6 +54,8 @@
 #define MSF_CREDIT_HOLD_TIME_MASK  0xFFFFu
 #define MSF_THRESH_SHIFT_MASK      0xFu
 #define MSF_RESYNC_INTERVAL_MASK   0xFFu
+#define MSF_CREDIT_SHARE_MASK      0xFFu
+#define MSF_CREDIT_SHARE_RESET     8u   /* 0 turns the source share off */
 
 /* Class weights for classes 1 to 3 in ALLOC_WEIGHT and CREDIT_WEIGHT */
 #define MSF_WEIGHT(cls, w)    (((uint32_t)(w) & 0xFFu) << (8u * ((uint32_t)(cls) - 1u)))

@@ -18,6 +18,7 @@ module msf_credit_out
     input  logic [        7:0]                            cap_i,
     input  logic [        6:0]                            idle_limit_i,
     input  logic [        2:0][        7:0]               weight_i,
+    input  logic [  SHARE_W-1:0]                            share_i,
     input  logic [      P-1:0]                            park_en_i,
     input  logic [        3:0]                            freed_i,
     input  logic                                          stop_i,
@@ -48,6 +49,16 @@ module msf_credit_out
   localparam int unsigned HoldCntW = $clog2(P + 1);
   localparam logic [BUDGET_W-1:0] BudgetMax = '1;
   localparam logic [1:0] TokenMax = 2'd2;
+  localparam logic [SHARE_W-1:0] ShareMax = '1;
+  localparam int unsigned SumShareW = SHARE_W + 3;
+  localparam int unsigned OwedMax = 8;
+  localparam int unsigned OwedW = $clog2(3 * OwedMax + 1);
+  localparam logic [OwedW-1:0] OwedZero = OwedW'(2 * OwedMax);
+  localparam int unsigned FairEvery = 8;
+  localparam int unsigned FairW = $clog2(FairEvery);
+  localparam int unsigned QuietSlots = 4;
+  localparam int unsigned QuietW = $clog2(QuietSlots + 1);
+  localparam int unsigned ShareLag = 4;
 
   logic [ NUM_CLS-1:0][    P-1:0][BUDGET_W-1:0] budget_q;
   logic [ NUM_CLS-1:0][    P-1:0][BUDGET_W-1:0] budget_next;
@@ -61,16 +72,39 @@ module msf_credit_out
   logic [ NUM_CLS-1:0][SRC_W-1:0]               arb_idx;
   logic [ NUM_CLS-1:0]                          arb_adv;
   logic [ NUM_CLS-1:0][    P-1:0]               arb_gnt_unused;
-  logic [       P-1:0]                          park_gnt_unused;
+  logic [       P-1:0]                          park_gnt;
   logic [ NUM_CLS-1:0]                          cls_any_q;
   logic [ NUM_CLS-1:0][SRC_W-1:0]               cls_idx_q;
+
+  logic [ NUM_CLS-1:0][    P-1:0]               arb_req;
+  logic [ NUM_CLS-1:0]                          cls_under;
+  logic [ NUM_CLS-1:0]                          cls_under_q;
+  logic [ NUM_CLS-1:0]                          cls_avail;
+  logic [ NUM_CLS-1:0]                          fair_now;
+  logic [ NUM_CLS-1:0]                          cls_fair_q;
+  logic [ NUM_CLS-1:0][SRC_W-1:0]               cand_idx;
+  logic [ NUM_CLS-1:0]                          fair_vld_unused;
+  logic [ NUM_CLS-1:0][SRC_W-1:0]               fair_idx;
+  logic [ NUM_CLS-1:0]                          fair_adv;
+  logic [ NUM_CLS-1:0][    P-1:0]               fair_gnt_unused;
+  logic [ NUM_CLS-1:0][FairW-1:0]               fair_cnt_q;
 
   logic [   CLS_W-1:0]                          wrr_cls_q;
   logic [         7:0]                          wrr_used_q;
   logic [ NUM_CLS-1:0]                          keep_turn;
   logic                                         wrr_more;
+  logic                                         wrr_more_q;
+  logic [   CLS_W-1:0]                          plain_cls;
+  logic [   CLS_W-1:0]                          share_cls;
   logic [   CLS_W-1:0]                          pick_cls;
+  logic                                         owed_swap;
+  logic                                         owed_debt;
+  logic [   CLS_W-1:0]                          pick_cls_q;
+  logic [   CLS_W-1:0]                          plain_cls_q;
+  logic                                         swap_q;
+  logic                                         debt_q;
   logic                                         pick_any;
+  logic [ NUM_CLS-1:1][OwedW-1:0]               owed_q;
 
   logic [    OutW-1:0]                          outstanding_q;
   logic                                         room;
@@ -94,6 +128,19 @@ module msf_credit_out
   logic [    SumW-1:0]                          out_rise;
   logic [    SumW-1:0]                          out_fall;
 
+  logic [       P-1:0][SHARE_W-1:0]             share_q;
+  logic [       P-1:0][SHARE_W-1:0]             share_next;
+  logic [       P-1:0][SumShareW-1:0]           share_sum;
+  logic [       P-1:0]                          under_q;
+  logic [       P-1:0]                          issue_to;
+  logic [   LANES-1:0][  OUT_W-1:0]             ret_q;
+  logic [   MOD_W-1:0]                          ret_im_q;
+  logic                                         take_q;
+  logic [  PORT_W-1:0]                          take_src_q;
+  logic                                         busy_q;
+  logic [  QuietW-1:0]                          quiet_q;
+  logic                                         share_clear;
+
   // Flag sources with budget left
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_pend
     for (genvar s = 0; s < P; s++) begin : g_src
@@ -101,16 +148,23 @@ module msf_credit_out
     end
   end
 
+  // Offer each arbiter the sources under the share, if any has a request
+  for (genvar c = 0; c < NUM_CLS; c++) begin : g_share_req
+    assign cls_under[c] = (pending[c] & under_q) != '0;
+    assign arb_req[c]   = cls_under[c] ? pending[c] & under_q : pending[c];
+  end
+
   // Pick a source per class in phase 0
-  // Budgets change only at the end of phase 1, so the arbiters show the
-  // same winner in both cycles and advance past the source granted.
+  // The under-share flags hold for the whole slot. A top-up at the end of
+  // phase 0 can still add a request between the pointer and the pick, and
+  // the pointer then moves past that source rather than the one granted.
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_arb
     msf_rr_arb #(
         .N(P)
     ) u_arb (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .req_i (pending[c]),
+        .req_i (arb_req[c]),
         .adv_i (arb_adv[c]),
         .gnt_o (arb_gnt_unused[c]),
         .idx_o (arb_idx[c]),
@@ -118,21 +172,32 @@ module msf_credit_out
     );
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cls_any_q    <= '0;
-      cls_idx_q    <= '0;
-      hold_count_q <= '0;
-    end else if (!ph_i) begin
-      cls_any_q    <= arb_vld;
-      cls_idx_q    <= arb_idx;
-      hold_count_q <= hold_count;
-    end
+  // Pick every eighth source of a class regardless of the share
+  // These picks have their own pointer, so a source whose count stays high
+  // is still reached within FairEvery x P grants of its class.
+  for (genvar c = 0; c < NUM_CLS; c++) begin : g_fair_arb
+    msf_rr_arb #(
+        .N(P)
+    ) u_fair_arb (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .req_i (pending[c]),
+        .adv_i (fair_adv[c]),
+        .gnt_o (fair_gnt_unused[c]),
+        .idx_o (fair_idx[c]),
+        .vld_o (fair_vld_unused[c])
+    );
+
+    assign fair_now[c] = share_i != '0 && 32'(fair_cnt_q[c]) == FairEvery - 1;
+    assign cand_idx[c] = fair_now[c] ? fair_idx[c] : arb_idx[c];
   end
 
-  // Choose the class in phase 1
+  // Choose the class in phase 0
   // Class 0 is strict. The weighted classes keep the turn until they have
   // used their weight or run dry, then pass it to the next class with work.
+  // The share picks among the weighted classes whose candidate is under it
+  // by the same order, and takes the slot from the class that the turn
+  // alone would pick unless that class is already owed OwedMax grants.
   always_comb begin
     keep_turn = '0;
     for (int c = 1; c < NUM_CLS; c++) begin
@@ -145,25 +210,66 @@ module msf_credit_out
     return (32'(cls) == NumWrr) ? CLS_W'(1) : cls + 1'b1;
   endfunction
 
-  always_comb begin
+  function automatic logic [CLS_W-1:0] turn_pick(input logic [NUM_CLS-1:0] avail);
     logic [CLS_W-1:0] second;
     logic [CLS_W-1:0] third;
-    second   = next_wrr(wrr_cls_q);
-    third    = next_wrr(second);
-    pick_any = |cls_any_q;
-    pick_cls = '0;
-    if (cls_any_q[0]) begin
+    second = next_wrr(wrr_cls_q);
+    third  = next_wrr(second);
+    if (avail[wrr_cls_q] && wrr_more) begin
+      return wrr_cls_q;
+    end else if (avail[second]) begin
+      return second;
+    end else if (avail[third]) begin
+      return third;
+    end
+    return wrr_cls_q;
+  endfunction
+
+  always_comb begin
+    cls_avail = arb_vld;
+    if (cls_under[NUM_CLS-1:1] != '0) begin
+      cls_avail = cls_under;
+    end
+    plain_cls = turn_pick(arb_vld);
+    share_cls = turn_pick(cls_avail);
+    owed_debt = share_cls != plain_cls && owed_q[plain_cls] == OwedZero + OwedW'(OwedMax);
+    owed_swap = share_cls != plain_cls && !owed_debt;
+    if (arb_vld[0]) begin
       pick_cls = '0;
-    end else if (cls_any_q[wrr_cls_q] && wrr_more) begin
-      pick_cls = wrr_cls_q;
-    end else if (cls_any_q[second]) begin
-      pick_cls = second;
-    end else if (cls_any_q[third]) begin
-      pick_cls = third;
+    end else if (owed_swap) begin
+      pick_cls = share_cls;
     end else begin
-      pick_cls = wrr_cls_q;
+      pick_cls = plain_cls;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cls_any_q    <= '0;
+      cls_idx_q    <= '0;
+      cls_under_q  <= '0;
+      cls_fair_q   <= '0;
+      pick_cls_q   <= '0;
+      plain_cls_q  <= CLS_W'(1);
+      swap_q       <= 1'b0;
+      debt_q       <= 1'b0;
+      wrr_more_q   <= 1'b0;
+      hold_count_q <= '0;
+    end else if (!ph_i) begin
+      cls_any_q    <= arb_vld;
+      cls_idx_q    <= cand_idx;
+      cls_under_q  <= cls_under;
+      cls_fair_q   <= fair_now;
+      pick_cls_q   <= pick_cls;
+      plain_cls_q  <= plain_cls;
+      swap_q       <= !arb_vld[0] && owed_swap;
+      debt_q       <= !arb_vld[0] && owed_debt;
+      wrr_more_q   <= wrr_more;
+      hold_count_q <= hold_count;
+    end
+  end
+
+  assign pick_any = |cls_any_q;
 
   // Earn pacing tokens from the egress
   // While the egress holds few cells a token comes every slot, so the output
@@ -193,22 +299,40 @@ module msf_credit_out
   // Issue at most one credit per slot
   assign room = run_i && !stop_i && token_q != '0 && 32'(outstanding_q) < 32'(cap_i);
   assign issue_grant = ph_i && room && pick_any;
-  assign grant_src = cls_idx_q[pick_cls];
+  assign grant_src = cls_idx_q[pick_cls_q];
 
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_adv
-    assign arb_adv[c] = issue_grant && pick_cls == CLS_W'(c);
+    assign arb_adv[c]  = issue_grant && pick_cls_q == CLS_W'(c) && !cls_fair_q[c];
+    assign fair_adv[c] = issue_grant && pick_cls_q == CLS_W'(c) && cls_fair_q[c];
   end
 
+  // Advance the turn as the class the turn alone would pick
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wrr_cls_q  <= CLS_W'(1);
       wrr_used_q <= '0;
-    end else if (issue_grant && pick_cls != '0) begin
-      if (pick_cls == wrr_cls_q && wrr_more) begin
+    end else if (issue_grant && pick_cls_q != '0) begin
+      if (plain_cls_q == wrr_cls_q && wrr_more_q) begin
         wrr_used_q <= wrr_used_q + 1'b1;
       end else begin
-        wrr_cls_q  <= pick_cls;
+        wrr_cls_q  <= plain_cls_q;
         wrr_used_q <= 8'd1;
+      end
+    end
+  end
+
+  // Count the grants owed to each weighted class and the grants of each class
+  // An owed count is kept as an offset from OwedZero, since a class that
+  // took slots from others is owed less than nothing.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q     <= {NumWrr{OwedZero}};
+      fair_cnt_q <= '0;
+    end else if (issue_grant) begin
+      fair_cnt_q[pick_cls_q] <= fair_cnt_q[pick_cls_q] + 1'b1;
+      if (swap_q) begin
+        owed_q[plain_cls_q] <= owed_q[plain_cls_q] + 1'b1;
+        owed_q[pick_cls_q]  <= owed_q[pick_cls_q] - 1'b1;
       end
     end
   end
@@ -223,7 +347,7 @@ module msf_credit_out
       .rst_ni(rst_ni),
       .req_i (park_req),
       .adv_i (issue_park),
-      .gnt_o (park_gnt_unused),
+      .gnt_o (park_gnt),
       .idx_o (park_idx),
       .vld_o (park_vld)
   );
@@ -248,7 +372,7 @@ module msf_credit_out
         if (topup_vld_i && 32'(topup_im_i) == s / LANES) begin
           budget_next[c][s] = budget_next[c][s] + topup_i[s%LANES][c];
         end
-        if (issue_grant && 32'(pick_cls) == c && 32'(grant_src) == s) begin
+        if (issue_grant && 32'(pick_cls_q) == c && 32'(grant_src) == s) begin
           budget_next[c][s] = budget_next[c][s] - 1'b1;
         end
       end
@@ -326,11 +450,100 @@ module msf_credit_out
     end
   end
 
+  // Count the credits of each source until the egress takes the cell
+  // The take report and the returns are registered first, because the
+  // returns arrive late in the cycle. The outstanding count takes the
+  // returns in the same cycle from its own register.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q     <= 1'b0;
+      take_src_q <= '0;
+      ret_q      <= '0;
+      ret_im_q   <= '0;
+    end else begin
+      take_q     <= pace_i.take;
+      take_src_q <= pace_i.src;
+      ret_q      <= ret_i;
+      ret_im_q   <= hold_im_i;
+    end
+  end
+
+  // Clear the counts after four quiet slots
+  // A take report can come a few slots after the outstanding count has
+  // fallen to zero, so the counts are cleared only once the count has been
+  // zero and no take has come for QuietSlots whole slots.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q  <= 1'b0;
+      quiet_q <= '0;
+    end else if (!ph_i) begin
+      busy_q <= outstanding_q != '0 || take_q;
+    end else begin
+      busy_q <= 1'b0;
+      if (busy_q || outstanding_q != '0 || take_q) begin
+        quiet_q <= '0;
+      end else if (32'(quiet_q) != QuietSlots) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
+    end
+  end
+
+  assign share_clear = 32'(quiet_q) == QuietSlots && outstanding_q == '0;
+
+  function automatic logic [SHARE_W-1:0] share_clamp(input logic signed [SumShareW-1:0] sum);
+    if (sum < 0) begin
+      return '0;
+    end else if (sum > SumShareW'(ShareMax)) begin
+      return ShareMax;
+    end
+    return SHARE_W'(sum);
+  endfunction
+
+  // Sum the changes of a cycle once and clamp the result
+  // A credit issued in the cycle of a clear still counts. Both outcomes of
+  // the issue are formed from registers, because the issue of an idle
+  // credit comes late from the enables through the park arbiter.
+  always_comb begin
+    for (int s = 0; s < P; s++) begin
+      logic signed [SumShareW-1:0] base;
+      logic        [  SHARE_W-1:0] next_kept;
+      logic        [  SHARE_W-1:0] next_issued;
+      base = share_clear ? '0 : SumShareW'(share_q[s]);
+      if (take_q && 32'(take_src_q) == s) begin
+        base = base - SumShareW'(1);
+      end
+      if (32'(ret_im_q) == s / LANES) begin
+        base = base - SumShareW'(ret_q[s%LANES]);
+      end
+      next_kept     = share_clamp(base);
+      next_issued   = share_clamp(base + SumShareW'(1));
+      issue_to[s]   = (issue_grant && 32'(grant_src) == s) || (issue_park && park_gnt[s]);
+      share_sum[s]  = base + SumShareW'(issue_to[s]);
+      share_next[s] = issue_to[s] ? next_issued : next_kept;
+    end
+  end
+
+  // Take the under-share flags once per slot, at the end of phase 1, from
+  // the counts as they stood at the start of that cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      share_q <= '0;
+      under_q <= '1;
+    end else begin
+      share_q <= share_next;
+      if (ph_i) begin
+        for (int s = 0; s < P; s++) begin
+          under_q[s] <= share_i == '0 || share_q[s] < share_i;
+        end
+      end
+    end
+  end
+
   assign budget_o = budget_q;
   assign park_pend_o = park_pend_q;
   assign hold_o = hold_q;
   assign grant_o = issue_grant;
-  assign grant_cls_o = pick_cls;
+  assign grant_cls_o = pick_cls_q;
   assign grant_src_o = grant_src;
   assign park_o = issue_park;
   assign park_src_o = park_idx;
@@ -388,6 +601,63 @@ module msf_credit_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hold_clr_i != '0 |-> (hold_q[32'(hold_im_i)*LANES+:LANES] & hold_clr_i) == hold_clr_i)
   else $error("msf_credit_out: idle credit cleared at a source that holds none");
+
+  // The share checks below hold while no cell is lost between the OM read
+  // and the egress report. A testbench that drops such cells clears this.
+  bit share_exact = 1'b1;
+
+  a_class0_strict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_o && cls_any_q[0] |-> grant_cls_o == '0)
+  else $error("msf_credit_out: weighted grant while class 0 waits");
+
+  a_share_soft :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_o && !under_q[grant_src_o] && !cls_fair_q[grant_cls_o]
+      |-> (grant_cls_o == '0) ? !cls_under_q[0] : (cls_under_q[NUM_CLS-1:1] == '0 || debt_q))
+  else $error("msf_credit_out: grant over the share while a source under it waits");
+
+  a_work_conserving :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ph_i && room && $past(pending != '0) |-> grant_o)
+  else $error("msf_credit_out: no credit issued with a request waiting");
+
+  a_owed_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(owed_q[1]) + 32'(owed_q[2]) + 32'(owed_q[3]) == 3 * 32'(OwedZero)
+      && 32'(owed_q[1]) <= 32'(OwedZero) + OwedMax && 32'(owed_q[2]) <= 32'(OwedZero) + OwedMax
+      && 32'(owed_q[3]) <= 32'(OwedZero) + OwedMax)
+  else $error("msf_credit_out: owed grants out of range");
+
+  for (genvar s = 0; s < P; s++) begin : g_share_chk
+    a_share_no_wrap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $signed(share_sum[s]) < 0 ? share_next[s] == '0
+        : $signed(share_sum[s]) > $signed(SumShareW'(ShareMax)) ? share_next[s] == ShareMax
+        : 32'(share_next[s]) == 32'(share_sum[s]))
+    else $error("msf_credit_out: share count of source %0d wraps", s);
+
+    a_share_no_clamp :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !share_exact)
+      $signed(share_sum[s]) >= 0 && $signed(share_sum[s]) <= $signed(SumShareW'(ShareMax)))
+    else $error("msf_credit_out: share count of source %0d clamped", s);
+  end
+
+  function automatic int unsigned share_total();
+    int unsigned total;
+    total = 0;
+    for (int s = 0; s < P; s++) total += 32'(share_q[s]);
+    return total;
+  endfunction
+
+  a_share_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !share_exact)
+    share_total() <= 32'(outstanding_q) + ShareLag)
+  else $error("msf_credit_out: %0d counted against %0d outstanding", share_total(), outstanding_q);
+
+  a_take_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_q |-> 32'(take_src_q) < P)
+  else $error("msf_credit_out: take report names no source");
 
   a_budget_no_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

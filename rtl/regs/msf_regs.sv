@@ -26,6 +26,7 @@ module msf_regs
     output logic                  pslverr_o,
     output logic                  irq_o,
     output cfg_regs_t             cfg_o,
+    output logic      [SHARE_W-1:0] share_o,
     output logic                  stat_rd_o,
     output logic      [     10:0] stat_addr_o,
     input  logic                  stat_vld_i,
@@ -52,6 +53,7 @@ module msf_regs
   localparam logic [15:0] ADDR_RESYNC_INTERVAL = 16'h0028;
   localparam logic [15:0] ADDR_ALLOC_WEIGHT = 16'h002C;
   localparam logic [15:0] ADDR_CREDIT_WEIGHT = 16'h0030;
+  localparam logic [15:0] ADDR_CREDIT_SHARE = 16'h0038;
   localparam logic [15:0] ADDR_PORT_EN_IN_LO = 16'h0040;
   localparam logic [15:0] ADDR_PORT_EN_IN_HI = 16'h0044;
   localparam logic [15:0] ADDR_PORT_EN_OUT_LO = 16'h0048;
@@ -73,6 +75,7 @@ module msf_regs
   localparam int unsigned NUM_INT = 9;
   localparam int unsigned NUM_ERR_EV = 15;
   localparam logic [7:0] CREDIT_CAP_MAX = 8'd128;
+  localparam logic [SHARE_W-1:0] CREDIT_SHARE_RESET = SHARE_W'(8);
 
   // Interrupt bits
   localparam int unsigned INT_ECC_UNCORR = 0;
@@ -133,6 +136,7 @@ module msf_regs
   logic [7:0] resync_interval_q;
   logic [23:0] alloc_weight_q;
   logic [23:0] credit_weight_q;
+  logic [SHARE_W-1:0] credit_share_q;
   logic [MAX_PORTS-1:0] port_en_in_q;
   logic [MAX_PORTS-1:0] port_en_out_q;
   logic [NUM_INT-1:0] int_status_q;
@@ -220,6 +224,7 @@ module msf_regs
       ADDR_RESYNC_INTERVAL:  rd_value = 32'(resync_interval_q);
       ADDR_ALLOC_WEIGHT:     rd_value = 32'(alloc_weight_q);
       ADDR_CREDIT_WEIGHT:    rd_value = 32'(credit_weight_q);
+      ADDR_CREDIT_SHARE:     rd_value = 32'(credit_share_q);
       ADDR_PORT_EN_IN_LO:    rd_value = port_en_in_q[31:0];
       ADDR_PORT_EN_IN_HI:    rd_value = port_en_in_q[63:32];
       ADDR_PORT_EN_OUT_LO:   rd_value = port_en_out_q[31:0];
@@ -324,6 +329,7 @@ module msf_regs
       resync_interval_q  <= 8'd8;
       alloc_weight_q     <= 24'h010101;
       credit_weight_q    <= 24'h010101;
+      credit_share_q     <= CREDIT_SHARE_RESET;
       port_en_in_q       <= PORT_MASK;
       port_en_out_q      <= PORT_MASK;
       int_enable_q       <= '0;
@@ -342,6 +348,7 @@ module msf_regs
         alloc_weight_q <= (alloc_weight_q & ~wmask[23:0]) | (pwdata_i[23:0] & wmask[23:0]);
         ADDR_CREDIT_WEIGHT:
         credit_weight_q <= (credit_weight_q & ~wmask[23:0]) | (pwdata_i[23:0] & wmask[23:0]);
+        ADDR_CREDIT_SHARE: if (pstrb_i[0]) credit_share_q <= pwdata_i[SHARE_W-1:0];
         ADDR_PORT_EN_IN_LO:
         port_en_in_q[31:0] <= ((port_en_in_q[31:0] & ~wmask) | (pwdata_i & wmask)) & PORT_MASK[31:0];
         ADDR_PORT_EN_IN_HI:
@@ -573,7 +580,8 @@ module msf_regs
   // Drive the configuration with the documented substitutions
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_o <= '0;
+      cfg_o   <= '0;
+      share_o <= '0;
     end else begin
       // Present a zero cap until every unit has cleared its tables, so that no
       // credit message reaches a port that would still discard it.
@@ -592,6 +600,7 @@ module msf_regs
       end
       cfg_o.port_en_in  <= port_en_in_q;
       cfg_o.port_en_out <= port_en_out_q;
+      share_o           <= credit_share_q;
     end
   end
 

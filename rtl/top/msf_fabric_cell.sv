@@ -35,6 +35,7 @@ module msf_fabric_cell
   logic rst_n;
   tb_t tb;
   cfg_regs_t cfg;
+  logic [SHARE_W-1:0] credit_share;
 
   link_t     [P-1:0]              rx_cell;
   voq_evt_t  [P-1:0]              enq;
@@ -102,6 +103,7 @@ module msf_fabric_cell
     .pslverr_o  (pslverr_o),
     .irq_o      (irq_o),
     .cfg_o      (cfg),
+    .share_o    (credit_share),
     .stat_rd_o  (stat_rd),
     .stat_addr_o(stat_addr),
     .stat_vld_i (stat_vld),
@@ -285,6 +287,7 @@ module msf_fabric_cell
       .om_idx_i    (MOD_W'(om)),
       .tb_i        (tb),
       .cfg_i       (cfg),
+      .share_i     (credit_share),
       .req_i       (om_req[om]),
       .crd_o       (om_crd[om]),
       .status_i    (om_status[om]),

@@ -36,6 +36,7 @@ module tb_credit_sched;
   logic                   armed = 1'b0;  // monitors wait for the first reset
   tb_t                    tb;
   cfg_regs_t              cfg;
+  logic           [  7:0] share;
   req_word_t      [N-1:0] req;
   crd_word_t      [N-1:0] crd;
   om_out_status_t [N-1:0] status;
@@ -51,6 +52,7 @@ module tb_credit_sched;
       .om_idx_i    (MOD_W'(JIdx)),
       .tb_i        (tb),
       .cfg_i       (cfg),
+      .share_i     (share),
       .req_i       (req),
       .crd_o       (crd),
       .status_i    (status),
@@ -228,7 +230,11 @@ module tb_credit_sched;
   int unsigned issued_park[P][N];
   int unsigned flight_arrive[$];
   int unsigned flight_out[$];
+  int unsigned flight_src[$];
   int unsigned out_queue[N];
+  int unsigned out_src[N][$];
+  int unsigned om_drops[N];  // cells of the output to drop in the OM
+  int unsigned late_take[N];  // one take report of source - 1 with no cell
 
   // Egress ports, and the pacing tokens the specification predicts
   localparam int unsigned EgCells = CFG.eg_fifo_cells;
@@ -273,6 +279,7 @@ module tb_credit_sched;
   int unsigned flow_cls;
   int unsigned flow_cells;
   int unsigned held_port = P;  // launches nothing while a test holds its cells
+  bit held[P];
   fault_e fault_kind;
   int unsigned fault_phase;
   logic fault_armed;
@@ -318,12 +325,17 @@ module tb_credit_sched;
     end
     for (int d = 0; d < num_outs; d++) begin
       out_queue[d] = 0;
+      out_src[d].delete();
+      om_drops[d] = 0;
+      late_take[d] = 0;
       eg_held[d] = 0;
       tok_model[d] = TokenMax;
       model_out[d] = 0;
     end
     flight_arrive.delete();
     flight_out.delete();
+    flight_src.delete();
+    foreach (held[p]) held[p] = 1'b0;
     cells_made  = 0;
     cells_freed = 0;
   endfunction
@@ -630,7 +642,7 @@ module tb_credit_sched;
   // Port behaviour of one slot
   function automatic void port_slot(input int unsigned p);
     // launch one credited cell
-    for (int step = 0; step < num_outs * num_cls && p != held_port; step++) begin
+    for (int step = 0; step < num_outs * num_cls && p != held_port && !held[p]; step++) begin
       int unsigned x;
       x = (launch_ptr[p] + step) % (N * NUM_CLS);
       if (ready_cells[p][x/NUM_CLS][x%NUM_CLS] + idle_cells[p][x/NUM_CLS][x%NUM_CLS] != 0) begin
@@ -638,6 +650,7 @@ module tb_credit_sched;
         else ready_cells[p][x/NUM_CLS][x%NUM_CLS]--;
         flight_arrive.push_back(slot_now + CellLat);
         flight_out.push_back(x / NUM_CLS);
+        flight_src.push_back(p);
         launch_ptr[p] = (x + 1) % (N * NUM_CLS);
         break;
       end
@@ -730,6 +743,9 @@ module tb_credit_sched;
   endfunction
 
   // Drive one slot: request lanes, OM status and the port models
+  bit          take_now[N];
+  int unsigned take_src[N];
+
   task automatic run_slot();
     int unsigned im;
     req_wbody_t words[N][2];
@@ -804,19 +820,37 @@ module tb_credit_sched;
 
     // cells leave the output queues
     while (flight_arrive.size() != 0 && flight_arrive[0] <= slot_now) begin
+      int unsigned d;
       void'(flight_arrive.pop_front());
-      out_queue[flight_out.pop_front()]++;
+      d = flight_out.pop_front();
+      out_queue[d]++;
+      out_src[d].push_back(flight_src.pop_front());
     end
-    // The OM reads into the egress only while it has room for four cells
+    // The OM reads into the egress only while it has room for four cells.
+    // The egress reports the source of every cell it takes, in phase 0 for
+    // even outputs and in phase 1 for odd ones. A cell dropped in the OM
+    // frees its credit and is never taken.
     for (int d = 0; d < num_outs; d++) begin
       status[d] = '0;
       status[d].stop = stop_out[d];
+      take_now[d] = 1'b0;
       if (out_queue[d] != 0 && eg_held[d] + 4 <= EgCells) begin
         out_queue[d]--;
         status[d].freed = 4'd1;
         model_out[d]--;
         cells_freed++;
-        eg_held[d]++;
+        take_src[d] = out_src[d].pop_front();
+        if (om_drops[d] != 0) begin
+          om_drops[d]--;
+        end else begin
+          eg_held[d]++;
+          take_now[d] = 1'b1;
+        end
+      end
+      if (late_take[d] != 0 && !take_now[d]) begin
+        take_now[d] = 1'b1;
+        take_src[d] = late_take[d] - 1;
+        late_take[d] = 0;
       end
     end
 
@@ -824,6 +858,8 @@ module tb_credit_sched;
     for (int d = 0; d < num_outs; d++) begin
       pace[d].level = EG_LEVEL_W'(eg_held[d]);
       pace[d].drain = eg_held[d] != 0 && rnd(100) < eg_ready_pct[d];
+      pace[d].take = take_now[d] && d % 2 == 0;
+      pace[d].src = PORT_W'(take_src[d]);
       drain_phase0[d] = pace[d].drain;
       if (pace[d].drain) begin
         eg_held[d]--;
@@ -838,6 +874,7 @@ module tb_credit_sched;
     for (int d = 0; d < num_outs; d++) begin
       pace[d].level = EG_LEVEL_W'(eg_held[d]);
       pace[d].drain = 1'b0;
+      pace[d].take = take_now[d] && d % 2 == 1;
     end
   endtask
 
@@ -1209,6 +1246,312 @@ module tb_credit_sched;
     end
   endtask
 
+
+  // Share counts and model tallies of every output
+  localparam int unsigned OwedMax = 8;
+  localparam int unsigned FairEvery = 8;
+
+  logic [N-1:0][P-1:0][7:0] dut_share;
+  int unsigned tally_over[N];
+  int unsigned tally_decided[N];
+  int unsigned tally_class0[N];
+  int unsigned tally_fair[N];
+  int unsigned tally_swap[N];
+  int unsigned tally_debt[N];
+  int unsigned tally_take[N];
+  int unsigned tally_ret[N];
+  int unsigned tally_clear[N];
+  int unsigned tally_clear_issue[N];
+  int unsigned tally_clamp[N];
+  int unsigned tally_checks[N];
+  int unsigned out0_cls[NUM_CLS];
+  bit          share_exact = 1'b1;
+
+  for (genvar d = 0; d < N; d++) begin : g_share
+    assign dut_share[d] = u_dut.g_out[d].u_out.share_q;
+
+    always @(negedge clk) begin
+      u_dut.g_out[d].u_out.share_exact = share_exact;
+      tally_over[d] = u_dut.g_out[d].u_out.u_issue_check.over_grants;
+      tally_decided[d] = u_dut.g_out[d].u_out.u_issue_check.share_decided;
+      tally_class0[d] = u_dut.g_out[d].u_out.u_issue_check.class0_over;
+      tally_fair[d] = u_dut.g_out[d].u_out.u_issue_check.fair_grants;
+      tally_swap[d] = u_dut.g_out[d].u_out.u_issue_check.swaps;
+      tally_debt[d] = u_dut.g_out[d].u_out.u_issue_check.debts;
+      tally_take[d] = u_dut.g_out[d].u_out.u_issue_check.take_falls;
+      tally_ret[d] = u_dut.g_out[d].u_out.u_issue_check.ret_falls;
+      tally_clear[d] = u_dut.g_out[d].u_out.u_issue_check.clears;
+      tally_clear_issue[d] = u_dut.g_out[d].u_out.u_issue_check.clear_issues;
+      tally_clamp[d] = u_dut.g_out[d].u_out.u_issue_check.clamps;
+      tally_checks[d] = u_dut.g_out[d].u_out.u_issue_check.checks;
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int c = 0; c < NUM_CLS; c++) out0_cls[c] = u_dut.g_out[0].u_out.u_issue_check.grants_cls[c];
+  end
+
+  function automatic int unsigned tally(input int unsigned values[N]);
+    int unsigned total;
+    total = 0;
+    foreach (values[d]) total += values[d];
+    return total;
+  endfunction
+
+  // Release output 0 for a while and log its grants
+  task automatic release_out0(input int unsigned slots);
+    policy_cls.delete();
+    policy_src.delete();
+    policy_log_out = 0;
+    stop_out[0] = 1'b0;
+    run_slots(slots);
+    stop_out[0] = 1'b1;
+    policy_log_out = N;
+  endtask
+
+  function automatic void expect_share(input string name, input int unsigned d,
+                                       input int unsigned src, input int unsigned want);
+    if (32'(dut_share[d][src]) != want) begin
+      $fatal(1, "%s: share count of source %0d at output %0d is %0d, want %0d", name, src, d,
+             dut_share[d][src], want);
+    end
+  endfunction
+
+  function automatic int unsigned waiting_from(input int unsigned first, input int unsigned count,
+                                               input int unsigned d, input int unsigned c);
+    int unsigned total;
+    total = 0;
+    for (int p = first; p < first + count; p++) total += wait_cells[p][d][c];
+    return total;
+  endfunction
+
+  // Directed cases of the source share at output 0, with the share of 8,
+  // no idle credits and held ports, so that the counts follow from the grants
+  task automatic share_cases();
+    int unsigned first;
+    share = 8'd8;
+    cfg.idle_limit = 7'd0;
+    cfg.credit_weight = {8'd1, 8'd1, 8'd1};
+    stop_out = '1;
+    do_reset();
+    held[3] = 1'b1;
+    held[44] = 1'b1;
+
+    // Source 3 reaches the share, source 44 stays under it
+    repeat (8) new_cell(3, 0, 1);
+    repeat (2) new_cell(44, 0, 2);
+    run_slots(40);
+    release_out0(40);
+    if (issued_grant[3][0][1] != 8 || issued_grant[44][0][2] != 2) begin
+      $fatal(1, "share: %0d and %0d credits issued, want 8 and 2", issued_grant[3][0][1],
+             issued_grant[44][0][2]);
+    end
+    expect_share("eight grants", 0, 3, 8);
+    expect_share("two grants", 0, 44, 2);
+
+    // Over the share, source 3 waits behind sources under it of its own
+    // class and of another weighted class, and is served once they are done
+    repeat (8) new_cell(3, 0, 1);
+    repeat (3) new_cell(12, 0, 1);
+    repeat (3) new_cell(20, 0, 2);
+    run_slots(60);
+    release_out0(80);
+    if (policy_src.size() != 14) $fatal(1, "share: %0d grants, want 14", policy_src.size());
+    for (int g = 0; g < 14; g++) begin
+      if ((g < 6) != (policy_src[g] inside {12, 20})) begin
+        $fatal(1, "share: grant %0d went to source %0d class %0d", g, policy_src[g],
+               policy_cls[g]);
+      end
+    end
+    expect_share("sixteen grants", 0, 3, 16);
+    $display("tb_credit_sched: a source over the share waits behind 6 grants to sources under it, then gets its 8");
+
+    // Class 0 of a source over the share still goes ahead of every
+    // weighted class
+    repeat (3) new_cell(3, 0, 0);
+    repeat (3) new_cell(28, 0, 3);
+    repeat (2) new_cell(36, 0, 1);
+    run_slots(60);
+    release_out0(60);
+    if (policy_src.size() != 8) $fatal(1, "share: %0d grants, want 8", policy_src.size());
+    for (int g = 0; g < 3; g++) begin
+      if (policy_cls[g] != 0 || policy_src[g] != 3) begin
+        $fatal(1, "share: class 0 grant %0d went to class %0d source %0d", g, policy_cls[g],
+               policy_src[g]);
+      end
+    end
+    expect_share("nineteen grants", 0, 3, 19);
+    $display("tb_credit_sched: class 0 of a source over the share served ahead of weighted classes");
+
+    // Returned credits take the count down
+    for (int r = 0; r < 5; r++) begin
+      ready_cells[3][0][1]--;
+      wait_cells[3][0][1]++;
+      pctr[3][5][0]++;
+      pctr[3][1][0]++;
+      model_out[0]--;
+    end
+    run_slots(40);
+    expect_share("five returns", 0, 3, 14);
+
+    // Egress take reports take it down to zero while source 44 keeps credits out
+    held[3] = 1'b0;
+    run_slots(60);
+    if (u_dut.outstanding[0] != 2) begin
+      $fatal(1, "share: %0d credits outstanding, want the 2 of source 44", u_dut.outstanding[0]);
+    end
+    expect_share("fourteen cells taken", 0, 3, 0);
+    expect_share("held cells", 0, 44, 2);
+    $display("tb_credit_sched: returns and egress take reports brought the count from 19 to 0");
+
+    // A cell dropped in the OM leaves its count high until the output has
+    // had nothing outstanding for four slots
+    share_exact = 1'b0;
+    om_drops[0] = 1;
+    held[44] = 1'b0;
+    first = tally(tally_clear);
+    run_slots(60);
+    if (u_dut.outstanding[0] != 0) $fatal(1, "share: output 0 did not drain");
+    if (tally(tally_clear) == first) $fatal(1, "share: no count cleared at outstanding 0");
+    expect_share("OM drop and clear", 0, 44, 0);
+
+    // The five returned cells are granted from outstanding 0, and the first
+    // grant, in the cycle of the clear, still counts
+    first = tally(tally_clear_issue);
+    release_out0(40);
+    if (tally(tally_clear_issue) == first) $fatal(1, "share: no grant in a cycle of the clear");
+    $display("tb_credit_sched: count cleared after four quiet slots, and a grant in the same cycle counted");
+
+    // A take report that comes late, after the clear, is clamped at zero
+    run_slots(40);
+    first = tally(tally_clamp);
+    late_take[0] = 45;
+    run_slots(4);
+    if (tally(tally_clamp) == first) $fatal(1, "share: late take report not clamped");
+    expect_share("late take", 0, 44, 0);
+    settle("share cases", 400);
+    share_exact = 1'b1;
+    cfg.idle_limit = 7'd64;
+  endtask
+
+  // A count saturates at 255: cells of one source dropped in the OM
+  task automatic share_saturation();
+    share_exact = 1'b0;
+    share = 8'd8;
+    cfg.idle_limit = 7'd0;
+    stop_out = '0;
+    do_reset();
+    om_drops[1] = 300;
+    flow_src = 7;
+    flow_out = 1;
+    flow_cls = 2;
+    flow_cells = 300;
+    run_slots(290);
+    expect_share("saturation", 1, 7, 255);
+    if (tally(tally_clamp) == 0) $fatal(1, "share: saturation not clamped");
+    $display("tb_credit_sched: a count of 300 credits with no take saturates at 255");
+    settle("saturation", 400);
+    share_exact = 1'b1;
+    cfg.idle_limit = 7'd64;
+  endtask
+
+  // Weighted classes keep their weights against the share: class 1 from
+  // one source, class 2 from 40, both backlogged at output 0, weights 1.
+  // A class-0 source over the share is served whenever it asks.
+  task automatic share_class_pair();
+    int unsigned start[NUM_CLS];
+    int unsigned total;
+    int unsigned want_half;
+    int unsigned c0_cells;
+    share = 8'd8;
+    cfg.idle_limit = 7'd0;
+    cfg.credit_weight = {8'd1, 8'd1, 8'd1};
+    stop_out = '0;
+    do_reset();
+    held[60] = 1'b1;
+    repeat (8) new_cell(60, 0, 2);
+    run_slots(40);
+    c0_cells = 0;
+    for (int slot = 0; slot < 4000; slot++) begin
+      if (wait_cells[3][0][1] < 20) new_cell(3, 0, 1);
+      if (waiting_from(16, 40, 0, 2) < 100) new_cell(16 + rnd(40), 0, 2);
+      if (slot % 50 == 0) begin
+        new_cell(60, 0, 0);
+        c0_cells++;
+      end
+      if (slot == 1000) foreach (start[c]) start[c] = out0_cls[c];
+      run_slot();
+    end
+    total = (out0_cls[1] - start[1]) + (out0_cls[2] - start[2]);
+    want_half = total / 2;
+    $display("tb_credit_sched: class pair over 3,000 slots: class 1 %0d, class 2 %0d grants, %0d swaps and %0d owed grants at output 0",
+             out0_cls[1] - start[1], out0_cls[2] - start[2], tally_swap[0], tally_debt[0]);
+    if (out0_cls[1] - start[1] + 3 * OwedMax + 1 < want_half
+        || out0_cls[1] - start[1] > want_half + 3 * OwedMax + 1) begin
+      $fatal(1, "share: class 1 got %0d of %0d weighted grants", out0_cls[1] - start[1], total);
+    end
+    if (issued_grant[60][0][0] != c0_cells) begin
+      $fatal(1, "share: class 0 granted %0d of %0d", issued_grant[60][0][0], c0_cells);
+    end
+    if (tally_debt[0] == 0) $fatal(1, "share: no grant to a class owed its turn");
+    held[60] = 1'b0;
+    settle("class pair", 1500);
+    cfg.idle_limit = 7'd64;
+  endtask
+
+  // A source whose count leaked 20 high by cells dropped in the OM is
+  // still served within FairEvery x P grants of its class, against 40
+  // sources under the share at full load, in a weighted class and in class 0
+  task automatic share_leak(input int unsigned cls);
+    int unsigned leak_src;
+    int unsigned since;
+    int unsigned worst;
+    int unsigned served;
+    leak_src = 5;
+    share_exact = 1'b0;
+    share = 8'd8;
+    cfg.idle_limit = 7'd0;
+    stop_out = '0;
+    do_reset();
+    held[44] = 1'b1;
+    repeat (2) new_cell(44, 0, 3);
+    om_drops[0] = 20;
+    repeat (20) new_cell(leak_src, 0, cls);
+    run_slots(80);
+    expect_share("leak", 0, leak_src, 20);
+    policy_cls.delete();
+    policy_src.delete();
+    policy_log_out = 0;
+    for (int slot = 0; slot < 4000; slot++) begin
+      if (wait_cells[leak_src][0][cls] < 20) new_cell(leak_src, 0, cls);
+      if (waiting_from(16, 40, 0, cls) < 100) new_cell(16 + rnd(40), 0, cls);
+      run_slot();
+    end
+    policy_log_out = N;
+    held[44] = 1'b0;
+    since = 0;
+    worst = 0;
+    served = 0;
+    foreach (policy_src[g]) begin
+      if (policy_cls[g] != cls) continue;
+      if (policy_src[g] == leak_src) begin
+        served++;
+        since = 0;
+      end else begin
+        since++;
+        if (since > worst) worst = since;
+      end
+    end
+    $display("tb_credit_sched: leaked source in class %0d served %0d times, at most %0d grants of its class apart",
+             cls, served, worst);
+    if (served < 2 || worst > FairEvery * P) begin
+      $fatal(1, "share: leaked source waited %0d grants of class %0d", worst, cls);
+    end
+    settle("leaked count", 1500);
+    share_exact = 1'b1;
+    cfg.idle_limit = 7'd64;
+  endtask
+
   int unsigned srcs[NUM_CLS][$];
   int unsigned first_class0;
 
@@ -1216,6 +1559,7 @@ module tb_credit_sched;
     $display("tb_credit_sched: start");
     cfg = '0;
     cfg.fabric_en = 1'b1;
+    share = 8'd0;
     cfg.credit_cap = 8'd128;
     cfg.idle_limit = 7'd64;
     cfg.resync_interval = 8'd4;
@@ -1279,7 +1623,11 @@ module tb_credit_sched;
     cfg.credit_cap = 8'd16;
     do_reset();
     run_slots(400);
+    // The crafted return exceeds what its port holds, so the share count
+    // is clamped
+    share_exact = 1'b0;
     sum_bound();
+    share_exact = 1'b1;
     cfg.credit_cap = 8'd128;
 
     // Two fields of one word on one counter, without absolute words to repair
@@ -1470,6 +1818,66 @@ module tb_credit_sched;
     if (corr_seen != corr_sent)
       $fatal(1, "corrected words counted %0d, injected %0d", corr_seen, corr_sent);
     $display("tb_credit_sched: %0d discarded and %0d corrected words counted", err_seen, corr_seen);
+
+    // The cases above run with the share off and give the grants they gave
+    // before it existed. The cases below run with the share of 8.
+    if (tally(tally_over) != 0 || tally(tally_swap) != 0 || tally(tally_fair) != 0) begin
+      $fatal(1, "the share acted while it was off");
+    end
+    share_cases();
+    share_saturation();
+    share_class_pair();
+    share_leak(2);
+    share_leak(0);
+
+    // Random traffic with the share, changed to 0, 1 and back under traffic
+    share = 8'd8;
+    cfg.credit_cap = 8'd128;
+    cfg.credit_weight = {8'd2, 8'd5, 8'd1};
+    cfg.resync_interval = 8'd3;
+    do_reset();
+    traffic_on = 1'b1;
+    load_pct = 110;
+    req_err_pct = 2;
+    crd_drop_pct = 1;
+    ret_pct = 2;
+    eg_ready_pct[1] = 50;
+    eg_ready_pct[6] = 80;
+    for (int phase = 0; phase < 6; phase++) begin
+      run_slots(500);
+      case (phase)
+        0: share = 8'd0;
+        1: share = 8'd1;
+        2: cfg.credit_cap = 8'd32;
+        3: share = 8'd8;
+        4: cfg.credit_cap = 8'd100;
+        default: ;
+      endcase
+      $display("tb_credit_sched: random phase %0d with the share, share %0d, cap %0d, %0d cells made, %0d grants",
+               phase, share, cfg.credit_cap, cells_made, grants_seen);
+    end
+    cfg.credit_cap = 8'd128;
+    settle("random traffic with the share", 2000);
+    run_slots(4);
+    if (err_seen != err_sent)
+      $fatal(1, "plane errors counted %0d, injected %0d", err_seen, err_sent);
+    if (corr_seen != corr_sent)
+      $fatal(1, "corrected words counted %0d, injected %0d", corr_seen, corr_sent);
+
+    // Every grant and park was checked against the issue model
+    $display("tb_credit_sched: issue model agreed in %0d output-cycles: %0d grants over the share, %0d decided by it, %0d class-0 grants over it beating weighted classes",
+             tally(tally_checks), tally(tally_over), tally(tally_decided), tally(tally_class0));
+    $display("tb_credit_sched: share counts fell %0d times by a take report and %0d times by returns, %0d cleared, %0d issued in a clear, %0d clamped",
+             tally(tally_take), tally(tally_ret), tally(tally_clear), tally(tally_clear_issue),
+             tally(tally_clamp));
+    $display("tb_credit_sched: %0d slots taken from a class in turn, %0d grants to a class owed its turn, %0d picks past the share",
+             tally(tally_swap), tally(tally_debt), tally(tally_fair));
+    if (tally(tally_over) == 0 || tally(tally_decided) == 0 || tally(tally_class0) == 0
+        || tally(tally_take) == 0 || tally(tally_ret) == 0 || tally(tally_clear) == 0
+        || tally(tally_clear_issue) == 0 || tally(tally_clamp) == 0 || tally(tally_swap) == 0
+        || tally(tally_debt) == 0 || tally(tally_fair) == 0) begin
+      $fatal(1, "a share case was never reached");
+    end
 
     if (arb_checks < 1000 || arb_wraps < 100) begin
       $fatal(1, "arbiter check: %0d cycles and %0d wraps, too few", arb_checks, arb_wraps);

@@ -31,6 +31,7 @@ module tb_regs;
   logic pslverr;
   logic irq;
   cfg_regs_t cfg;
+  logic [7:0] share;
   logic stat_rd;
   logic [10:0] stat_addr;
   logic stat_vld;
@@ -63,6 +64,7 @@ module tb_regs;
       .pslverr_o  (pslverr),
       .irq_o      (irq),
       .cfg_o      (cfg),
+      .share_o    (share),
       .stat_rd_o  (stat_rd),
       .stat_addr_o(stat_addr),
       .stat_vld_i (stat_vld),
@@ -135,6 +137,7 @@ module tb_regs;
     add_reg('h0028, 8, 32'hFF, 1);
     add_reg('h002C, 32'h00010101, 32'hFFFFFF, 1);
     add_reg('h0030, 32'h00010101, 32'hFFFFFF, 1);
+    add_reg('h0038, 8, 32'hFF, 1);
     add_reg('h0040, 32'hFFFFFFFF, 32'hFFFFFFFF, 1);
     add_reg('h0044, 32'hFFFFFFFF, 32'hFFFFFFFF, 1);
     add_reg('h0048, 32'hFFFFFFFF, 32'hFFFFFFFF, 1);
@@ -268,6 +271,7 @@ module tb_regs;
     end
     if (cfg.port_en_in != {model['h0044], model['h0040]}) $fatal(1, "cfg port_en_in");
     if (cfg.port_en_out != {model['h004C], model['h0048]}) $fatal(1, "cfg port_en_out");
+    if (share != model['h0038][7:0]) $fatal(1, "credit share %0d expected %0d", share, model['h0038][7:0]);
     checks++;
   endtask
 
@@ -616,6 +620,23 @@ module tb_regs;
     write_expect('h0014, 128, 4'h1, 0);
     void'(model_write('h0018, 100, 4'h1));
     write_expect('h0018, 100, 4'h1, 0);
+    check_cfg();
+
+    $display("tb_regs: credit share field");
+    void'(model_write('h0038, 0, 4'hF));
+    write_expect('h0038, 0, 4'hF, 0);
+    read_expect('h0038, 0);
+    check_cfg();
+    void'(model_write('h0038, 32'hFFFF_FFFF, 4'hF));
+    write_expect('h0038, 32'hFFFF_FFFF, 4'hF, 0);
+    read_expect('h0038, 32'hFF);
+    check_cfg();
+    void'(model_write('h0038, 32'h0000_1203, 4'h2));
+    write_expect('h0038, 32'h0000_1203, 4'h2, 0);
+    read_expect('h0038, 32'hFF);
+    void'(model_write('h0038, 32'h0000_1203, 4'h1));
+    write_expect('h0038, 32'h0000_1203, 4'h1, 0);
+    read_expect('h0038, 32'h03);
     check_cfg();
 
     $display("tb_regs: unmapped and read-only addresses");

@@ -1,0 +1,405 @@
+// Credit issue model of one output
+
+module tb_issue_check
+  import msf_pkg::*;
+#(
+    parameter  cfg_t        CFG      = CFG_64,
+    parameter  int unsigned BUDGET_W = 4,
+    parameter  type         pace_t   = msf_pkg::eg_pace_t,
+    localparam int unsigned P        = CFG.n * CFG.k,
+    localparam int unsigned SRC_W    = $clog2(P),
+    localparam int unsigned LANES    = CFG.n,
+    localparam int unsigned OUT_W    = 9
+) (
+    input logic                                          clk_i,
+    input logic                                          rst_ni,
+    input logic                                          ph_i,
+    input logic                                          run_i,
+    input logic [        7:0]                            cap_i,
+    input logic [        6:0]                            idle_limit_i,
+    input logic [        2:0][        7:0]               weight_i,
+    input logic [        7:0]                            share_i,
+    input logic [      P-1:0]                            park_en_i,
+    input logic [        3:0]                            freed_i,
+    input logic                                          stop_i,
+    input pace_t                                         pace_i,
+    input logic                                          topup_vld_i,
+    input logic [  MOD_W-1:0]                            topup_im_i,
+    input logic [  LANES-1:0][NUM_CLS-1:0][BUDGET_W-1:0] topup_i,
+    input logic [  MOD_W-1:0]                            hold_im_i,
+    input logic [  LANES-1:0]                            hold_clr_i,
+    input logic [  LANES-1:0][  OUT_W-1:0]               ret_i,
+    input logic                                          grant_o,
+    input logic [  CLS_W-1:0]                            grant_cls_o,
+    input logic [  SRC_W-1:0]                            grant_src_o,
+    input logic                                          park_o,
+    input logic [  SRC_W-1:0]                            park_src_o,
+    input logic [        8:0]                            outstanding_o,
+    input logic [      P-1:0][        7:0]               dut_share_i
+);
+
+  localparam int unsigned ShareMax = 255;
+  localparam int unsigned TokenMax = 2;
+  localparam int unsigned OwedMax = 8;
+  localparam int unsigned FairEvery = 8;
+  localparam int unsigned QuietSlots = 4;
+
+  // Model state, named after the specification
+  int unsigned budget      [NUM_CLS][P];
+  bit          hold        [P];
+  int unsigned hold_count_q;
+  bit          cls_any_q   [NUM_CLS];
+  bit          cls_under_q [NUM_CLS];
+  bit          cls_fair_q  [NUM_CLS];
+  int unsigned cls_idx_q   [NUM_CLS];
+  int unsigned pick_cls_q;
+  int unsigned plain_cls_q;
+  bit          swap_q;
+  bit          debt_q;
+  bit          wrr_more_q;
+  int unsigned ptr         [NUM_CLS];
+  int unsigned fair_ptr    [NUM_CLS];
+  int unsigned fair_cnt    [NUM_CLS];
+  int          owed        [NUM_CLS];
+  int unsigned park_ptr;
+  int unsigned wrr_cls;
+  int unsigned wrr_used;
+  int unsigned outstanding;
+  int unsigned ret_sum_q;
+  int unsigned tokens;
+  bit          drained_q;
+  int unsigned count       [P];
+  bit          under       [P];
+  bit          take_q;
+  int unsigned take_src_q;
+  int unsigned ret_q       [LANES];
+  int unsigned ret_im_q;
+  bit          busy_q;
+  int unsigned quiet;
+
+  // Tallies the testbench reads
+  int unsigned checks = 0;
+  int unsigned grants = 0;
+  int unsigned parks = 0;
+  int unsigned grants_cls[NUM_CLS] = '{0, 0, 0, 0};
+  int unsigned over_grants = 0;
+  int unsigned share_decided = 0;
+  int unsigned class0_over = 0;
+  int unsigned fair_grants = 0;
+  int unsigned swaps = 0;
+  int unsigned debts = 0;
+  int unsigned take_falls = 0;
+  int unsigned ret_falls = 0;
+  int unsigned clears = 0;
+  int unsigned clear_issues = 0;
+  int unsigned clamps = 0;
+
+  function automatic int pick(input bit req[P], input int unsigned from);
+    for (int step = 0; step < P; step++) begin
+      int unsigned at;
+      at = (from + step) % P;
+      if (req[at]) return int'(at);
+    end
+    return -1;
+  endfunction
+
+  function automatic int unsigned next_wrr(input int unsigned cls);
+    return cls == NUM_CLS - 1 ? 1 : cls + 1;
+  endfunction
+
+  // The turn order over the weighted classes offered
+  function automatic int unsigned turn_pick(input bit avail[NUM_CLS], input bit more);
+    int unsigned second;
+    int unsigned third;
+    second = next_wrr(wrr_cls);
+    third  = next_wrr(second);
+    if (avail[wrr_cls] && more) return wrr_cls;
+    if (avail[second]) return second;
+    if (avail[third]) return third;
+    return wrr_cls;
+  endfunction
+
+  function automatic void model_reset();
+    foreach (budget[c, s]) budget[c][s] = 0;
+    foreach (hold[s]) hold[s] = 1'b0;
+    foreach (count[s]) count[s] = 0;
+    foreach (under[s]) under[s] = 1'b1;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      cls_any_q[c] = 1'b0;
+      cls_under_q[c] = 1'b0;
+      cls_fair_q[c] = 1'b0;
+      cls_idx_q[c] = 0;
+      ptr[c] = 0;
+      fair_ptr[c] = 0;
+      fair_cnt[c] = 0;
+      owed[c] = 0;
+    end
+    foreach (ret_q[l]) ret_q[l] = 0;
+    pick_cls_q = 0;
+    plain_cls_q = 1;
+    swap_q = 1'b0;
+    debt_q = 1'b0;
+    wrr_more_q = 1'b0;
+    hold_count_q = 0;
+    park_ptr = 0;
+    wrr_cls = 1;
+    wrr_used = 0;
+    outstanding = 0;
+    ret_sum_q = 0;
+    tokens = TokenMax;
+    drained_q = 1'b0;
+    take_q = 1'b0;
+    take_src_q = 0;
+    ret_im_q = 0;
+    busy_q = 1'b0;
+    quiet = 0;
+  endfunction
+
+  initial model_reset();
+
+  // Step the model on the values of the cycle, as the flops of the design do
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_reset();
+    end else begin
+      bit pending[NUM_CLS][P];
+      bit req[NUM_CLS][P];
+      bit any[NUM_CLS];
+      bit has_under[NUM_CLS];
+      bit avail[NUM_CLS];
+      bit fair_now[NUM_CLS];
+      int win[NUM_CLS];
+      int fair_win[NUM_CLS];
+      bit park_req[P];
+      bit under_w;
+      bit more;
+      bit room;
+      bit issue_grant;
+      bit issue_park;
+      bit earn;
+      bit clear;
+      int park_idx;
+      int unsigned plain;
+      int unsigned share_cls;
+      int unsigned idle_cap;
+      int unsigned cls;
+      int unsigned src;
+      int unsigned rise;
+      int unsigned fall;
+      int unsigned holders;
+      int unsigned count_old[P];
+
+      // Candidates: sources under the share first, else every pending
+      // source, and every eighth grant of a class from all pending sources
+      foreach (pending[c, s]) pending[c][s] = budget[c][s] != 0;
+      for (int c = 0; c < NUM_CLS; c++) begin
+        has_under[c] = 1'b0;
+        for (int s = 0; s < P; s++) has_under[c] |= pending[c][s] && under[s];
+        for (int s = 0; s < P; s++) req[c][s] = pending[c][s] && (under[s] || !has_under[c]);
+        win[c] = pick(req[c], ptr[c]);
+        fair_win[c] = pick(pending[c], fair_ptr[c]);
+        any[c] = win[c] >= 0;
+        fair_now[c] = share_i != 0 && fair_cnt[c] == FairEvery - 1;
+      end
+
+      // Issue in phase 1 by the choice registered in phase 0
+      room = run_i && !stop_i && tokens != 0 && outstanding < 32'(cap_i);
+      issue_grant = 1'b0;
+      issue_park = 1'b0;
+      cls = 0;
+      src = 0;
+      park_idx = -1;
+      if (ph_i) begin
+        issue_grant = room && (cls_any_q[0] || cls_any_q[1] || cls_any_q[2] || cls_any_q[3]);
+        if (issue_grant) begin
+          cls = pick_cls_q;
+          src = cls_idx_q[cls];
+        end
+        foreach (park_req[s]) park_req[s] = !hold[s] && park_en_i[s];
+        park_idx = pick(park_req, park_ptr);
+        idle_cap = (32'(idle_limit_i) < 32'(cap_i[7:1])) ? 32'(idle_limit_i) : 32'(cap_i[7:1]);
+        issue_park = room && !issue_grant && park_idx >= 0 && hold_count_q < idle_cap;
+        if (issue_park) src = park_idx;
+      end
+
+      // Compare the design's issue with the model's
+      if (grant_o !== issue_grant || park_o !== issue_park
+          || (issue_grant && (grant_cls_o !== CLS_W'(cls) || grant_src_o !== SRC_W'(src)))
+          || (issue_park && park_src_o !== SRC_W'(src))) begin
+        $fatal(1, "%m: phase %0b grant %0b class %0d source %0d park %0b source %0d, model grant %0b class %0d park %0b source %0d",
+               ph_i, grant_o, grant_cls_o, grant_src_o, park_o, park_src_o, issue_grant, cls,
+               issue_park, src);
+      end
+      if (32'(outstanding_o) != outstanding) begin
+        $fatal(1, "%m: %0d credits outstanding, model %0d", outstanding_o, outstanding);
+      end
+      for (int s = 0; s < P; s++) begin
+        if (32'(dut_share_i[s]) != count[s]) begin
+          $fatal(1, "%m: share count of source %0d is %0d, model %0d", s, dut_share_i[s], count[s]);
+        end
+      end
+      checks++;
+
+      // Tally the cases the directed tests rely on
+      if (issue_grant) begin
+        grants++;
+        grants_cls[cls]++;
+        if (!under[src]) over_grants++;
+        if (cls == 0 && !under[src]) begin
+          for (int c = 1; c < NUM_CLS; c++) if (cls_under_q[c]) class0_over++;
+        end
+        if (cls_fair_q[cls] && !under[src] && cls_under_q[cls]) fair_grants++;
+        if (swap_q) swaps++;
+        if (debt_q) debts++;
+        if (!cls_fair_q[cls] && pick(pending[cls], ptr[cls]) != int'(src)) share_decided++;
+      end
+      if (issue_park) parks++;
+
+      // Share counts: one sum of the issue, the take report and the returns
+      // of the cycle before, from zero after four quiet slots
+      clear = quiet == QuietSlots && outstanding == 0;
+      if ((issue_grant || issue_park) && clear) clear_issues++;
+      for (int s = 0; s < P; s++) begin
+        int sum;
+        count_old[s] = count[s];
+        sum = clear ? 0 : int'(count[s]);
+        if (clear && count[s] != 0) clears++;
+        if ((issue_grant || issue_park) && src == s) sum++;
+        if (take_q && take_src_q == s) begin
+          sum--;
+          if (count[s] != 0) take_falls++;
+        end
+        if (ret_im_q == s / LANES) begin
+          sum -= int'(ret_q[s%LANES]);
+          if (ret_q[s%LANES] != 0 && count[s] != 0) ret_falls++;
+        end
+        if (sum < 0 || sum > int'(ShareMax)) clamps++;
+        count[s] = (sum < 0) ? 0 : (sum > int'(ShareMax)) ? ShareMax : sum;
+      end
+      if (ph_i) begin
+        for (int s = 0; s < P; s++) under[s] = share_i == 0 || count_old[s] < 32'(share_i);
+      end
+      if (!ph_i) begin
+        busy_q = outstanding != 0 || take_q;
+      end else begin
+        if (busy_q || outstanding != 0 || take_q) quiet = 0;
+        else if (quiet != QuietSlots) quiet++;
+        busy_q = 1'b0;
+      end
+      take_q = pace_i.take;
+      take_src_q = 32'(pace_i.src);
+      for (int l = 0; l < LANES; l++) ret_q[l] = 32'(ret_i[l]);
+      ret_im_q = 32'(hold_im_i);
+
+      // Choose the class in phase 0: class 0 strict, then the turn, with
+      // the classes under the share first unless the turn's class is owed
+      if (!ph_i) begin
+        under_w = 1'b0;
+        for (int c = 1; c < NUM_CLS; c++) under_w |= has_under[c];
+        for (int c = 0; c < NUM_CLS; c++) avail[c] = under_w ? has_under[c] : any[c];
+        more = wrr_used < ((weight_i[wrr_cls-1] == 0) ? 1 : 32'(weight_i[wrr_cls-1]));
+        plain = turn_pick(any, more);
+        share_cls = turn_pick(avail, more);
+        debt_q = !any[0] && share_cls != plain && owed[plain] == OwedMax;
+        swap_q = !any[0] && share_cls != plain && owed[plain] != OwedMax;
+        pick_cls_q = any[0] ? 0 : swap_q ? share_cls : plain;
+        plain_cls_q = plain;
+        wrr_more_q = more;
+        for (int c = 0; c < NUM_CLS; c++) begin
+          cls_any_q[c] = any[c];
+          cls_under_q[c] = has_under[c];
+          cls_fair_q[c] = fair_now[c];
+          cls_idx_q[c] = fair_now[c] ? ((fair_win[c] >= 0) ? fair_win[c] : 0)
+                                     : ((win[c] >= 0) ? win[c] : 0);
+        end
+        holders = 0;
+        foreach (hold[s]) holders += hold[s];
+        hold_count_q = holders;
+      end
+
+      // Pointers, the turn, owed grants and the grant count of the class
+      // The pointer moves past the source that the arbiter shows now.
+      if (issue_grant) begin
+        if (cls_fair_q[cls]) begin
+          if (fair_win[cls] >= 0) fair_ptr[cls] = (32'(fair_win[cls]) + 1) % P;
+        end else begin
+          if (win[cls] >= 0) ptr[cls] = (32'(win[cls]) + 1) % P;
+        end
+        if (cls != 0) begin
+          if (plain_cls_q == wrr_cls && wrr_more_q) begin
+            wrr_used++;
+          end else begin
+            wrr_cls  = plain_cls_q;
+            wrr_used = 1;
+          end
+        end
+        fair_cnt[cls] = (fair_cnt[cls] + 1) % FairEvery;
+        if (swap_q) begin
+          owed[plain_cls_q]++;
+          owed[cls]--;
+        end
+      end
+      if (issue_park) park_ptr = (src + 1) % P;
+
+      // Budgets, idle credit holders, tokens and the outstanding count
+      if (topup_vld_i) begin
+        for (int l = 0; l < LANES; l++) begin
+          for (int c = 0; c < NUM_CLS; c++) begin
+            budget[c][32'(topup_im_i)*LANES+l] += 32'(topup_i[l][c]);
+          end
+        end
+      end
+      if (issue_grant) budget[cls][src]--;
+      for (int l = 0; l < LANES; l++) begin
+        if (hold_clr_i[l]) hold[32'(hold_im_i)*LANES+l] = 1'b0;
+      end
+      if (issue_park) hold[src] = 1'b1;
+      if (!ph_i) begin
+        drained_q = pace_i.drain;
+      end else begin
+        earn = 32'(pace_i.level) <= EG_PACE_LOW || drained_q || pace_i.drain;
+        tokens = tokens - 32'(issue_grant || issue_park) + 32'(earn);
+        if (tokens > TokenMax) tokens = TokenMax;
+        drained_q = 1'b0;
+      end
+      rise = outstanding + 32'(issue_grant || issue_park);
+      fall = ret_sum_q + (ph_i ? 32'(freed_i) : 0);
+      outstanding = (fall >= rise) ? 0 : rise - fall;
+      ret_sum_q = 0;
+      for (int l = 0; l < LANES; l++) ret_sum_q += 32'(ret_i[l]);
+    end
+  end
+
+endmodule
+
+bind msf_credit_out tb_issue_check #(
+    .CFG     (CFG),
+    .BUDGET_W(BUDGET_W),
+    .pace_t  (pace_t)
+) u_issue_check (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .ph_i         (ph_i),
+    .run_i        (run_i),
+    .cap_i        (cap_i),
+    .idle_limit_i (idle_limit_i),
+    .weight_i     (weight_i),
+    .share_i      (share_i),
+    .park_en_i    (park_en_i),
+    .freed_i      (freed_i),
+    .stop_i       (stop_i),
+    .pace_i       (pace_i),
+    .topup_vld_i  (topup_vld_i),
+    .topup_im_i   (topup_im_i),
+    .topup_i      (topup_i),
+    .hold_im_i    (hold_im_i),
+    .hold_clr_i   (hold_clr_i),
+    .ret_i        (ret_i),
+    .grant_o      (grant_o),
+    .grant_cls_o  (grant_cls_o),
+    .grant_src_o  (grant_src_o),
+    .park_o       (park_o),
+    .park_src_o   (park_src_o),
+    .outstanding_o(outstanding_o),
+    .dut_share_i  (share_q)
+);
