@@ -70,6 +70,8 @@ struct Options {
   bool share_output = false;    // count the share until the cell leaves the output
   bool share_class = false;     // apply the soft share within each class only
   bool share_strict0 = false;   // class 0 strict over the share, then the weighted classes by share
+  int share_owed = 0;           // with share_strict0: grants a weighted class may fall behind the turn
+  int share_fair = 0;           // with share_strict0: every n-th grant of a class ignores the share
   int plane = 0;       // 0 one counter per message, 1 vector words
   int resync = 8;      // vector plane: every resync-th meeting sends one absolute word
   int hold_depth = 0;  // refined hold: a held flow may enter a VOMQ of 1 to hold_depth cells
@@ -193,6 +195,19 @@ struct Traffic {
       if (u == 0) return x < 0.5 ? K : -1;
       return x < load ? K + (u + pick(3)) % K : -1;
     }
+    if (name == "classpair") {
+      // Output 9 offered full load in class 1 by port 3 alone and full load
+      // in class 2 spread over the 40 ports from 16 on
+      if (u == 3) {
+        *cls = 1;
+        return x < load ? 9 : -1;
+      }
+      if (u >= 16 && u < 56) {
+        *cls = 2;
+        return x < load / 40 ? 9 : -1;
+      }
+      return -1;
+    }
     if (name == "isolation") {
       // Inputs 0 to 15 at full rate into output 0, the rest 0.6 uniform elsewhere
       if (u < 16) {
@@ -291,6 +306,7 @@ struct Result {
   int64_t crd_lag_max = 0;
   double req_lag_mean = 0;
   double crd_lag_mean = 0;
+  int64_t delivered_cls[NUM_CLS] = {0, 0, 0, 0};
 };
 
 class Fabric {
@@ -343,6 +359,9 @@ class Fabric {
     port_credited_.assign(N, 0);
     port_asked_.assign(N, 0);
     src_up_.assign(N, std::vector<int>(N, 0));
+    owed_.assign(N, std::vector<int>(NUM_CLS, 0));
+    fair_cnt_.assign(N, std::vector<int>(NUM_CLS, 0));
+    fair_ptr_.assign(N, std::vector<int>(NUM_CLS, 0));
     unasked_.assign(N, std::deque<int>());
     pair_code_.assign(N, std::vector<int>(K * NUM_CLS, PAIR_UNREPORTED));
   }
@@ -368,6 +387,7 @@ class Fabric {
     res.crd_lag_max = crd_lag_max_;
     res.req_lag_mean = req_lag_count_ ? static_cast<double>(req_lag_sum_) / req_lag_count_ : 0;
     res.crd_lag_mean = crd_lag_count_ ? static_cast<double>(crd_lag_sum_) / crd_lag_count_ : 0;
+    for (int c = 0; c < NUM_CLS; c++) res.delivered_cls[c] = delivered_cls_[c];
     return res;
   }
 
@@ -434,6 +454,7 @@ class Fabric {
   // Statistics
   int64_t offered_ = 0;
   int64_t delivered_ = 0;
+  int64_t delivered_cls_[NUM_CLS] = {0, 0, 0, 0};
   int64_t drops_ = 0;
   int64_t delay_sum_ = 0;
   int64_t delay_count_ = 0;
@@ -475,6 +496,11 @@ class Fabric {
   // Source share: credits per [output][source] whose cell has not reached
   // the OM, or with share_output has not left the output
   std::vector<std::vector<int>> src_up_;
+  // With share_strict0: grants each weighted class is owed against the
+  // turn, and the grant count and pointer of the picks that ignore the share
+  std::vector<std::vector<int>> owed_;
+  std::vector<std::vector<int>> fair_cnt_;
+  std::vector<std::vector<int>> fair_ptr_;
   std::vector<std::deque<int>> unasked_;
   std::vector<std::vector<int>> pair_code_;
 
@@ -1096,7 +1122,10 @@ class Fabric {
             bg_count_++;
           }
         }
-        if (measuring()) delivered_++;
+        if (measuring()) {
+          delivered_++;
+          delivered_cls_[c.cls]++;
+        }
       }
       if (!oq_queue_[v].empty()) {
         int64_t a = oq_queue_[v].front();
@@ -1127,12 +1156,80 @@ class Fabric {
     return order;
   }
 
+  // Class 0 strict, then the weighted classes with those whose candidate is
+  // under the share first. A class passed over by the share is owed a grant
+  // and is granted in its turn once it is owed share_owed, and every
+  // share_fair-th grant of a class takes a source round-robin from a pointer
+  // of its own, whatever its count. The turn follows the class that the
+  // policy without the share would grant.
+  bool strict0_pick(int v, int* src_out, int* cls_out) {
+    bool pend[NUM_CLS][N];
+    int cand[NUM_CLS];
+    bool any[NUM_CLS];
+    bool under[NUM_CLS];
+    bool fair[NUM_CLS];
+    for (int c = 0; c < NUM_CLS; c++) {
+      any[c] = under[c] = false;
+      cand[c] = -1;
+      fair[c] = opt_.share_fair > 0 && fair_cnt_[v][c] == opt_.share_fair - 1;
+      for (int x = 0; x < N; x++) {
+        pend[c][x] = req_known_[v][x * NUM_CLS + c] - granted_[v][x * NUM_CLS + c] > 0;
+        any[c] = any[c] || pend[c][x];
+        under[c] = under[c] || (pend[c][x] && src_up_[v][x] < opt_.source_share);
+      }
+      if (!any[c]) continue;
+      int from = fair[c] ? fair_ptr_[v][c] : credit_ptr_[v];
+      for (int n = 0; n < N && cand[c] < 0; n++) {
+        int x = (from + n) % N;
+        if (pend[c][x] && (fair[c] || !under[c] || src_up_[v][x] < opt_.source_share)) cand[c] = x;
+      }
+    }
+    int cls = -1;
+    int plain = -1;
+    if (any[0]) {
+      cls = 0;
+    } else {
+      int share = -1;
+      for (int o = 1; o < NUM_CLS; o++) {
+        int c = 1 + (crd_wrr_[v] - 1 + o - 1) % (NUM_CLS - 1);
+        if (plain < 0 && any[c]) plain = c;
+        if (share < 0 && under[c]) share = c;
+      }
+      if (plain < 0) return false;
+      if (share < 0) share = plain;
+      cls = share;
+      if (share != plain && opt_.share_owed > 0) {
+        if (owed_[v][plain] < opt_.share_owed) {
+          owed_[v][plain]++;
+          owed_[v][share]--;
+        } else {
+          cls = plain;
+        }
+      }
+    }
+    *src_out = cand[cls];
+    *cls_out = cls;
+    if (fair[cls]) fair_ptr_[v][cls] = (cand[cls] + 1) % N;
+    else credit_ptr_[v] = (cand[cls] + 1) % N;
+    if (opt_.share_fair > 0) fair_cnt_[v][cls] = (fair_cnt_[v][cls] + 1) % opt_.share_fair;
+    if (cls > 0) {
+      int turn = opt_.share_owed > 0 ? plain : cls;
+      crd_wrr_[v] = 1 + turn % (NUM_CLS - 1);
+    }
+    return true;
+  }
+
   // One credit or idle credit per output per slot
   void credit_sched(int64_t) {
     for (int v = 0; v < N; v++) {
       if (outstanding_[v] >= CREDIT_CAP) continue;
       int src = -1;
       int cls = -1;
+      bool picked = false;
+      if (opt_.share_strict0 && opt_.share_soft && pending_[v] > 0) {
+        picked = strict0_pick(v, &src, &cls);
+        if (!picked) src = -1;
+      }
       // Take class 0 first, then classes 1 to 3 from the output's class
       // pointer. With a soft share, a second pass takes the sources over
       // the share, so a source under it goes first whatever its class,
@@ -1140,7 +1237,7 @@ class Fabric {
       // class 0 goes first with both passes, then the weighted classes
       // with the sources under the share ahead of those over it.
       for (const auto& [pass, o] : share_order()) {
-        if (src >= 0 || pending_[v] == 0) break;
+        if (picked || src >= 0 || pending_[v] == 0) break;
         int c = o == 0 ? 0 : 1 + (crd_wrr_[v] - 1 + o - 1) % (NUM_CLS - 1);
         for (int n = 0; n < N; n++) {
           int x = (credit_ptr_[v] + n) % N;
@@ -1160,8 +1257,10 @@ class Fabric {
         outstanding_[v]++;
         crd_transit_[v]++;
         src_up_[v][src]++;
-        credit_ptr_[v] = (src + 1) % N;
-        if (cls > 0) crd_wrr_[v] = 1 + cls % (NUM_CLS - 1);
+        if (!picked) {
+          credit_ptr_[v] = (src + 1) % N;
+          if (cls > 0) crd_wrr_[v] = 1 + cls % (NUM_CLS - 1);
+        }
         continue;
       }
       if (idle_out_[v] >= std::min(opt_.idle_limit, CREDIT_CAP / 2)) continue;
@@ -1389,6 +1488,13 @@ void print_row(const Result& r, const Options& o) {
               r.oq_mean_delay, r.mean_vomq, r.void_rate, r.req_lag_mean,
               static_cast<long long>(r.req_lag_max), r.crd_lag_mean,
               static_cast<long long>(r.crd_lag_max));
+  if (r.name == "classpair") {
+    int64_t weighted = r.delivered_cls[1] + r.delivered_cls[2] + r.delivered_cls[3];
+    std::printf("%-10s cells per class delivered 0 / 1 / 2 / 3: %lld / %lld / %lld / %lld, class 1 share of weighted %.4f\n",
+                "", static_cast<long long>(r.delivered_cls[0]), static_cast<long long>(r.delivered_cls[1]),
+                static_cast<long long>(r.delivered_cls[2]), static_cast<long long>(r.delivered_cls[3]),
+                weighted ? static_cast<double>(r.delivered_cls[1]) / weighted : 0.0);
+  }
   std::fflush(stdout);
 }
 
@@ -1534,7 +1640,8 @@ const char* kUsage =
     "                  [--age-override=TICK] [--waits] [--seed=N]\n"
     "                  [--plane=counter|vector] [--resync=N] [--hold-depth=N] [--depth-rank]\n"
     "                  [--attribute] [--idle-limit=N] [--request-window=N] [--source-share=N]\n"
-    "                  [--share-soft] [--share-output] [--share-class] [--share-strict0]\n";
+    "                  [--share-soft] [--share-output] [--share-class] [--share-strict0]\n"
+    "                  [--share-owed=N] [--share-fair=N]\n";
 
 }  // namespace
 
@@ -1558,6 +1665,8 @@ int main(int argc, char** argv) {
   bool share_output = false;
   bool share_class = false;
   bool share_strict0 = false;
+  int share_owed = 0;
+  int share_fair = 0;
   uint32_t seed = 1;
   int plane = 0;
   int resync = 8;
@@ -1617,6 +1726,10 @@ int main(int argc, char** argv) {
       share_class = true;
     } else if (!std::strcmp(argv[a], "--share-strict0")) {
       share_strict0 = true;
+    } else if (!std::strncmp(argv[a], "--share-owed=", 13)) {
+      share_owed = std::atoi(argv[a] + 13);
+    } else if (!std::strncmp(argv[a], "--share-fair=", 13)) {
+      share_fair = std::atoi(argv[a] + 13);
     } else if (!std::strncmp(argv[a], "--seed=", 7)) {
       seed = static_cast<uint32_t>(std::strtoul(argv[a] + 7, nullptr, 10));
     } else if (!std::strcmp(argv[a], "--plane=counter")) {
@@ -1696,6 +1809,8 @@ int main(int argc, char** argv) {
     o.share_output = share_output;
     o.share_class = share_class;
     o.share_strict0 = share_strict0;
+    o.share_owed = share_owed;
+    o.share_fair = share_fair;
     o.seed = seed;
     o.plane = plane;
     o.resync = resync;
