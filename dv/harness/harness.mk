@@ -155,12 +155,23 @@ $(foreach ready,$(EGRESS_READY),$(foreach load,$(EGRESS_LOAD),$(eval $(call egre
 egress_test_egress-isolation := egress_isolation
 egress_test_egress-hold := egress_hold
 
+# The hold run's traffic with the port never held, measured over the same
+# slots, at full and at 0.98 load to the held output, and with the backlog
+# of the hold built by a load of 2.0 over the hold's slots instead
+EGRESS_BASE_RUNS := egress-hold-base egress-hold-base-l098 egress-hold-surge
+egress_test_egress-hold-base := egress_hold
+egress_args_egress-hold-base := +hold=0 +after=4000 +settle=1400
+egress_test_egress-hold-base-l098 := egress_hold
+egress_args_egress-hold-base-l098 := +hold=0 +after=4000 +settle=1400 +hot=0.98
+egress_test_egress-hold-surge := egress_hold
+egress_args_egress-hold-surge := +stall=0 +surge=2.0
+
 # The sweep starts the longest runs and those of the overload figures first,
 # and ends with the run at load 0.9 and ready 0.9, for which the
 # specification gives no figure
 EGRESS_FIRST := egress-isolation egress-r090-l095 egress-hold egress-r097-l095 egress-r097-l090
 EGRESS_RUNS := $(EGRESS_FIRST) $(filter-out $(EGRESS_FIRST) egress-r090-l090,$(EGRESS_RATE_RUNS)) egress-r090-l090
-EGRESS_TARGETS := $(addprefix harness-,$(EGRESS_RUNS))
+EGRESS_TARGETS := $(addprefix harness-,$(EGRESS_RUNS) $(EGRESS_BASE_RUNS))
 
 .PHONY: harness-egress-sweep $(EGRESS_TARGETS)
 

@@ -1837,9 +1837,32 @@ bool test_egress_isolation(Env& env, const Args& args) {
   return true;
 }
 
+// Windows of one output below 99% of the egress rate, in the fabric, in the
+// model on the same arrivals, and in the fabric alone
+struct WindowProfile {
+  int64_t windows = 0;
+  int64_t low = 0;
+  int64_t model_low = 0;
+  int64_t fabric_only_low = 0;
+  int64_t fewest = -1;
+  int64_t model_fewest = -1;
+  void add(int64_t cells, int64_t model_cells, double least) {
+    const bool below = cells < least;
+    const bool model_below = model_cells < least;
+    windows++;
+    low += below;
+    model_low += model_below;
+    fabric_only_low += below && !model_below;
+    if (fewest < 0 || cells < fewest) fewest = cells;
+    if (model_fewest < 0 || model_cells < model_fewest) model_fewest = model_cells;
+  }
+  double fraction(int64_t count) const { return windows ? static_cast<double>(count) / windows : 0.0; }
+};
+
 // Hold one egress port not ready under full load to its output, then release it
 bool test_egress_hold(Env& env, const Args& args) {
   const int port = static_cast<int>(args.num("port", 5) % kPorts);
+  const double hot_load = args.real("hot", 1.0);
   const double other_load = args.real("other", 0.9);
   const int64_t warm = args.num("warm", 2000);
   const int64_t hold = args.num("hold", 1000);
@@ -1847,13 +1870,22 @@ bool test_egress_hold(Env& env, const Args& args) {
   const int64_t window = args.num("window", 200);
   const int64_t settle = args.num("settle", 400);
   const int64_t other_window = args.num("other_window", 1000);
+  const bool stall = args.num("stall", 1) != 0;
 
-  // Spread the held output's full rate over every input
-  const double to_port = 1.0 / kPorts;
+  // Judge the bound only for an output offered its whole egress rate with a
+  // backlog to clear. Otherwise its queue empties now and then even in the
+  // model, and the cells on their way through the fabric still count as
+  // waiting, so the windows are only reported.
+  const bool judged = hot_load >= 1.0 && hold > 0;
+  const double surge_load = args.real("surge", hot_load);
+
+  // Spread the held output's load over every input
+  const double to_port = hot_load / kPorts;
   const double to_others = other_load * (kPorts - 1) / kPorts;
   start(env);
   Rng traffic(env.options.seed * 31 + 11);
   bool sending = true;
+  bool surging = false;
   int64_t base_slot = -1;
   std::vector<int64_t> ready_at;
   std::vector<int64_t> waiting_at;
@@ -1863,26 +1895,36 @@ bool test_egress_hold(Env& env, const Args& args) {
     ready_at.push_back(env.ready_cycles(port));
     waiting_at.push_back(env.waiting_for(port));
     if (!sending) return;
+    const double to_port_now = surging ? surge_load / kPorts : to_port;
     for (int src = 0; src < kPorts; ++src) {
       const double draw = traffic.uniform();
       const int cls = traffic.below(kClasses);
-      if (draw < to_port) {
+      if (draw < to_port_now) {
         env.send(src, tuser_of(port, cls), Kind::Good, 1);
-      } else if (draw < to_port + to_others) {
+      } else if (draw < to_port_now + to_others) {
         int dst = traffic.below(kPorts - 1);
         if (dst >= port) dst++;
         env.send(src, tuser_of(dst, cls), Kind::Good, 2);
       }
     }
   });
-  env.note("output %d offered 1.00 cells per slot (%.4f from each input), every other output %.2f, input load %.4f", port,
-           to_port, other_load, to_port + to_others);
+  env.note("output %d offered %.2f cells per slot (%.4f from each input), every other output %.2f, input load %.4f", port,
+           hot_load, to_port, other_load, to_port + to_others);
   env.run_slots(warm);
 
+  // With +stall=0 the port stays ready, and +surge raises the load to it
+  // over the same slots instead, which builds a backlog without a stall
   const int64_t hold_slot = env.slot();
-  env.note("holding egress %d not ready for %lld slots", port, static_cast<long long>(hold));
-  env.stall_egress(port, true);
+  if (stall) {
+    env.note("holding egress %d not ready for %lld slots", port, static_cast<long long>(hold));
+  } else {
+    env.note("egress %d stays ready, %.2f cells per slot offered to it for %lld slots", port, surge_load,
+             static_cast<long long>(hold));
+  }
+  env.stall_egress(port, stall);
+  surging = true;
   env.run_slots(hold);
+  surging = false;
   env.stall_egress(port, false);
   const int64_t release = env.slot();
   const int64_t backlog = env.waiting_for(port);
@@ -1918,6 +1960,62 @@ bool test_egress_hold(Env& env, const Args& args) {
   std::vector<int64_t> idle_at(length + 1, 0);
   for (int64_t n = 0; n < length; ++n) idle_at[n + 1] = idle_at[n] + (waiting_at[n] == 0);
 
+  // Profile the windows that lie wholly between the settle slot and the end
+  // of the traffic, those with cells waiting and all of them, so that a run
+  // without the hold gives the same figures for the same span
+  const int64_t span_first = release + settle - base_slot;
+  const int64_t span_last = stop - base_slot;
+  WindowProfile busy_windows;
+  WindowProfile all_windows;
+  for (int64_t first = span_first; first + window <= span_last; ++first) {
+    const int64_t last = first + window;
+    const int64_t cells = delivered_at[last] - delivered_at[first];
+    const int64_t model_cells = model_at[last] - model_at[first];
+    const double least = (ready_at[last] - ready_at[first]) / 2.0 * (1 - kTolerance);
+    all_windows.add(cells, model_cells, least);
+    if (idle_at[last] == idle_at[first]) busy_windows.add(cells, model_cells, least);
+  }
+  int64_t span_offered = 0;
+  for (const auto& cell : env.cells) {
+    if (cell.epoch != env.epoch || cell.dst() != port || cell.in_cycle < 0) continue;
+    const bool good = cell.state == State::InFabric || cell.state == State::Delivered;
+    const int64_t index = cell.in_cycle / 2 - base_slot;
+    if (good && index >= span_first && index < span_last) span_offered++;
+  }
+  const double span_slots = static_cast<double>(std::max<int64_t>(span_last - span_first, 1));
+  const double span_delivered = (delivered_at[span_last] - delivered_at[span_first]) / span_slots;
+
+  // Count the slots without a delivery while cells wait, per block after the release
+  std::string missed_text;
+  int64_t missed_total = 0;
+  for (int64_t block = release - base_slot; block < length; block += window) {
+    int64_t missed = 0;
+    for (int64_t n = block; n < std::min(block + window, length); ++n)
+      missed += waiting_at[n] > 0 && delivered_at[n + 1] == delivered_at[n];
+    missed_total += missed;
+    missed_text += " " + std::to_string(missed);
+  }
+  env.note("held output, slots without a delivery while cells wait, per %lld slots from the release (%lld in all):%s",
+           static_cast<long long>(window), static_cast<long long>(missed_total), missed_text.c_str());
+  if (args.num("gaps", 0)) {
+    for (int64_t n = release - base_slot; n < length; ++n)
+      if (waiting_at[n] > 0 && delivered_at[n + 1] == delivered_at[n])
+        env.note("  no delivery in slot %lld after the release, %lld cells waiting", static_cast<long long>(n + base_slot - release),
+                 static_cast<long long>(waiting_at[n]));
+  }
+
+  const double span_model = (model_at[span_last] - model_at[span_first]) / span_slots;
+  env.note("held output, slots %lld to %lld after the release: %.4f cells per slot delivered, %.4f offered, model %.4f",
+           static_cast<long long>(settle), static_cast<long long>(stop - release), span_delivered,
+           span_offered / span_slots, span_model);
+  for (const auto& [name, profile] : {std::pair<const char*, const WindowProfile&>{"with cells waiting", busy_windows},
+                                      std::pair<const char*, const WindowProfile&>{"in all", all_windows}}) {
+    env.note("  windows %s: %lld, below 99%% %lld (model %lld, fabric alone %lld), fewest cells %lld (model %lld)", name,
+             static_cast<long long>(profile.windows), static_cast<long long>(profile.low),
+             static_cast<long long>(profile.model_low), static_cast<long long>(profile.fabric_only_low),
+             static_cast<long long>(profile.fewest), static_cast<long long>(profile.model_fewest));
+  }
+
   // Check every window of the held output from the release on while its cells wait
   int64_t checked = 0;
   int64_t failed = 0;
@@ -1939,7 +2037,7 @@ bool test_egress_hold(Env& env, const Args& args) {
       worst_start = first + base_slot;
     }
     if (low) {
-      if (failed < 5)
+      if (failed < 5 && judged)
         env.error("held output: " + std::to_string(cells) + " cells in the window of " + std::to_string(window) +
                   " slots from slot " + std::to_string(first + base_slot - release) + " after the release, egress rate " +
                   std::to_string(static_cast<int64_t>(rate)) + ", model " + std::to_string(model_at[last] - model_at[first]));
@@ -1947,7 +2045,7 @@ bool test_egress_hold(Env& env, const Args& args) {
     }
   }
   const int64_t back = last_failed < 0 ? 0 : last_failed + 1 - release;
-  if (checked == 0) env.error("held output: no window of " + std::to_string(window) + " slots with cells waiting to check");
+  if (checked == 0 && judged) env.error("held output: no window of " + std::to_string(window) + " slots with cells waiting to check");
   env.note("held output: %lld windows of %lld slots checked from slot %lld after the release, %lld below 99%%, worst %.4f "
            "at slot %lld after the release, back at its rate from slot %lld after the release",
            static_cast<long long>(checked), static_cast<long long>(window), static_cast<long long>(settle),
@@ -1988,15 +2086,22 @@ bool test_egress_hold(Env& env, const Args& args) {
   }
 
   const bool met = failed == 0 && checked > 0 && others_met && env.errors() == 0;
-  std::printf("RESULT egress-hold port %d held %lld slots ports %d | backlog at release %lld | back at rate from slot %lld after "
-              "release, %lld windows of %lld slots checked from slot %lld, worst %.4f | other outputs at %.2f: worst of %d "
+  const char* verdict = !judged ? "not judged" : met ? "met" : "MISS";
+  std::printf("RESULT egress-hold port %d load %.2f, %s %lld slots at load %.2f, ports %d | backlog at release %lld | back at rate from slot %lld after "
+              "release, %lld windows of %lld slots checked from slot %lld, worst %.4f | slots %lld to %lld after release: "
+              "delivered/slot %.4f offered/slot %.4f model/slot %.4f, windows with cells waiting %lld, below 99%% %.4f "
+              "(model %.4f, fabric alone %.4f), fewest cells %lld (model %lld) | other outputs at %.2f: worst of %d "
               "windows of %lld slots %.4f, worst output against the model over %lld slots %.4f | drain ended %lld slots after the traffic "
               "stopped | target >= 0.99 from slot %lld, others within 1%%, no loss: %s\n",
-              port, static_cast<long long>(hold), kPorts, static_cast<long long>(backlog), static_cast<long long>(back),
+              port, hot_load, stall ? "held" : "not held", static_cast<long long>(hold), surge_load, kPorts, static_cast<long long>(backlog), static_cast<long long>(back),
               static_cast<long long>(checked), static_cast<long long>(window), static_cast<long long>(settle), worst,
+              static_cast<long long>(settle), static_cast<long long>(stop - release), span_delivered, span_offered / span_slots,
+              span_model, static_cast<long long>(busy_windows.windows), busy_windows.fraction(busy_windows.low),
+              busy_windows.fraction(busy_windows.model_low), busy_windows.fraction(busy_windows.fabric_only_low),
+              static_cast<long long>(busy_windows.fewest), static_cast<long long>(busy_windows.model_fewest),
               other_load, other_windows, static_cast<long long>(other_window), other_worst,
               static_cast<long long>(stop - hold_slot), each_worst, static_cast<long long>(end - stop),
-              static_cast<long long>(settle), met ? "met" : "MISS");
+              static_cast<long long>(settle), verdict);
   return true;
 }
 
