@@ -475,6 +475,13 @@ does not fail the target. Remove it from the list once it passes.
      - every run of the egress backpressure sweep, ``EGRESS_JOBS`` at a
        time
      - as in that section, with a summary table at the end
+   * - ``harness-egress-hold-base``, ``harness-egress-hold-base-l098``,
+       ``harness-egress-hold-surge``
+     - no
+     - the hold run without the hold, at full and at 0.98 load to the
+       held output, and with its backlog built by a surge instead (see
+       Egress backpressure)
+     - as in that section
    * - ``harness-sweep``
      - no
      - the tests of ``SWEEP_TESTS`` on every seed of ``SEEDS`` (see Seed
@@ -1766,11 +1773,42 @@ fabric's for comparison only.
        traffic (4,000 slots). The model is the yardstick for a single
        output because its queue at load 0.9 moves by more than 1% of its
        cells over a few thousand slots
+   * - ``harness-egress-hold-base``
+     - the traffic of ``harness-egress-hold`` with egress 5 never held
+       (``+hold=0``) and 4,000 slots after the warm-up, so that the windows
+       from 1,400 slots on are those that the hold run checks from 400
+       slots after its release
+     - as ``harness-egress-hold``, except that the windows of output 5 are
+       reported and not judged
+   * - ``harness-egress-hold-base-l098``
+     - as ``harness-egress-hold-base`` with output 5 offered 0.98 cells per
+       slot (``+hot=0.98``)
+     - as ``harness-egress-hold-base``
+   * - ``harness-egress-hold-surge``
+     - as ``harness-egress-hold``, but egress 5 stays ready and output 5 is
+       offered 2.0 cells per slot over the 1,000 slots of the hold
+       (``+stall=0 +surge=2.0``), which leaves about the backlog of the hold
+       without a stall
+     - as ``harness-egress-hold``
 
 The hold run also reports the first slot after the release from which every
 window of the held output meets the 99% bound. A window counts as one in
 which cells wait when the testbench sees at least one accepted and
 undelivered cell for the output at the start of every slot of the window.
+Cells on their way through the fabric count, so an output that is not
+backlogged also has cells waiting in nearly every slot. The windows are
+therefore judged only when output 5 is offered 1.0 cells per slot and a
+hold or a surge has left it a backlog. Otherwise its queue empties now and
+then in the reference model too, and the windows are only reported.
+
+Every run of the test also reports, for the windows that lie between the
+settle slot and the end of the traffic, the cells per slot delivered,
+offered and delivered by the model, the windows below 99% in the fabric, in
+the model and in the fabric alone, and the fewest cells in a window. It
+counts the slots without a delivery while cells wait in every block of 200
+slots from the release, and ``+gaps=1`` lists each of them. ``+stall=N``
+holds the port only in the last N slots of the hold, so that with
+``+surge`` a short stall can follow the backlog.
 
 You run the whole set with ``make harness-egress-sweep``, which starts
 ``EGRESS_JOBS`` runs at a time (2 unless set) and prints a table of the
@@ -2046,11 +2084,230 @@ and ``+seed=3``.
 
 The 64-port runs were measured on the RTL of commit 2056f8d, the RTL of the
 README's 64-port figures. The sweep on the same RTL at 16 ports gave the
-16-port figures above run for run. A run of ``harness-egress-hold-64`` with
-``+hold=0``, the same traffic without the held port, met the bound (worst
-window 200 of 200), but its output held a backlog of only 50 cells, so it
-does not show whether a saturated output without a stall also falls short
-in a window.
+16-port figures above run for run.
+
+Hold run against runs without a stall
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The hold run was repeated on the present RTL beside its reference runs, at
+16 ports on seeds 1 to 3 and at 64 ports on seed 1, with ``HARNESS_SEED``
+and ``HARNESS_PORTS=64`` on the targets named. The hold run gave the
+figures of the tables above on every seed. Every figure is taken over the
+same slots, from 400 to 3,000 slots after the release of the hold (1,400
+to 4,000 slots after the warm-up), over the 2,401 windows of 200 slots that
+lie wholly inside them. In every run, cells for output 5 waited in every
+slot of every window. The last column counts the slots without a delivery
+while cells waited from 200 slots after the release to the end of the run.
+
+.. list-table:: Output 5 from 400 to 3,000 slots after the release
+   :header-rows: 1
+
+   * - Target
+     - Ports, seed
+     - Backlog at the release
+     - Cells per slot delivered, offered, model
+     - Windows below 99% (model, fabric alone)
+     - Fewest cells in a window (model)
+     - Slots missed later
+     - Result
+   * - ``harness-egress-hold``
+     - 16, 1
+     - 1,117
+     - 0.9992, 0.9962, 1.0000
+     - 0 (0, 0)
+     - 198 (200)
+     - 2
+     - pass
+   * -
+     - 16, 2
+     - 1,082
+     - 0.9981, 0.9827, 1.0000
+     - 166 (0, 166)
+     - 195 (200)
+     - 6
+     - fail, bound met from slot 566
+   * -
+     - 16, 3
+     - 1,058
+     - 0.9985, 0.9792, 1.0000
+     - 0 (0, 0)
+     - 198 (200)
+     - 6
+     - pass
+   * -
+     - 64, 1
+     - 1,070
+     - 0.9981, 0.9919, 1.0000
+     - 196 (0, 196)
+     - 197 (200)
+     - 5
+     - fail, bound met from slot 1,712
+   * - ``harness-egress-hold-surge``
+     - 16, 1
+     - 1,127
+     - 1.0000, 0.9962, 1.0000
+     - 0 (0, 0)
+     - 200 (200)
+     - 0
+     - pass
+   * -
+     - 16, 2
+     - 1,036
+     - 1.0000, 0.9831, 1.0000
+     - 0 (0, 0)
+     - 200 (200)
+     - 0
+     - pass
+   * -
+     - 16, 3
+     - 1,104
+     - 1.0000, 0.9808, 1.0000
+     - 0 (0, 0)
+     - 200 (200)
+     - 0
+     - pass
+   * -
+     - 64, 1
+     - 1,074
+     - 1.0000, 0.9919, 1.0000
+     - 0 (0, 0)
+     - 200 (200)
+     - 0
+     - pass
+   * - ``harness-egress-hold-base``
+     - 16, 1
+     - 86
+     - 1.0000, 0.9962, 1.0000
+     - 0 (0, 0)
+     - 200 (200)
+     - 0
+     - not judged, pass
+   * -
+     - 16, 2
+     - 40
+     - 0.9858, 0.9827, 0.9862
+     - 538 (532, 79)
+     - 175 (176)
+     - 37
+     - not judged, pass
+   * -
+     - 16, 3
+     - 74
+     - 0.9792, 0.9792, 0.9792
+     - 877 (855, 138)
+     - 176 (174)
+     - 57
+     - not judged, pass
+   * -
+     - 64, 1
+     - 50
+     - 1.0000, 0.9919, 1.0000
+     - 0 (0, 0)
+     - 200 (200)
+     - 20
+     - not judged, pass
+   * - ``harness-egress-hold-base-l098``
+     - 16, 1
+     - 76
+     - 0.9831, 0.9804, 0.9827
+     - 456 (451, 65)
+     - 162 (161)
+     - 44
+     - not judged, pass
+   * -
+     - 16, 2
+     - 38
+     - 0.9535, 0.9619, 0.9538
+     - 1,337 (1,291, 97)
+     - 161 (157)
+     - 128
+     - not judged, pass
+   * -
+     - 16, 3
+     - 56
+     - 0.9635, 0.9592, 0.9635
+     - 1,055 (1,006, 113)
+     - 168 (170)
+     - 128
+     - not judged, pass
+   * -
+     - 64, 1
+     - 47
+     - 0.9865, 0.9746, 0.9869
+     - 260 (286, 0)
+     - 172 (170)
+     - 72
+     - not judged, pass
+
+The runs show that the shortfall of the hold run is not the capacity of an
+output at full load. With the backlog of the hold built by the surge and no
+stall, output 5 delivers 200 cells in every window on every seed, at 16 and
+at 64 ports, and misses no slot after the first 200. Without the hold and
+at 0.98 its queue empties now and then, in the model as well, so those
+windows fall short in the model too. The hold run instead keeps missing
+single slots long after its recovery (at 64 ports in slots 612, 862, 1,711,
+1,713 and 1,715 after the release, listed with ``+gaps=1``). Output 5 is
+offered exactly its egress rate, so a missed slot is never made up, and a
+window that holds three of them falls below 198 cells.
+
+Shorter stalls after the surge (``make harness-egress-hold-surge
+HARNESS_ARGS=+stall=N``, the port held in the last N slots of the surge)
+separate the stall from the backlog. A stall of 40 slots, longer than the
+egress queue can cover, gave the same late misses at 16 ports. Stalls of 5
+and 15 slots, which it covers, gave none.
+
+.. list-table:: Surge followed by a stall of N slots, output 5 from 400 to 3,000 slots after the release
+   :header-rows: 1
+
+   * - N
+     - Ports, seed
+     - Backlog at the release
+     - Windows below 99%
+     - Fewest cells in a window
+     - Slots missed in the first 200 slots, later
+     - Result
+   * - 40
+     - 16, 1
+     - 1,167
+     - 88
+     - 196
+     - 25, 6
+     - fail, bound met from slot 488
+   * - 40
+     - 16, 2
+     - 1,076
+     - 198
+     - 197
+     - 33, 5
+     - fail, bound met from slot 1,250
+   * - 40
+     - 16, 3
+     - 1,144
+     - 0
+     - 198
+     - 28, 3
+     - pass
+   * - 40
+     - 64, 1
+     - 1,114
+     - 0
+     - 200
+     - 109, 11
+     - pass, bound met from slot 307
+   * - 15
+     - 16, 1 to 3, and 64, 1
+     - 1,051 to 1,142
+     - 0
+     - 200
+     - 1, 0
+     - pass
+   * - 5
+     - 16, 1 to 3
+     - 1,041 to 1,132
+     - 0
+     - 200
+     - 1, 0
+     - pass
 
 Harness tests at 64 ports
 -------------------------

@@ -1870,7 +1870,7 @@ bool test_egress_hold(Env& env, const Args& args) {
   const int64_t window = args.num("window", 200);
   const int64_t settle = args.num("settle", 400);
   const int64_t other_window = args.num("other_window", 1000);
-  const bool stall = args.num("stall", 1) != 0;
+  const int64_t stalled = std::clamp<int64_t>(args.num("stall", hold), 0, hold);
 
   // Judge the bound only for an output offered its whole egress rate with a
   // backlog to clear. Otherwise its queue empties now and then even in the
@@ -1912,18 +1912,16 @@ bool test_egress_hold(Env& env, const Args& args) {
            hot_load, to_port, other_load, to_port + to_others);
   env.run_slots(warm);
 
-  // With +stall=0 the port stays ready, and +surge raises the load to it
-  // over the same slots instead, which builds a backlog without a stall
+  // The port is held for the last +stall slots of the hold (all of it
+  // unless set), and +surge sets the load to it over the whole hold. A
+  // surge with +stall=0 builds the backlog of a hold without a stall.
   const int64_t hold_slot = env.slot();
-  if (stall) {
-    env.note("holding egress %d not ready for %lld slots", port, static_cast<long long>(hold));
-  } else {
-    env.note("egress %d stays ready, %.2f cells per slot offered to it for %lld slots", port, surge_load,
-             static_cast<long long>(hold));
-  }
-  env.stall_egress(port, stall);
+  env.note("egress %d: %lld slots at load %.2f, not ready in the last %lld of them", port, static_cast<long long>(hold),
+           surge_load, static_cast<long long>(stalled));
   surging = true;
-  env.run_slots(hold);
+  env.run_slots(hold - stalled);
+  env.stall_egress(port, true);
+  env.run_slots(stalled);
   surging = false;
   env.stall_egress(port, false);
   const int64_t release = env.slot();
@@ -2087,13 +2085,13 @@ bool test_egress_hold(Env& env, const Args& args) {
 
   const bool met = failed == 0 && checked > 0 && others_met && env.errors() == 0;
   const char* verdict = !judged ? "not judged" : met ? "met" : "MISS";
-  std::printf("RESULT egress-hold port %d load %.2f, %s %lld slots at load %.2f, ports %d | backlog at release %lld | back at rate from slot %lld after "
+  std::printf("RESULT egress-hold port %d load %.2f, held %lld of %lld slots at load %.2f, ports %d | backlog at release %lld | back at rate from slot %lld after "
               "release, %lld windows of %lld slots checked from slot %lld, worst %.4f | slots %lld to %lld after release: "
               "delivered/slot %.4f offered/slot %.4f model/slot %.4f, windows with cells waiting %lld, below 99%% %.4f "
               "(model %.4f, fabric alone %.4f), fewest cells %lld (model %lld) | other outputs at %.2f: worst of %d "
               "windows of %lld slots %.4f, worst output against the model over %lld slots %.4f | drain ended %lld slots after the traffic "
               "stopped | target >= 0.99 from slot %lld, others within 1%%, no loss: %s\n",
-              port, hot_load, stall ? "held" : "not held", static_cast<long long>(hold), surge_load, kPorts, static_cast<long long>(backlog), static_cast<long long>(back),
+              port, hot_load, static_cast<long long>(stalled), static_cast<long long>(hold), surge_load, kPorts, static_cast<long long>(backlog), static_cast<long long>(back),
               static_cast<long long>(checked), static_cast<long long>(window), static_cast<long long>(settle), worst,
               static_cast<long long>(settle), static_cast<long long>(stop - release), span_delivered, span_offered / span_slots,
               span_model, static_cast<long long>(busy_windows.windows), busy_windows.fraction(busy_windows.low),
