@@ -27,7 +27,7 @@ of every bank and steers it for every lane and output.
      - free-row counts, bank ranking, allocation chain
    * - ``msf_om_resv``
      - 2, one per group of 8 banks
-     - read reservations of the next 148 slots
+     - read reservations of the next 180 slots
    * - ``msf_om_rows``
      - one per bank
      - free rows of the bank under SECDED
@@ -192,22 +192,27 @@ Planned slot
 ------------
 
 Every written cell gets a planned departure slot, the later of its earliest
-read slot A + 4 and one after its output's previous plan. Cells of one
-output in one slot take consecutive plans in lane order. A lane's rank among
+read slot A + 4 and one after its output's previous plan. When an output
+returns to its plan after its ``eg_rdy_i`` was low in 8 slots in a row at
+some time since its previous return, and no cell of it arrives in the slot
+of the return, its next written cell is planned no earlier than
+A + 4 + 4 k. This rejoin lead is 32 slots in ``CFG_64`` and 16 slots in
+``CFG_16`` (see Throughput under egress backpressure). Cells of one output in one slot take consecutive plans in
+lane order. A lane's rank among
 them is the number of earlier lanes that write to the same output, from
 pairwise compares, and each output's write count is a population count over
 the lanes, so neither waits on the lanes before it. The control block
 keeps, per output, the distance from the next slot's earliest read slot to
 the next free plan, so the rule needs no modular comparison. Plans are held
 modulo a window of 2^PLAN_W slots, with PLAN_W = clog2(credit_cap_max + m +
-16), which is 256 slots in ``CFG_64``.
+16 + 4 k), which is 256 slots in ``CFG_64``.
 
 Because an output receives at most one credit per slot and holds at most
 ``credit_cap_max`` of them, its plan never runs more than
-``credit_cap_max`` slots ahead of the earliest read slot, which the window
-covers. Plans are handed out the same way whether or not the output is on
-its plan, so an output that returns to the plan never has two cells planned
-for one slot.
+``credit_cap_max`` + 4 k slots ahead of the earliest read slot, the rejoin
+lead included, which the window covers. Plans are handed out the same way
+whether or not the output is on its plan, so an output that returns to the
+plan never has two cells planned for one slot.
 
 Bank allocator
 --------------
@@ -240,11 +245,11 @@ Rule 3 and the second-write test of rule 1 use the read reservations. They
 are kept in ``msf_om_resv`` as one row of bits per bank, where column c
 stands for the read slot c slots ahead. A pick sets its bank's bit in the
 column of its plan, and every row shifts by one column at the end of each
-slot, which retires the current slot. The window holds 148 columns
-(``credit_cap_max`` + 2 m + 4), because a plan never runs more than
-``credit_cap_max`` + m slots past its earliest read slot. Two blocks of 8
-banks hold 2,368 flops in all. The rows are flops because every slot needs
-eight lookups at unrelated plans and up to sixteen bit sets, which a
+slot, which retires the current slot. The window holds 180 columns
+(``credit_cap_max`` + 2 m + 4 + 4 k), because a plan never runs more than
+``credit_cap_max`` + m + 4 k slots past its earliest read slot. Two blocks
+of 8 banks hold 2,880 flops in all. The rows are flops because every slot
+needs eight lookups at unrelated plans and up to sixteen bit sets, which a
 single- or two-port RAM cannot serve. Each lookup is registered by the
 allocator at the end of phase 0. ``msf_om_ctrl`` hands over the plans as
 their lead over the earliest read slot (``ahead`` plus the lane's rank), so
@@ -526,7 +531,7 @@ Measured results
 
 All figures come from ``make unit-om``, which builds ``tb_om`` at
 ``CFG_64`` and runs it with the fixed seeds of the test, here on the RTL
-with the 24-cell egress queue (the run of ``.ci/run`` on commit 9c30789).
+with the 24-cell egress queue and the rejoin lead.
 The testbench file list turns C++ optimization off, because the generated
 model is large and the run is short. The hostile phase is about three
 quarters of the simulated slots.
@@ -537,9 +542,9 @@ quarters of the simulated slots.
    * - Figure
      - Value
    * - cells delivered and checked
-     - 56,160
+     - 52,796
    * - of which delivered in exactly their planned slot
-     - 14,517
+     - 14,506
    * - zero-load latency, first beat in to first beat out, checked on every
        cell of the burst phase
      - 12 cycles (6 slots)
@@ -547,7 +552,7 @@ quarters of the simulated slots.
      - 1,024, with 784 rows free and no write refused
    * - stalled output after release (0.9 load, 20-slot stall, 24-cell
        egress)
-     - reported ``stop``, planned again, 486 cells delivered in their
+     - reported ``stop``, planned again, 465 cells delivered in their
        planned slot in the 600 slots after the release
    * - hostile phase, most cells held on each of the four seeds
      - 1,024
@@ -558,7 +563,7 @@ quarters of the simulated slots.
    * - clash phase, writes that shared a read slot
      - 96, with all 8 outputs leaving their plan and every cell delivered
    * - corrected, uncorrectable and header-drop events checked
-     - 177 (24 of them in the address queues), 86 and 77
+     - 185 (24 of them in the address queues), 83 and 78
 
 Throughput under egress backpressure
 ------------------------------------
@@ -618,6 +623,33 @@ them. A port that stalls for longer than its egress queue can cover (about
 stall. Ready patterns of long on and off periods, such as 100 slots on and
 100 off, run well below their egress rate for that reason (known issues).
 
+An output that returns to the plan restarts its credit loop empty. Behind
+a port that is always ready, its credits and its planned reads then both
+run at one per slot, so the cells queued at the OM stay at the number the
+loop left there and grow only when a planned read finds no cell, by one
+cell for good. Without a margin, every slot in which the loop brings no
+cell in time (a hold-down, a grant or a VOMQ wait that runs long) is lost
+to the output, and such single misses went on for thousands of slots after
+a long stall.
+
+The first cell planned after such a return is therefore planned 4 k slots
+late (section Planned slot), which keeps that many cells standing in the
+queue while the output stays backlogged, at the cost of 4 k slots of extra
+delay for the first cells after a stall. Only a return after a stall (8
+slots in a row without ``rdy``) takes the lead. A port that is merely slow
+keeps its slack in the egress queue, and the lead would push its paced
+queue past its room, so that the output left the plan again and again
+(``harness-egress-r090-l095`` fell to 0.9722 of the egress rate at its
+worst output with a lead at every return).
+
+With the lead, ``make harness-egress-hold`` at 16 ports misses no slot of
+the held output later than 88 slots after the release, on seeds 1, 2 and 3,
+and every window of 200 slots from slot 400 on holds 200 cells.
+``make harness-egress-r090-l095`` gives 0.9996 of the egress rate, worst
+output 0.9972. The lead is lost when a cell credited before the stall arrives first and the new
+credits come more than 4 k slots after it. The 32-slot lead of ``CFG_64``
+has not been run at 64 ports.
+
 .. list-table:: Egress backpressure figures
    :header-rows: 1
 
@@ -642,7 +674,7 @@ stall. Ready patterns of long on and off periods, such as 100 slots on and
        wait
 
 The bound of 400 slots is the sum of the egress drain (24 cells), the
-off-plan reads of the queued cells and the credit loop. The cells queued at
+off-plan reads of the queued cells, the credit loop and the rejoin lead. The cells queued at
 the OM are those credited before the stall, at most ``credit_cap`` (128)
 and about 50 at full load, and are read in spare bank cycles at about
 0.6 cells per slot when the other outputs run at full load. After the queue

@@ -14,7 +14,8 @@ module msf_om
     localparam int unsigned SAFE_ROWS       = (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
         (CFG.om_banks - CFG.m + 1),
     localparam int unsigned ROWS = CFG.om_bank_rows > SAFE_ROWS ? CFG.om_bank_rows : SAFE_ROWS,
-    localparam int unsigned PLAN_W = $clog2(CFG.credit_cap_max + CFG.m + 16),
+    localparam int unsigned REJOIN_LEAD = 4 * CFG.k,
+    localparam int unsigned PLAN_W = $clog2(CFG.credit_cap_max + CFG.m + 16 + REJOIN_LEAD),
     localparam int unsigned LANE_W = LANES > 1 ? $clog2(LANES) : 1,
     localparam int unsigned BANK_W = BANKS > 1 ? $clog2(BANKS) : 1,
     localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1,
@@ -99,6 +100,7 @@ module msf_om
       .om_out_status_t(om_out_status_t),
       .om_ev_t        (om_ev_t),
       .ROWS           (ROWS),
+      .REJOIN_LEAD    (REJOIN_LEAD),
       .PLAN_W         (PLAN_W),
       .ENTRY_W        (ENTRY_W)
   ) u_ctrl (
@@ -159,7 +161,8 @@ module msf_om
         .CFG       (CFG),
         .PLAN_W    (PLAN_W),
         .FIRST_BANK(g * GROUP_BANKS),
-        .NUM_BANKS (GROUP_BANKS)
+        .NUM_BANKS (GROUP_BANKS),
+        .WINDOW    (CFG.credit_cap_max + 2 * LANES + 4 + REJOIN_LEAD)
     ) u_resv (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),

@@ -9,7 +9,8 @@ module msf_om_ctrl
     parameter  int unsigned ROWS            = CFG.om_bank_rows > (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) /
         (CFG.om_banks - CFG.m + 1) ? CFG.om_bank_rows :
         (CFG.n * CFG.credit_cap_max + CFG.om_banks - 2 * CFG.m + 1) / (CFG.om_banks - CFG.m + 1),
-    parameter int unsigned PLAN_W = $clog2(CFG.credit_cap_max + CFG.m + 16),
+    parameter int unsigned REJOIN_LEAD = 4 * CFG.k,
+    parameter int unsigned PLAN_W = $clog2(CFG.credit_cap_max + CFG.m + 16 + REJOIN_LEAD),
     parameter int unsigned ENTRY_W = 2 + $clog2(CFG.om_banks) + $clog2(ROWS) + CLS_W + PLAN_W,
     localparam int unsigned LANES = CFG.m,
     localparam int unsigned OUTS = CFG.n,
@@ -84,6 +85,8 @@ module msf_om_ctrl
   localparam int unsigned OCC_W = $clog2(CFG.credit_cap_max + LANES + 1) + 1;
   localparam int unsigned EV_W = 4;
   localparam int unsigned EARLIEST = 4;
+  localparam int unsigned STALL_SLOTS = 8;
+  localparam int unsigned RUN_W = $clog2(STALL_SLOTS + 1);
 
   typedef logic [PLAN_W-1:0] plan_t;
 
@@ -211,6 +214,8 @@ module msf_om_ctrl
   logic      [ OUTS-1:0][RANK_W-1:0] in_freed;
   plan_t     [ OUTS-1:0]             ahead_q;
   plan_t     [ OUTS-1:0]             ahead_d;
+  plan_t     [ OUTS-1:0]             lead;
+  logic      [ OUTS-1:0]             rejoin_q;
   plan_t                             earliest;
 
   assign earliest = slot_now + plan_t'(EARLIEST);
@@ -260,11 +265,18 @@ module msf_om_ctrl
   end
 
   // Count writes per output and rank each write among the earlier lanes
+  // Plan the first cell after a return to the plan REJOIN_LEAD slots late.
+  // Credits and reads then both run at one per slot, so the slots stay as
+  // standing cells that cover the jitter of a credit loop restarted empty.
+  // Only a return after a stall of STALL_SLOTS since the last return takes
+  // the lead, because a slow port keeps its slack in the egress queue and
+  // the lead would overfill it.
   always_comb begin
     for (int d = 0; d < OUTS; d++) begin
       arr_count[d] = count_lanes(wr_hit[d]);
       in_freed[d]  = count_lanes(freed_hit[d]);
-      plan_base[d] = earliest + ahead_q[d];
+      lead[d] = (rejoin_q[d] && 32'(ahead_q[d]) < REJOIN_LEAD) ? plan_t'(REJOIN_LEAD) : ahead_q[d];
+      plan_base[d] = earliest + lead[d];
     end
     for (int a = 0; a < LANES; a++) begin
       cl_lane[a].wr   = arr_wr[a];
@@ -274,8 +286,11 @@ module msf_om_ctrl
       cl_lane[a].plan = plan_base[arr_out[a]] + plan_t'(cl_lane[a].rank);
     end
     for (int d = 0; d < OUTS; d++) begin
-      ahead_d[d] = (ahead_q[d] == '0 && arr_count[d] == '0) ? '0 :
-          ahead_q[d] + plan_t'(arr_count[d]) - plan_t'(1);
+      if (arr_count[d] != '0) begin
+        ahead_d[d] = lead[d] + plan_t'(arr_count[d]) - plan_t'(1);
+      end else begin
+        ahead_d[d] = (ahead_q[d] == '0) ? '0 : ahead_q[d] - plan_t'(1);
+      end
     end
   end
 
@@ -321,7 +336,7 @@ module msf_om_ctrl
 
   always_comb begin
     for (int a = 0; a < LANES; a++) begin
-      next_lead_o[a] = ahead_q[arr_out[a]] + plan_t'(cl_lane[a].rank);
+      next_lead_o[a] = lead[arr_out[a]] + plan_t'(cl_lane[a].rank);
       arr_wr_o[a]    = s1_q[a].wr;
       arr_plan_o[a]  = s1_q[a].plan;
       s2_wr[a]       = s2_q[a].wr;
@@ -545,6 +560,30 @@ module msf_om_ctrl
 
   logic [OUTS-1:0][4:0] freed_acc_q;
   logic [OUTS-1:0][4:0] freed_now;
+  logic [OUTS-1:0][RUN_W-1:0] stall_run_q;
+  logic [OUTS-1:0] stall_seen_q;
+  logic [OUTS-1:0] stalled;
+
+  // Count the slots since the egress was last ready
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_run_q <= '0;
+    end else if (phase0) begin
+      for (int d = 0; d < OUTS; d++) begin
+        if (eg_rdy_i[d]) begin
+          stall_run_q[d] <= '0;
+        end else if (32'(stall_run_q[d]) < STALL_SLOTS) begin
+          stall_run_q[d] <= stall_run_q[d] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < OUTS; d++) begin
+      stalled[d] = 32'(stall_run_q[d]) == STALL_SLOTS;
+    end
+  end
 
   always_comb begin
     for (int d = 0; d < OUTS; d++) begin
@@ -554,10 +593,12 @@ module msf_om_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      occ_q       <= '0;
-      planned_q   <= '1;
-      freed_acc_q <= '0;
-      status_o    <= '0;
+      occ_q        <= '0;
+      planned_q    <= '1;
+      rejoin_q     <= '0;
+      stall_seen_q <= '0;
+      freed_acc_q  <= '0;
+      status_o     <= '0;
     end else begin
       for (int d = 0; d < OUTS; d++) begin
         occ_q[d] <= occ_q[d] + (slot_end ? OCC_W'(arr_count[d]) - OCC_W'(fail_count[d]) : '0)
@@ -566,10 +607,18 @@ module msf_om_ctrl
       if (slot_end) begin
         freed_acc_q <= '0;
         for (int d = 0; d < OUTS; d++) begin
+          if (arr_count[d] != '0) begin
+            rejoin_q[d] <= 1'b0;
+          end
+          if (stalled[d]) begin
+            stall_seen_q[d] <= 1'b1;
+          end
           if (leave_q[d]) begin
             planned_q[d] <= 1'b0;
           end else if (!planned_q[d] && occ_q[d] == '0) begin
-            planned_q[d] <= 1'b1;
+            planned_q[d]    <= 1'b1;
+            rejoin_q[d]     <= arr_count[d] == '0 && (stall_seen_q[d] || stalled[d]);
+            stall_seen_q[d] <= 1'b0;
           end
           status_o[d].freed <= 4'(freed_acc_q[d] + freed_now[d]);
           status_o[d].empty <= (occ_q[d] == '0);
@@ -713,12 +762,12 @@ module msf_om_ctrl
     a_plan_not_missed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         phase0 && planned_q[d] && head_vld[d] && !head[d].dead
-        |-> head[d].plan - slot_now < plan_t'(CFG.credit_cap_max + LANES + EARLIEST + 1))
+        |-> head[d].plan - slot_now < plan_t'(CFG.credit_cap_max + LANES + EARLIEST + 1 + REJOIN_LEAD))
     else $error("msf_om_ctrl: output %0d holds a planned cell past its slot", d);
 
     a_ahead_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        32'(ahead_q[d]) <= CFG.credit_cap_max + LANES)
+        32'(ahead_q[d]) <= CFG.credit_cap_max + LANES + REJOIN_LEAD)
     else $error("msf_om_ctrl: output %0d planned beyond its credit window", d);
 
     a_occ_bound :

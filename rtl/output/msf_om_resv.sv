@@ -7,9 +7,9 @@ module msf_om_resv
     parameter  int unsigned PLAN_W     = 8,
     parameter  int unsigned FIRST_BANK = 0,
     parameter  int unsigned NUM_BANKS  = CFG.om_banks / 2,
+    parameter  int unsigned WINDOW     = CFG.credit_cap_max + 2 * CFG.m + 4 + 4 * CFG.k,
     localparam int unsigned LANES      = CFG.m,
     localparam int unsigned BANKS      = CFG.om_banks,
-    localparam int unsigned WINDOW     = CFG.credit_cap_max + 2 * LANES + 4,
     localparam int unsigned WRITE_REL  = 2,
     localparam int unsigned EARLIEST   = 4
 ) (

@@ -33,6 +33,10 @@ module fv_om_cons
   // bank or on the plan.
   localparam int unsigned READ_BOUND = 8;
 
+  // The first cell after an output returns to its plan is planned this many
+  // slots late, so the output may wait that much longer until it leaves.
+  localparam int unsigned REJOIN_LEAD = 4 * CFG.k;
+
   typedef logic [SLOT_W_MAX-1:0] slot_t;
 
   // Split the free inputs
@@ -193,6 +197,8 @@ module fv_om_cons
   logic [OUTS-1:0][NUM_W-1:0] next_q;
   logic [OUTS-1:0][CNT_W-1:0] held_q;
   logic [OUTS-1:0][WAIT_W-1:0] wait_q;
+  logic [OUTS-1:0] stop_q;
+  logic [OUTS-1:0] rejoin_q;
   logic order_ok;
 
   always_comb begin
@@ -216,6 +222,8 @@ module fv_om_cons
       next_q        <= '0;
       held_q        <= '0;
       wait_q        <= '0;
+      stop_q        <= '0;
+      rejoin_q      <= '0;
     end else begin
       for (int d = 0; d < OUTS; d++) begin
         if (leave[d]) next_q[d] <= next_q[d] + 1'b1;
@@ -235,6 +243,13 @@ module fv_om_cons
           held_q[d] <= held_q[d] + used[d] - CNT_W'(leave[d]);
           if (leave[d] || held_q[d] == '0 || !eg_rdy[d]) wait_q[d] <= '0;
           else if (wait_q[d] != '1) wait_q[d] <= wait_q[d] + 1'b1;
+
+          // Allow the rejoin lead from the fall of stop to the next departure.
+          // A cell read before the return can leave in the slot the fall is
+          // seen, so the fall wins over that departure.
+          stop_q[d] <= status[d].stop;
+          if (stop_q[d] && !status[d].stop) rejoin_q[d] <= 1'b1;
+          else if (leave[d]) rejoin_q[d] <= 1'b0;
         end
       end
     end
@@ -342,7 +357,7 @@ module fv_om_cons
     wait_ok   = 1'b1;
     credit_ok = 1'b1;
     for (int d = 0; d < OUTS; d++) begin
-      wait_ok &= 32'(wait_q[d]) < READ_BOUND;
+      wait_ok &= 32'(wait_q[d]) < READ_BOUND + (rejoin_q[d] ? REJOIN_LEAD : 0);
       credit_ok &= ph_q || CNT_W'(status[d].freed) <= outstanding_q[d];
       credit_ok &= 32'(held_q[d]) <= CAP;
     end
@@ -389,7 +404,8 @@ module fv_om_cons
 
     c_read_bound :
     assert property (@(posedge clk_i) disable iff (!rst_n)
-        !ph_q && held_q[d] != '0 && eg_rdy[d] && !leave[d] |=> ##1 32'(wait_q[d]) < READ_BOUND);
+        !ph_q && held_q[d] != '0 && eg_rdy[d] && !leave[d]
+        |=> ##1 32'(wait_q[d]) < READ_BOUND + (rejoin_q[d] ? REJOIN_LEAD : 0));
 
     c_credit_return :
     assert property (@(posedge clk_i) disable iff (!rst_n)

@@ -12,6 +12,8 @@ module tb_om;
   localparam int EG_ROOM = 4;
   localparam int EARLIEST = 4;
   localparam int READ_TO_EGRESS = 2;
+  localparam int REJOIN_LEAD = 4 * CFG.k;
+  localparam int STALL_SLOTS = 8;
   localparam int NO_SLOT = -1;
   // Least rows per bank for which every write finds a bank
   localparam int ROWS = (OUTS * CAP - LANES + CFG.om_banks - LANES + 1) / (CFG.om_banks - LANES + 1);
@@ -147,6 +149,10 @@ module tb_om;
   bit stall[OUTS];
   bit stop_seen[OUTS];
   bit stop_ever[OUTS];
+  bit rejoined[OUTS];
+  int written_last[OUTS];
+  int stall_run[OUTS];
+  bit stall_seen[OUTS];
   int seq_next[OUTS];
   longint freed_model[OUTS];
   longint freed_dut[OUTS];
@@ -282,6 +288,11 @@ module tb_om;
           item.cls = arr.cls;
           item.seq = seq;
           item.arrival = slot;
+          // The first cell after a return to the plan is planned late
+          if (rejoined[arr.out]) begin
+            if (ahead[arr.out] < REJOIN_LEAD) ahead[arr.out] = REJOIN_LEAD;
+            rejoined[arr.out] = 1'b0;
+          end
           item.plan = slot + EARLIEST + ahead[arr.out] + count[arr.out];
           item.due = NO_SLOT;
           item.untimed = (test_mode == M_HOSTILE);
@@ -314,6 +325,7 @@ module tb_om;
       endcase
     end
     foreach (ahead[d]) ahead[d] = (ahead[d] + count[d] > 0) ? ahead[d] + count[d] - 1 : 0;
+    foreach (count[d]) written_last[d] = count[d];
     slot_arrivals.delete();
 
     // Fill idle lanes with noise, since sop and header mean nothing without vld
@@ -348,6 +360,10 @@ module tb_om;
     // Status and events of the previous slot
     for (int d = 0; d < OUTS; d++) begin
       freed_dut[d] += status[d].freed;
+      if (stop_seen[d] && !status[d].stop) begin
+        rejoined[d] = written_last[d] == 0 && stall_seen[d];
+        stall_seen[d] = 1'b0;
+      end
       stop_seen[d] = status[d].stop;
       if (status[d].stop) stop_ever[d] = 1'b1;
       if (status[d].stop && status[d].empty) fail($sformatf("output %0d stopped and empty", d));
@@ -379,6 +395,8 @@ module tb_om;
     // Egress room for this slot
     for (int d = 0; d < OUTS; d++) begin
       eg_rdy[d] = !stall[d] && (EG_CELLS - eg_occ[d] >= EG_ROOM);
+      stall_run[d] = eg_rdy[d] ? 0 : (stall_run[d] < STALL_SLOTS) ? stall_run[d] + 1 : STALL_SLOTS;
+      if (stall_run[d] == STALL_SLOTS) stall_seen[d] = 1'b1;
     end
 
     // Planned reads of this slot
@@ -735,6 +753,10 @@ module tb_om;
       left_at[d] = 0;
       eg_occ[d] = 0;
       stop_seen[d] = 1'b0;
+      rejoined[d] = 1'b0;
+      written_last[d] = 0;
+      stall_run[d] = 0;
+      stall_seen[d] = 1'b0;
       freed_dut[d] = 0;
       freed_model[d] = 0;
     end
@@ -832,6 +854,9 @@ module tb_om;
     hostile_left = 0;
     foreach (planned[d]) begin
       planned[d] = 1'b1;
+      rejoined[d] = 1'b0;
+      stall_run[d] = 0;
+      stall_seen[d] = 1'b0;
       outstanding[d] = 0;
       tokens[d] = 0;
       ahead[d] = 0;
