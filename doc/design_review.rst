@@ -5,7 +5,9 @@ The architecture was reviewed before any RTL was written, by reviewers who
 worked concrete cases through it: operations meeting on the same state, full
 queues, errors and resets in mid-operation, and the budgets. A second
 reading of the plan added cases R1 to R5. Rows B1 to B5 come from the
-review of the credit pacing by the egress, before its RTL changed. Each row gives the failing case,
+review of the credit pacing by the egress, before its RTL changed, and
+rows S1 to S12 from the review of the source share of the credit
+schedulers, before its RTL was written. Each row gives the failing case,
 its severity, the fix now in the design or the reason for none, and the test
 or run that covers it. A covering entry marked *planned* names a test that
 is written down in the test plan but not yet run, and the known-issues list
@@ -384,3 +386,129 @@ yet, and the known-issues list carries it.
        an always ready port, and each window is measured against its own
        ready cycles.
      - the egress hold case of ``make harness-egress-sweep``
+   * - S1
+     - Per-flow order with the share moving an output's credits between
+       sources while a flow mixes an idle credit, held credited cells, a
+       returned credit and an off-plan stop.
+     - none, holds
+     - None needed. The share only picks which (source, class) budget
+       takes the slot's credit. Ports still launch each VOQ in order after
+       the hold-down check, and the OM reads each output in arrival order.
+     - the harness order and exactly-once checks of ``make test`` at 16
+       ports with the default share of 8; the 64-port throughput and egress
+       runs (*planned*); a run with a share of 1 is not planned
+   * - S2
+     - The expected figures came from a share that lets weighted requests
+       under the share go ahead of class 0. No policy that keeps class 0
+       strict had been run.
+     - major
+     - The policy as built, with the bounds of S3 and S4, is an option of
+       the performance model and was run before the RTL. Bursts of 10 stay
+       within 1% without drops on three seeds (0.9909 to 0.9923), and
+       bursts of 30 fall to 0.9613 to 0.9647 (known issues).
+     - ``make perf`` with ``--share-strict0 --share-owed=8
+       --share-fair=8`` (performance model chapter, section "Source
+       share")
+   * - S3
+     - At full load with weights of 1, class 1 from one source and class 2
+       from 40 sources: the one source is over the share most of the time,
+       so class 2 goes first whenever it is, and class 1 gets 0.26 of the
+       weighted cells instead of 0.5, for as long as the load lasts.
+     - critical
+     - The turn picks a class with and without the share. The share pick
+       goes first only while the plain pick's class is owed fewer than 8
+       grants, and the turn follows the plain pick, so no weighted class
+       falls more than 8 grants behind its turn.
+     - ``make perf`` with ``--pattern=classpair`` (0.5000 for class 1);
+       ``make unit-credit_sched`` (class pair at output 0 for 3,000 slots,
+       class 1 within 25 grants of half, and a class-0 source over the
+       share granted every cell)
+   * - S4
+     - A count left high by cells dropped in the OM, failing the egress
+       header check or lost at an egress reset stays high for good: the
+       clear at outstanding 0 never comes under load or with idle credits
+       parked, and the source then gets no credit while any other source
+       of its class group is under the share.
+     - critical
+     - Every eighth grant of a class takes its source from a second
+       round-robin pointer over all requests, so a pending (source, class)
+       is served within 8 P grants of its class. The count still falls at
+       the egress take, not at the OM read, because the OM does not keep
+       the source of a stored cell. The leak and a port restart, which is
+       not built, are listed.
+     - ``make unit-credit_sched`` (a count 20 high in class 2 and in class
+       0 against 40 sources under the share, served within 512 grants of
+       its class)
+   * - S5
+     - An output's count falls to 0 at the OM read, and the egress take of
+       that cell comes about a slot later. A clear in between, then a
+       credit to the same source, leaves its count one low. The sum of the
+       counts is not bounded by the outstanding count.
+     - major
+     - The counts clear only after the outstanding count has been 0, with
+       no take report, for four whole slots. The bound is the outstanding
+       count plus 4, asserted while no cell is lost after the OM read.
+     - ``make unit-credit_sched`` (counts against the testbench model every
+       cycle, a clear with a grant in its cycle, a late take clamped at 0);
+       ``a_share_bound`` in every error-free case
+   * - S6
+     - The order of the saturations, the clear and the three changes of a
+       cycle was not given, and returns that the range check refuses or a
+       take sampled once per slot would be lost or counted wrongly.
+     - major
+     - One sum of (clear ? 0 : count), the issue, the take and the
+       accepted returns, clamped once to 0 and 255. The take is sampled in
+       every cycle, and only returns that pass the range check reach the
+       counts.
+     - ``make unit-credit_sched`` (the model's sum every cycle, saturation
+       at 255 from 300 dropped cells, a late take at 0); ``a_share_no_clamp``
+       in every error-free case
+   * - S7
+     - Work conservation: one pending class-2 request from a source far
+       over the share, and class 0 only from a source over it.
+     - none, holds
+     - None needed. An arbiter falls back to all requests, and class 0
+       stays strict.
+     - ``make unit-credit_sched`` (old cases with the share off give the
+       grants they gave before; ``a_work_conserving`` and
+       ``a_class0_strict``)
+   * - S8
+     - Egress backpressure at ready 0.9 and a port held not ready for
+       1,000 slots.
+     - none, holds
+     - None needed. While the port is held nothing is read or taken, and
+       the stop holds new credits.
+     - the egress runs of ``make test`` at 16 ports; the 64-port egress
+       runs (*planned*)
+   * - S9
+     - Returns subtracted in their own cycle, and the compare for the
+       phase-0 pick, would put a 10-bit add and a compare behind the
+       return path, the worst path of the scheduler.
+     - minor
+     - The returns and the take report are registered before the counts,
+       the under flags are taken from the registered counts, and the class
+       choice is registered in phase 0.
+     - ``make synth-unit-msf_credit_out`` (timing chapter figures in the
+       credit scheduler chapter)
+   * - S10
+     - With the share on after reset, every existing credit scheduler case
+       would change its grant order.
+     - minor
+     - The existing cases run with the share off and keep their expected
+       values. The new cases run with the share of 8, checked against a
+       model of the share written from this chapter.
+     - ``make unit-credit_sched``
+   * - S11
+     - A source whose count is legitimately high, with held credited cells
+       of one flow and a second flow to the same output.
+     - none, holds
+     - The bound is stated: a pending (source, class) is served once its
+       count falls below the share, or within 8 P grants of its class.
+     - the S3 and S4 cases of ``make unit-credit_sched``
+   * - S12
+     - A share above the cap, and a change of the share under traffic,
+       were not specified.
+     - minor
+     - Both are stated in the register table and the chapter.
+     - ``make unit-credit_sched`` (share changed from 8 to 0, 1 and 8 under
+       random traffic, every credit accounted for); ``make unit-regs``

@@ -312,6 +312,15 @@ high, and low at all other times, in reset too.
      - RW
      - 0x00010101
      - credit scheduler weights of classes 1, 2, 3, as above
+   * - 0x0038
+     - ``CREDIT_SHARE``
+     - RW
+     - 8
+     - [7:0] source share of every output: a source that holds this many
+       of an output's credits is served after the sources under it (Credit
+       scheduler chapter, section Issuing credits); 0 turns the share off,
+       and so in effect does a value above ``CREDIT_CAP`` plus 4; a change
+       applies from the next slot
    * - 0x0040
      - ``PORT_EN_IN_LO``
      - RW

@@ -62,6 +62,10 @@ table. Every figure on this page names the ``PERF_ARGS`` it was run with.
      - the class policy of the share: within each class only, or class 0
        strict with the share across the weighted classes (section "Source
        share"); without either the share applies across all classes
+   * - ``--share-owed=N``, ``--share-fair=N``
+     - with ``--share-strict0``, the bound on the grants a weighted class
+       may be owed against its turn, and every N-th grant of a class taken
+       past the share (section "Source share")
 
 What the model contains
 -----------------------
@@ -1060,6 +1064,15 @@ traffic.
      - 0.9998 (0)
      - 0.8495 (177,196)
      - 0.5055 (619,503)
+   * - as above with the class and source bounds, built (and ``--share-owed=8 --share-fair=8``)
+     - 1.0000 (0)
+     - 0.9923 (0)
+     - 0.9647 (24,484)
+     - 1.0000 (0)
+     - 0.9999 (0)
+     - 0.9998 (0)
+     - 0.8495 (177,196)
+     - 0.5055 (619,503)
    * - reference model
      - 1.0000 (0)
      - 0.9937 (0)
@@ -1109,14 +1122,18 @@ Source share
 
 The best candidate is the soft source share of 8 counted until departure
 (``--source-share=8 --share-soft --share-output``), applied across all
-classes. The requirements ask for one strict class, so the credit
-schedulers are built with a class policy that keeps class 0 strict
-(``--share-strict0``). Class 0 goes first, its sources under the share
-ahead of those over it. Among the weighted classes, a class whose candidate
-is under the share goes ahead of one whose candidate is over it, and each
-group takes the classes in their turn order. The table repeats the bursts
-on three seeds for the three class policies (``--seed=N`` added to
-``PERF_ARGS``, with ``--pattern=burst10,burst30``).
+classes. The requirements ask for one strict class and three weighted
+ones, so the credit schedulers are built with a policy that keeps both
+(``--share-strict0 --share-owed=8 --share-fair=8``). Class 0 goes first,
+its sources under the share ahead of those over it. Among the weighted
+classes, a class whose candidate is under the share goes ahead of one
+whose candidate is over it, but only until the class that the turn would
+pick is owed 8 grants, and the turn itself follows that class. Every
+eighth grant of a class takes its source round-robin from a pointer of its
+own, whatever the counts. The Credit scheduler chapter, section Issuing
+credits, gives the rules as built. The table repeats the bursts on three
+seeds (``--seed=N`` added to ``PERF_ARGS``, with
+``--pattern=burst10,burst30``).
 
 .. list-table:: Bursts at 64 ports on seeds 1, 2 and 3, delivered over offered (drops)
    :header-rows: 1
@@ -1133,43 +1150,63 @@ on three seeds for the three class policies (``--seed=N`` added to
    * - share within each class (and ``--share-class``)
      - 0.9925, 0.9909, 0.9916 (no drops)
      - 0.9630, 0.9624, 0.9600 (26,855, 25,231, 27,800)
-   * - class 0 strict, share across the weighted classes (and ``--share-strict0``), built
+   * - class 0 strict, share across the weighted classes (and ``--share-strict0``)
      - 0.9926, 0.9911, 0.9920 (no drops)
      - 0.9714, 0.9714, 0.9685 (15,958, 13,553, 16,339)
+   * - as above with the class bound (and ``--share-owed=8``)
+     - 0.9925, 0.9910, 0.9919 (no drops)
+     - 0.9633, 0.9624, 0.9615 (26,213, 24,685, 25,823)
+   * - as above with the source bound, built (and ``--share-fair=8``)
+     - 0.9923, 0.9909, 0.9919 (no drops)
+     - 0.9647, 0.9625, 0.9613 (24,484, 24,478, 25,607)
    * - reference model
      - 0.9937, 0.9925, 0.9933 (no drops)
      - 0.9834, 0.9841, 0.9824 (980, 1,357, 1,870)
 
-Every share meets the throughput target on bursts of 10 on every seed, and
-comes within 0.002 of the reference model there. On bursts of 30 none
-reaches 0.99, and the reference model drops cells too (review finding D9).
-The share across all classes comes within 0.004 of the reference model.
-Keeping class 0 strict gives back about half of what the share across all
-classes gains over the share within each class: 0.9685 to 0.9714 with
-13,553 to 16,339 drops, against 0.9824 to 0.9841 in the reference model. A class-0 burst from a source over
-the share then takes the output's credits ahead of weighted sources under
-it, and bursts come in all four classes. The other patterns of the
-candidate table do not change with any of the three policies.
+Every share meets the throughput target on bursts of 10 on every seed, the
+built policy by 0.0009 or more, and comes within 0.002 of the reference
+model there. On bursts of 30 none reaches 0.99, and the reference model
+drops cells too (review finding D9). The share across all classes comes
+within 0.004 of the reference model, but a class-0 burst from a source at
+its share then waits behind weighted sources, and a weighted class fed by
+few sources loses its weight (below). Keeping class 0 strict gives back
+about half of what the share across all classes gains over the share
+within each class, and the class bound gives back the rest. The built
+policy loses 0.018 to 0.023 against the reference model on bursts of 30,
+with 24,478 to 25,607 drops, against 84,586 to 87,920 without the share.
+The other patterns of the candidate table do not change with any of the
+policies.
+
+The pattern ``classpair`` (``--pattern=classpair``) offers output 9 full
+load in class 1 from port 3 alone and full load in class 2 spread over
+the 40 ports from 16 on, with weights of 1. Without the share each class
+gets 0.5000 of the cells delivered to the output. With the share across all
+classes, or with class 0 strict and no class bound, class 1 gets 0.2588,
+because port 3 is over the share most of the time and class 2 always has a
+source under it. With the class bound, and in the built policy, class 1
+gets 0.5000 again.
 
 The attribution with the share across all classes is in the last two
 columns of the table in "Bursts at 64 ports". At 16 ports (``--ports=16``
-added to the commands above) the share across all classes gives 0.9926 on
-bursts of 10 and 0.9760 with 1,695 drops on bursts of 30, and class 0
-strict gives 0.9923 and 0.9712 with 2,980 drops, against 0.9852 and 0.9295
-with 16,166 drops without the share and 0.9931 and 0.9823 with 1,089 drops
-in the reference model. The isolation pair (``--pattern=isolation``) gives
-a background mean delay of 15.98 slots with the hot inputs and 15.92
+added to the commands above) the built policy gives 0.9921 on bursts of 10
+and 0.9694 with 3,380 drops on bursts of 30, the share across all classes
+0.9926 and 0.9760 with 1,695 drops, against 0.9852 and 0.9295 with 16,166
+drops without the share and 0.9931 and 0.9823 with 1,089 drops in the
+reference model. The isolation pair (``--pattern=isolation``) gives a
+background mean delay of 15.98 slots with the hot inputs and 15.92
 without, with no background drop, with and without the share and with
-either class policy.
+every policy tried.
 
 The share changes only which source an output credits, never the hold
 rule, the allocator or a departure slot, so the order of every flow is kept
 by the port's check against the granted q exactly as before. The model
 counts a credit from its issue to the departure of its cell and clears no
 count, while the RTL also takes off credits returned over the plane and
-clears the counts of an output with nothing outstanding (Credit scheduler
-chapter, section Issuing credits). The model makes no returns, and its
-counts are exact, so neither rule would change its figures.
+clears the counts of an output that has had nothing outstanding for four
+slots. The model makes no returns, and its counts are exact, so neither
+rule would change its figures. The model's class policy has weights of 1
+and one source pointer per output for all classes, with a pointer per
+class only for the picks past the share.
 
 Results
 -------
@@ -1840,7 +1877,8 @@ idle-returned groups are never pending, because the model makes no returns,
 so the lags it measures include no competition from them, and an absolute
 word only takes its field away. The refined hold, the vector plane and the
 rotation (s + t + (f xor i)) are built in the RTL as well (revised plane
-chapter), but the source share exists in the model only. The attribution
+chapter), and so is the source share with the bounds of
+``--share-owed=8 --share-fair=8``. The attribution
 takes the state of one slot, so it names what holds an output back in that
 slot, not the earlier decision that left it without a cell. The RTL matches
 its allocator only in the rules listed above, and the pipeline of the ports

@@ -36,7 +36,8 @@ lane, its word build and its two applies are siblings under the top.
        registered
    * - ``msf_credit_out``
      - n, one per output d
-     - budgets, class policy, round-robin, idle credits, outstanding count
+     - budgets, class policy, source share, round-robin, idle credits,
+       outstanding count
 
 Ports
 -----
@@ -57,6 +58,10 @@ Ports
      - in
      - ``credit_cap``, ``idle_limit``, ``credit_weight``,
        ``resync_interval``, ``port_en_in``, ``fabric_en``
+   * - ``share_i``
+     - in
+     - ``CREDIT_SHARE`` from the register block (``SHARE_W`` bits),
+       registered there
    * - ``req_i[n]``
      - in
      - ``req_word_t`` per lane and cycle, from the ports of IM
@@ -73,8 +78,9 @@ Ports
    * - ``pace_i[n]``
      - in
      - per output, from its egress port (``eg_pace_t``), registered there:
-       ``level``, the cells the egress holds, and ``drain``, one cycle per
-       cell that left the port
+       ``level``, the cells the egress holds, ``drain``, one cycle per
+       cell that left the port, and ``take`` with ``src``, one cycle per
+       cell taken from the OM with its source port
    * - ``plane_err_o``
      - out
      - request words discarded and words with a change out of range, per
@@ -315,14 +321,116 @@ at 2. An egress that holds few cells therefore lets the output issue one
 credit in every slot, as without pacing, and otherwise the output issues
 one credit for each cell that leaves its port.
 
-In phase 0 one round-robin arbiter per class picks the next source with a
-non-zero budget. The arbiters (``msf_rr_arb``) pick the lowest request at or
-above the pointer or else the lowest request, and find it with a prefix OR
-in log2(P) levels. In phase 1 class 0 wins if it has a candidate. Otherwise
-the weighted classes take turns: the class in turn keeps it for
-``credit_weight`` grants (0 acts as 1) while it has candidates, then the
-turn passes to the next class in the order 1, 2, 3 that has one. Only the
-chosen class's arbiter advances.
+Each output also counts, per source, the credits that the source holds
+for it and whose cells its egress port has not yet taken, and serves the
+sources under a share first. Left to the round-robin alone, a source with
+a burst keeps requesting and is served one credit per slot, so with bursts
+an output's 128 credits end up as credited cells at 6 to 10 ports. Those
+ports launch at most one cell per slot and are often held down, and the
+output idles while cells for it wait at ports without a credit
+(Slot-level performance model, sections "Burst loss attribution" and
+"Source share").
+
+.. list-table:: Share count of source s at output d
+   :header-rows: 1
+
+   * - Event
+     - Change
+     - Applied at the end of
+   * - a credit or idle credit issued to s
+     - +1
+     - phase 1 of the issue
+   * - ``pace_i.take`` with ``pace_i.src`` equal to s
+     - -1
+     - the cycle after the report
+   * - an accepted returned or idle-returned change r of s for d, on
+       ``ret`` of lane s mod n while the returns name IM s / n
+     - -r
+     - the cycle after the change reaches the output, the same cycle as
+       the outstanding count
+   * - the clear (below)
+     - the count starts from 0
+     - the cycle of the clear
+
+The counts are ``SHARE_W`` (8) bits wide, P per output. The changes of a
+cycle are added once, as (clear ? 0 : S) + issued - taken - returned on 11
+signed bits, and the sum is clamped to 0 and 255, so a credit issued in
+the cycle of a clear counts 1. A cell dropped in the OM frees its credit
+but never reaches the egress port, and the egress does not report a cell
+whose header fails its check, so the count of such a cell's source would
+stay too high. Every count of an output is therefore cleared in each cycle
+in which its outstanding count is 0 and has been 0, with no take report,
+for the four whole slots before. The take reports of the last cells come
+within two slots of their ``freed``, so the clear never meets a report
+still on its way. While no cell is lost between the OM read and the
+egress report, the sum of an output's counts is at most its outstanding
+count plus 4, and no sum is clamped.
+
+A source is under the share while its count is below ``share_i``, and
+every source is under it while ``share_i`` is 0. The under flags are taken
+at the end of phase 1 of every slot from the counts as they stood at the
+start of that cycle, so they are up to a slot old and hold for both cycles
+of the next slot.
+
+In phase 0 each class offers one candidate. Its round-robin arbiter
+(``msf_rr_arb``) takes the sources with a non-zero budget that are under
+the share, or all sources with a non-zero budget if none of them is. The
+arbiters pick the lowest request at or above the pointer or else the
+lowest request, and find it with a prefix OR in log2(P) levels. The
+candidate of every eighth grant of a class, counted per class from reset,
+comes instead from a second arbiter of the class over all sources with a
+budget, which has a pointer of its own. These picks are made only while
+``share_i`` is not 0. A class counts as under the share when it has a
+source under it with a budget.
+
+The class is chosen in phase 0 as well. Class 0 wins whenever it has a
+candidate, under or over the share. Otherwise the weighted classes take
+turns: the class in turn keeps it for ``credit_weight`` grants (0 acts as
+1) while it has a candidate, then the turn passes to the next class in the
+order 1, 2, 3 that has one. This turn picks a class twice, once over the
+classes with a candidate (the plain pick) and once over the classes under
+the share, or over all of them if none is under it (the share pick). The
+output grants the share pick and owes the plain pick's class one grant,
+taking one from the share pick's class, unless the plain pick's class is
+already owed 8. It then grants the plain pick. The turn and the weight
+count always follow the plain pick, whatever class is granted.
+
+.. list-table:: Class choice, registered at the end of phase 0
+   :header-rows: 1
+
+   * - Case
+     - Class granted
+     - Owed counts
+   * - class 0 has a candidate
+     - 0
+     - unchanged
+   * - share pick equals plain pick
+     - the plain pick
+     - unchanged
+   * - picks differ, plain pick owed fewer than 8
+     - the share pick
+     - plain pick +1, share pick -1
+   * - picks differ, plain pick owed 8
+     - the plain pick
+     - unchanged
+
+The owed counts start at 0 and change only when a grant is issued, so they
+stay between -16 and 8 and add up to 0. No weighted class therefore falls
+more than 8 grants behind the turn without the share, and while
+``share_i`` is 0 the two picks agree and the choice is the turn alone.
+
+In phase 1 the output grants the registered class's candidate. Only the
+arbiter that gave the candidate advances, to the source after the one it
+picks in phase 1. That is the source granted unless a top-up at the end of
+phase 0 gave a budget to a source between the pointer and it.
+
+The share never leaves a credit unissued while any class has a candidate,
+and it does not gate idle credits. A (source, class) with a budget is
+served within 8 P grants of its class (512 at ``CFG_64``) whatever its
+count, and sooner once its count falls below the share. A change of
+``share_i`` applies to the flags taken at the end of the next phase 1. A
+value above ``credit_cap`` plus 4 acts like 0 while no cell is lost after
+the OM read, because every count then stays below it.
 
 When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is
@@ -466,7 +574,19 @@ register, that the row
 index registers follow the time base from the
 second cycle after reset, that an idle credit is cleared only at a holder,
 that the lanes stay in step and that the stores take no write in phase 0
-after the clear.
+after the clear. For the share, ``msf_credit_out`` asserts that class 0 is
+never passed over, that a grant goes to a source over the share only on a
+pick past the share, in class 0 when no class-0 source is under it, or
+among the weighted classes when none of them has a source under it or the
+turn's class is owed 8, that an output below the cap, running, not stopped
+and holding a token issues a credit whenever a budget was non-zero in phase
+0, that the owed counts stay in range and add up to 0, and that a count
+never wraps. Two more checks hold only while no cell is lost between the
+OM read and the egress report, and a testbench that drops such cells turns
+them off through the variable ``share_exact``: no count is clamped, and
+the counts of an output add up to at most its outstanding count plus 4.
+``msf_egress`` asserts that ``take`` and ``src`` report exactly the cell
+whose first beat passed the header check in the cycle before.
 
 Verification
 ------------
@@ -555,6 +675,44 @@ rows), and the case requires at least 100 of each.
 
 The starved bits are not checked against a model of their own.
 
+Every ``msf_credit_out`` has a model of its own bound to it
+(``tb_issue_check``), written from the section Issuing credits. It takes
+the unit's inputs in every cycle (budget top-ups, returns, idle credit
+clears, ``freed``, ``stop``, the pace report, the cap, limit, weights and
+share) and keeps its own budgets, arbiter pointers, turn, owed counts,
+tokens, outstanding count and share counts. In every cycle it checks the
+grant, its class and source, the idle credit and its source, the
+outstanding count and all P share counts. The cases before the share's
+own run with ``share_i`` at 0 and give exactly the grants, words and
+figures they gave before the share existed. The share's cases run with a
+share of 8:
+
+* a source at the share waits behind sources under it of its own class and
+  of another weighted class, and is then served (work conservation), and
+  class 0 of a source over the share goes ahead of every weighted class,
+* returns and egress take reports bring a count from 19 to 0 while another
+  source keeps credits out, a cell dropped in the OM leaves a count high
+  until the output has had nothing outstanding for four slots, a grant in
+  the cycle of the clear counts 1, and a take report after the clear is
+  clamped at 0,
+* 300 cells of one source dropped in the OM take its count to 255, where
+  it saturates,
+* class 1 from one source and class 2 from 40 sources at output 0, weights
+  1, for 4,000 slots: over the last 3,000 class 1 must get within 25 grants
+  of half of the weighted grants, and a class-0 source over the share gets
+  every credit it asks for,
+* a count left 20 high by cells dropped in the OM, in class 2 and in class
+  0, against 40 sources under the share at full load: the source must be
+  served within 512 grants of its class every time,
+* 3,000 slots of random traffic as above with the share changed from 8 to
+  0, 1 and back to 8 under traffic.
+
+The run fails unless every share case above is reached: grants over the
+share, grants decided by it, class 0 over it ahead of weighted classes,
+picks past it, slots taken from the class in turn and grants to a class
+owed its turn, falls by take reports and returns, clears, an issue in the
+cycle of a clear and a clamp.
+
 Timing
 ------
 
@@ -566,6 +724,38 @@ cells with 85,439 flops and a worst slack of +163.7 ps, from ``tb_i`` into
 the return sum of ``msf_credit_out``. Register to register the worst slack
 is +519.1 ps, and every path from ``req_i`` has at least +460.7 ps. The
 figures come from synthesis without wires and with ideal clocks.
+
+These figures were measured before the source share was added, and the
+scheduler has not been synthesized whole since. The share adds to each
+``msf_credit_out`` the P share counts, a second arbiter per class and the
+class choice in phase 0, and it registers the returns and the take report
+before they reach the counts, so it adds no logic behind the return sum.
+``make synth-unit-msf_credit_out`` gives the table below. The class choice
+now comes from flops, which takes ``weight_i`` off the path to the grant
+outputs that was the unit's worst before.
+
+.. list-table:: ``msf_credit_out`` at 2,083 ps, slow corner, ``make synth-unit-msf_credit_out``
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Flops
+     - Worst slack (ps)
+     - Worst path
+   * - before the share
+     - 13,269
+     - 1,252
+     - +89.0 (in2out)
+     - ``weight_i[23]`` to ``grant_src_o[2]``
+   * - with the share
+     - 25,235
+     - 1,975
+     - +223.8 (in2out)
+     - ``park_en_i[38]`` to ``park_src_o[2]``
+
+With the share, the worst slack into a flop is +449.6 ps (``park_en_i``
+to a share count) and register to register +793.1 ps (a budget to the
+registered class choice), against +342.9 ps and +828.6 ps before.
 
 Three choices keep the scheduler's own level and the lane's store flags
 off the long paths. None of them moves a word, a credit or a write-back,
@@ -623,6 +813,19 @@ to the lane and the applies, which left both modules as they were.
 
 Known limits
 ------------
+
+* A count falls when the egress takes a cell, not when the OM reads it,
+  because the OM does not keep the source of a stored cell. A cell dropped
+  in the OM or by the egress header check, or lost on the link at an
+  egress reset, therefore leaves its source's count one too high until the
+  output has had nothing outstanding for four slots, which under load or
+  with parked idle credits may never come. The source is then served only
+  on the picks past the share while other sources of its class are under
+  the share, which the bound of 8 P grants of its class covers. The port
+  restart, which would also clear a source's counts, is not built.
+* With class 0 strict and the class bound, the share gains little on
+  bursts of 30 in the performance model (0.9613 to 0.9647 against 0.9824
+  to 0.9841 in the reference model).
 
 * The returned bound is the output's outstanding count, not the open count
   O(s,d) of the revised plane chapter, because the OM status does not name
