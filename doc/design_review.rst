@@ -394,9 +394,10 @@ yet, and the known-issues list carries it.
      - None needed. The share only picks which (source, class) budget
        takes the slot's credit. Ports still launch each VOQ in order after
        the hold-down check, and the OM reads each output in arrival order.
-     - the harness order and exactly-once checks of ``make test`` at 16
-       ports with the default share of 8; the 64-port throughput and egress
-       runs (*planned*); a run with a share of 1 is not planned
+     - the order and exactly-once checks of every harness test of ``make
+       test`` at 16 ports with the default share of 8; the 64-port
+       throughput and egress runs (*planned*); a run with a share of 1 is
+       not planned
    * - S2
      - The expected figures came from a share that lets weighted requests
        under the share go ahead of class 0. No policy that keeps class 0
@@ -478,8 +479,10 @@ yet, and the known-issues list carries it.
      - none, holds
      - None needed. While the port is held nothing is read or taken, and
        the stop holds new credits.
-     - the egress runs of ``make test`` at 16 ports; the 64-port egress
-       runs (*planned*)
+     - the egress runs of ``make test`` at 16 ports, of which the held port
+       misses its bound on seed 1 (back at rate 430 slots after the release,
+       against 400), as it does on two of four seeds without the share
+       (known issues); the 64-port egress runs (*planned*)
    * - S9
      - Returns subtracted in their own cycle, and the compare for the
        phase-0 pick, would put a 10-bit add and a compare behind the
@@ -488,8 +491,9 @@ yet, and the known-issues list carries it.
      - The returns and the take report are registered before the counts,
        the under flags are taken from the registered counts, and the class
        choice is registered in phase 0.
-     - ``make synth-unit-msf_credit_out`` (timing chapter figures in the
-       credit scheduler chapter)
+     - ``make synth-unit-msf_credit_out`` (+223.8 ps against +89.0 ps
+       before, credit scheduler chapter, section Timing); ``make
+       synth-unit-msf_credit_sched`` (*planned*)
    * - S10
      - With the share on after reset, every existing credit scheduler case
        would change its grant order.

@@ -1197,6 +1197,16 @@ background mean delay of 15.98 slots with the hot inputs and 15.92
 without, with no background drop, with and without the share and with
 every policy tried.
 
+In the RTL at 16 ports, ``make throughput MEASURE_PORTS=16`` on seed 1
+gives 0.9869 without drops on bursts of 10 and 0.9687 with 1,297 drops on
+bursts of 30 with the share of 8, against 0.9846 and 0.9573 with 4,491
+drops from the same RTL built with a share of 0 after reset, and 0.9890
+and 0.9827 with 31 drops in the reference model. Both bursts still miss
+the target. The other patterns give 1.0001 (uniform), 1.0003
+(unbalanced), 0.9992 (hot spot), 0.9999 (flows into one OM), 0.9993 (the
+permutation) and 0.8880 with 27,159 drops (the transpose), each within
+0.0001 of the figure measured before the share.
+
 The share changes only which source an output credits, never the hold
 rule, the allocator or a departure slot, so the order of every flow is kept
 by the port's check against the granted q exactly as before. The model
