@@ -798,17 +798,18 @@ Each leaf is also synthesized alone, with the stores as black boxes and
      - +274.1 (+748.8 register to register)
      - ``make synth-block BLOCK=msf_credit_apply``
    * - ``msf_credit_out``
-     - 18,341
-     - 1,249
-     - +99.3
+     - 25,235
+     - 1,975
+     - +223.8
      - ``make synth-block BLOCK=msf_credit_out``
 
 These figures were measured before ``crd_o`` was registered, when the
 worst path of the lane ran from the word build through the encoder to
 ``crd_o``. Every path from an input of the lane to a flop has at least
 +641.9 ps. No input of the lane reaches a store pin without a flop (see
-the timing chapter for the query). The build and output rows were measured before the last change
-to the lane and the applies, which left both modules as they were.
+the timing chapter for the query). The build row was measured before the last change to the lane and
+the applies, which left the module as it was, and the output row with the
+source share.
 ``CFG_16`` was not synthesized.
 
 Known limits
