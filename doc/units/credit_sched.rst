@@ -534,8 +534,9 @@ at k = 8 to the loop bound of the revised plane chapter.
 Reset
 -----
 
-Reset clears every flop. The stores are then cleared one row per cycle (k
-cycles). In that time request words are ignored without being counted and
+Reset clears every flop, so every share count and owed count is 0 and
+every source is under the share. The stores are then cleared one row per
+cycle (k cycles). In that time request words are ignored without being counted and
 no credit is issued. Words are built from the start, from zero counters, so
 every lane carries a codeword for its port from slot 1 on. In slot 0 every
 lane carries the codeword of an all-zero body, which names port 0.
