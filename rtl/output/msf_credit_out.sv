@@ -140,6 +140,7 @@ module msf_credit_out
   logic                                         busy_q;
   logic [  QuietW-1:0]                          quiet_q;
   logic                                         share_clear;
+  logic                                         phase_q;
 
   // Flag sources with budget left
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_pend
@@ -243,6 +244,17 @@ module msf_credit_out
     end
   end
 
+  // Keep a local copy of the phase for the registers of the class choice
+  // and the share. The phase input reaches the return sum, the unit's worst
+  // path, and every flop enabled by it loads that input.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= 1'b0;
+    end else begin
+      phase_q <= !ph_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cls_any_q    <= '0;
@@ -255,7 +267,7 @@ module msf_credit_out
       debt_q       <= 1'b0;
       wrr_more_q   <= 1'b0;
       hold_count_q <= '0;
-    end else if (!ph_i) begin
+    end else if (!phase_q) begin
       cls_any_q    <= arb_vld;
       cls_idx_q    <= cand_idx;
       cls_under_q  <= cls_under;
@@ -476,7 +488,7 @@ module msf_credit_out
     if (!rst_ni) begin
       busy_q  <= 1'b0;
       quiet_q <= '0;
-    end else if (!ph_i) begin
+    end else if (!phase_q) begin
       busy_q <= outstanding_q != '0 || take_q;
     end else begin
       busy_q <= 1'b0;
@@ -531,7 +543,7 @@ module msf_credit_out
       under_q <= '1;
     end else begin
       share_q <= share_next;
-      if (ph_i) begin
+      if (phase_q) begin
         for (int s = 0; s < P; s++) begin
           under_q[s] <= share_i == '0 || share_q[s] < share_i;
         end
@@ -654,6 +666,10 @@ module msf_credit_out
   assert property (@(posedge clk_i) disable iff (!rst_ni || !share_exact)
     share_total() <= 32'(outstanding_q) + ShareLag)
   else $error("msf_credit_out: %0d counted against %0d outstanding", share_total(), outstanding_q);
+
+  a_phase_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> phase_q == ph_i)
+  else $error("msf_credit_out: phase copy out of step");
 
   a_take_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_q |-> 32'(take_src_q) < P)
