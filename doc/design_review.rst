@@ -491,9 +491,9 @@ yet, and the known-issues list carries it.
      - The returns and the take report are registered before the counts,
        the under flags are taken from the registered counts, and the class
        choice is registered in phase 0.
-     - ``make synth-unit-msf_credit_out`` (+223.8 ps against +89.0 ps
-       before, credit scheduler chapter, section Timing); ``make
-       synth-unit-msf_credit_sched`` (*planned*)
+     - ``make synth-unit-msf_credit_out`` (+192.1 ps against +89.0 ps
+       before) and ``make synth-unit-msf_credit_sched`` (+163.8 ps against
+       +172.2 ps before), credit scheduler chapter, section Timing
    * - S10
      - With the share on after reset, every existing credit scheduler case
        would change its grant order.

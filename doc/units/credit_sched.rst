@@ -726,11 +726,19 @@ the return sum of ``msf_credit_out``. Register to register the worst slack
 is +519.1 ps, and every path from ``req_i`` has at least +460.7 ps. The
 figures come from synthesis without wires and with ideal clocks.
 
-These figures were measured before the source share was added, and the
-scheduler has not been synthesized whole since. The share adds to each
-``msf_credit_out`` the P share counts, a second arbiter per class and the
-class choice in phase 0, and it registers the returns and the take report
-before they reach the counts, so it adds no logic behind the return sum.
+These figures were measured before the source share was added. The share
+adds to each ``msf_credit_out`` the P share counts, a second arbiter per
+class and the class choice in phase 0, and it registers the returns and
+the take report before they reach the counts, so it adds no logic behind
+the return sum. Its phase-0 registers take a local copy of the phase,
+because every flop enabled by ``tb_i.ph`` loads the start of the return
+sum path. Synthesized the same way on the same day, the whole scheduler
+gives 704,832 cells, 101,655 flops and +172.2 ps before the share, and
+798,663 cells, 107,447 flops and +163.8 ps with it, both on the path from
+``tb_i`` into the return sum. The 8.4 ps come from the register that each
+return lane now also drives. Register to register the worst slack fell
+from +578.2 ps to +501.8 ps inside ``msf_credit_build``, which the share
+does not change, so that difference is the spread of the flat synthesis.
 ``make synth-unit-msf_credit_out`` gives the table below. The class choice
 now comes from flops, which takes ``weight_i`` off the path to the grant
 outputs that was the unit's worst before.
@@ -749,14 +757,13 @@ outputs that was the unit's worst before.
      - +89.0 (in2out)
      - ``weight_i[23]`` to ``grant_src_o[2]``
    * - with the share
-     - 25,235
-     - 1,975
-     - +223.8 (in2out)
-     - ``park_en_i[38]`` to ``park_src_o[2]``
+     - 24,704
+     - 1,976
+     - +192.1 (in2out)
+     - ``cap_i[2]`` to ``park_o``
 
-With the share, the worst slack into a flop is +449.6 ps (``park_en_i``
-to a share count) and register to register +793.1 ps (a budget to the
-registered class choice), against +342.9 ps and +828.6 ps before.
+With the share, the worst slack into a flop is +482.5 ps and register to
+register +838.6 ps, against +342.9 ps and +828.6 ps before.
 
 Three choices keep the scheduler's own level and the lane's store flags
 off the long paths. None of them moves a word, a credit or a write-back,
@@ -799,10 +806,10 @@ Each leaf is also synthesized alone, with the stores as black boxes and
      - +274.1 (+748.8 register to register)
      - ``make synth-block BLOCK=msf_credit_apply``
    * - ``msf_credit_out``
-     - 25,235
-     - 1,975
-     - +223.8
-     - ``make synth-block BLOCK=msf_credit_out``
+     - 24,704
+     - 1,976
+     - +192.1
+     - ``make synth-unit-msf_credit_out``
 
 These figures were measured before ``crd_o`` was registered, when the
 worst path of the lane ran from the word build through the encoder to
