@@ -26,6 +26,9 @@ Ports
    * - ``cfg_o``
      - out
      - ``cfg_regs_t`` to the units, registered
+   * - ``share_o``
+     - out
+     - ``CREDIT_SHARE`` to the credit schedulers, registered like ``cfg_o``
    * - ``stat_rd_o``, ``stat_addr_o``
      - out
      - one-cycle read request and counter number index x 32 + event
