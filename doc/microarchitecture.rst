@@ -443,12 +443,12 @@ that follow.
 
 The egress port also reports the source of every cell it takes from the OM.
 Each output counts, per source, the credits it has issued whose cells the
-egress port has not yet taken, and gives its credit to a source below the share of
-``CREDIT_SHARE`` (8 after reset) ahead of one at or above it, so that an
-output's credits spread over more ports. Class 0 stays strict, and bounds on
-the grants a weighted class can be passed over and on the wait of a source
-keep the class weights and every source served. The credit scheduler
-chapter, section Issuing credits, gives the rules.
+egress port has not yet taken, and gives its credit to a source below the
+share of ``CREDIT_SHARE`` (8 after reset) ahead of one at or above it, so
+that an output's credits spread over more ports. Class 0 stays strict, and
+bounds on the grants a weighted class can be passed over and on the wait of
+a source keep the class weights and every source served. The credit
+scheduler chapter, section Issuing credits, gives the rules.
 
 Egress
 ------
