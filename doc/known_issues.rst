@@ -14,33 +14,26 @@ Targets missed
    * - Item
      - Figure and reason
    * - Throughput of ON-OFF bursts of mean 10 and 30
-     - At 64 ports 0.9858 without drops and 0.9378 with 42,719 drops
-       (``make throughput`` on the present RTL and on that of commit
-       c2ae608), against 0.9914 and 0.9789 with 829 drops in the reference
-       model, and at 16 ports
-       0.9846 and 0.9573 with 4,491 drops (``make throughput MEASURE_PORTS=16``),
-       against 0.9890 and 0.9827 with 31 drops. The RTL before the vector
-       plane gave 0.9819 and 0.9280 with 54,330 drops at 64 ports. Bursts
-       of 30 also overflow the reference model's 1,024-cell buffer (review
-       finding D9), and the slot-level model with the same plane, hold-down
-       and rotation gives 0.9862 and 0.9187 (review row P11), so the loss
-       is not the buffer alone. On seed 7 at 16 ports (``make throughput
-       MEASURE_PORTS=16 HARNESS_SEED=7``) bursts of 10 give 0.9836 without
-       drops and bursts of 30 give 0.9492 with 6,079 drops, against 0.9868
-       and 0.9745 with 708 drops in the reference model. Uniform, diagonal,
-       hot spot and flows into one OM meet the target at 64 and at 16 ports
-       (README), and on seed 7 at 16 ports. The slot-level model's attribution
-       (performance model chapter, section Burst loss attribution) puts the
-       loss in the credit loop: an output's 128 credits sit with credited
-       cells at 6 to 10 ports, whose lone-flow stalls and holds leave slots
-       unused, and the allocator, the VOMQ limit and the plane are the first
-       reason in at most 0.2 percent of output-slots. A soft share of 8
-       credits per source in the credit schedulers gives 0.9929 without
-       drops and 0.9804 with 1,830 drops at 64 ports in the model, against
-       0.9937 and 0.9834 with 980 drops in the reference model on the same
-       traffic, and leaves the other patterns unchanged. It is not in the
-       RTL, because it needs the source of every cell that leaves an output
-       reported to the credit scheduler and a review of its class policy.
+     - With the source share of the credit schedulers, at 64 ports bursts of
+       10 give 0.9878 without drops and bursts of 30 give 0.9491 with 27,867
+       drops (``make throughput``), against 0.9914 and 0.9789 with 829 drops
+       in the reference model. At 16 ports they give 0.9869 without drops
+       and 0.9687 with 1,297 drops (``make throughput MEASURE_PORTS=16``),
+       against 0.9890 and 0.9827 with 31 drops. Without the share (the same
+       RTL with ``CREDIT_SHARE`` at 0) the figures were 0.9858 and 0.9378
+       with 42,719 drops at 64 ports and 0.9846 and 0.9573 with 4,491 drops
+       at 16 ports. The slot-level model's attribution (performance model
+       chapter, section Burst loss attribution) puts the loss in the credit
+       loop, with an output's 128 credits at 6 to 10 ports whose lone-flow
+       stalls and holds leave slots unused. With the share as built the
+       model gives 0.9909 to 0.9923 without drops and 0.9613 to 0.9647 with
+       24,478 to 25,607 drops at 64 ports on seeds 1 to 3, so bursts of 10
+       meet the target there and the RTL gains about a third of what the
+       model gains (performance model chapter, section Source share). The
+       share across all classes would come within 0.004 of the reference
+       model on bursts of 30, but it breaks the strict class 0 and the class
+       weights (review rows S2 and S3). Bursts of 30 also overflow the
+       reference model's 1,024-cell buffer (review finding D9).
    * - Throughput of the permutation IP(i,s) to OP((i - s) mod k, s) and of
        the transpose IP(i,s) to OP(s,i)
      - Not figures of the requirements. At 64 ports the permutation runs at
@@ -202,22 +195,12 @@ Tests failing or not run
 
    * - Item
      - Reason
-   * - Recovery of a held egress port at 64 ports and on another seed
-     - ``harness-egress-hold`` passes at 16 ports on seeds 1 and 3 (back at
-       the egress rate from slots 104 and 78 after the release), but fails
-       at 64 ports on seed 1 (``make harness-egress-hold HARNESS_PORTS=64``)
-       and at 16 ports on seed 2 (``make harness-egress-hold
-       HARNESS_SEED=2``). At 64 ports the worst window of 200 slots,
-       starting 1,516 slots after the release, delivers 197 cells where the
-       reference model delivers 200, and the output meets the bound only
-       from slot 1,712. On seed 2 the window starting at slot 400 delivers
-       195, and the bound is met from slot 566. Nothing is lost or
-       reordered, and the other outputs keep their rate. The held output is
-       offered exactly its egress rate, so its backlog at the ingress never
-       drains, and its credit scheduler issues at most one credit per slot,
-       so a slot in which no credited cell has reached the OM cannot be made
-       up. The likely cause is that, not the recovery itself, which the
-       windows shortly after the release pass. It was not checked further.
+   * - Pacing check of the credit scheduler unit test is marginal
+     - In ``make unit-credit_sched`` output 2, with its egress ready on 90
+       percent of cycles, drained 2,627 cells against the 2,619 that the
+       check requires. On six other random streams, with the share off, it
+       drained 2,580 to 2,690 and fell below the bound on four, so the check
+       passes on the test's fixed seed and depends on it.
    * - One output above 1% of its offered cells at 64 ports
      - In ``harness-egress-r097-l095-64`` (``make harness-egress-r097-l095
        HARNESS_PORTS=64``) output 19 delivers 19,277 cells against 19,080
@@ -392,6 +375,33 @@ Weaknesses found by reasoning
        return credits that other sources hold and push the output past its
        cap (review row P5), and the lanes of one cycle are checked
        separately.
+   * - Rejoin lead not taken or lost
+     - An output takes the rejoin lead only when it returns to its plan
+       after a stall of 8 slots since its previous return, and with no cell
+       arriving in the slot of the return. A return after a clash, or a lead
+       lost because a cell credited before the stall arrives first and new
+       credits follow more than 4k slots later, leaves the output without
+       standing cells, and it can lose single slots again after a long stall
+       as before the lead. This comes from reasoning and was not run.
+   * - Delay after a stall
+     - The first cells after a return with the rejoin lead wait up to 4k
+       slots longer (64 cycles at 64 ports), so a cell reaching an output
+       that has just returned from a stall can exceed the 80-cycle
+       zero-load latency. The latency figures are measured without a stall.
+   * - Share counts after lost cells
+     - A cell dropped in the OM, failing the egress header check or lost at
+       an egress reset leaves its source's share count too high. The counts
+       of an output clear only after it has had nothing outstanding for
+       four slots, which under load or with parked idle credits may not
+       happen. The source is then served on every eighth grant of its class
+       only, within 8 P grants (``make unit-credit_sched``, leaked-count
+       case, at most 159 grants apart against the bound of 512). Counting
+       at the OM read would need the source stored with every OM row. Port
+       restart, which would clear a source's counts, is not built.
+   * - Share of 1 and share under egress backpressure at 64 ports
+     - The throughput patterns, the latency, the isolation and
+       ``harness-egress-hold`` ran at 64 ports with the share of 8 after
+       reset (review rows S1 and S8). No harness run uses a share of 1.
    * - Stale allowance at k of 4 and below
      - In ``CFG_16`` the allowance read for a ``REQ`` check can be one
        snapshot old, which loosens the check of an absolute requested value,
@@ -453,7 +463,8 @@ Weaknesses found by reasoning
        ``msf_pkg`` still gives ``om_bank_rows`` as 64, and ``msf_om`` uses
        the larger of that field and the bound.
    * - OM reservation window in flops
-     - ``msf_om_resv`` keeps 2,368 flops, because eight lookups and up to
+     - ``msf_om_resv`` keeps 2,880 flops at ``CFG_64`` (a window of 128 +
+       2 m + 4 + 4k slots, with the rejoin lead), because eight lookups and up to
        sixteen bit sets per slot at unrelated plans fit no RAM wrapper.
    * - RAM macro models
      - The macro simulation models assume that read data holds through
