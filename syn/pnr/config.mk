@@ -61,13 +61,14 @@ endif
 
 # Size the credit lane's die by hand
 # Its 6,593 ports need a perimeter of at least 633 um at the pin pitch that
-# the I/O placer keeps, and at 45 percent utilization the die has 480 um. At
-# that size the macro placer also left a 1.1 um strip of rows under a row of
-# its 42 register files, which the power grid cannot connect (PDN-0179).
+# the I/O placer keeps. On a 165 um die at the default placement density,
+# global routing overflowed around the port and store read nets, so the die
+# is larger and a low density spreads the cells over the core.
 ifeq ($(DESIGN_NAME),msf_credit_lane)
 export CORE_UTILIZATION :=
-export DIE_AREA = 0 0 165 165
-export CORE_AREA = 2 2 163 163
+export DIE_AREA = 0 0 220 220
+export CORE_AREA = 2 2 218 218
+export PLACE_DENSITY = 0.30
 endif
 
 # Timing repair
