@@ -238,8 +238,9 @@ module msf_vomq_bank
   assign ram_addr = arr_write ? {arr_j_q, tail_q[arr_j_q]} : {svc_j_q, head_q[svc_j_q]};
 
   msf_ram_sp #(
-      .WIDTH(CELL_W),
-      .DEPTH(RAM_DEPTH)
+      .WIDTH     (CELL_W),
+      .DEPTH     (RAM_DEPTH),
+      .WDATA_FALL(1'b1)
   ) u_ram (
       .clk_i  (clk_i),
       .en_i   (ram_en),

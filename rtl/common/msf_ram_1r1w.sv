@@ -5,7 +5,9 @@ module msf_ram_1r1w
 #(
     parameter  int unsigned WIDTH      = 32,
     parameter  int unsigned DEPTH      = 64,
-    parameter  bit          WRITE_FALL = 1'b1,
+    parameter  bit          WDATA_FALL = 1'b1,
+    parameter  bit          WADDR_FALL = 1'b1,
+    parameter  bit          WEN_FALL   = 1'b0,
     localparam int unsigned ADDR_W     = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
@@ -58,14 +60,13 @@ module msf_ram_1r1w
       assign write_row = '0;
     end
 
-    // Launch the write port on the falling edge
+    // Launch each group of write pins on the edge its parameter picks
     // The clock tree reaches the macro clock pins up to 120 ps after the
-    // flops that drive them, and the macro wires do not speed up at the fast
-    // corner, so a write port driven from the rising edge misses hold. These
-    // flops move every write pin half a cycle away from the macro edge, and
-    // the word is still written at the same rising edge as before. A write
-    // port whose data needs more than half a cycle of logic clears
-    // WRITE_FALL and leaves hold at the macro pins to repair.
+    // flops that drive them, so a pin launched on the rising edge straight
+    // from a flop or a port misses hold. A falling-edge flop moves its pins
+    // half a cycle away from the macro edge, but leaves only half a cycle for
+    // the logic in front of it. The word is written at the same rising edge
+    // either way.
     logic [           Rows-1:0] wen_row;
     logic [           Rows-1:0] wen_macro;
     logic [     MacroAddrW-1:0] waddr_macro;
@@ -75,15 +76,27 @@ module msf_ram_1r1w
       assign wen_row[r] = we_i && write_row == RowW'(r);
     end
 
-    if (WRITE_FALL) begin : g_write_fall
+    if (WEN_FALL) begin : g_wen_fall
       always_ff @(negedge clk_i) begin
-        wen_macro   <= wen_row;
+        wen_macro <= wen_row;
+      end
+    end else begin : g_wen_rise
+      assign wen_macro = wen_row;
+    end
+
+    if (WADDR_FALL) begin : g_waddr_fall
+      always_ff @(negedge clk_i) begin
         waddr_macro <= macro_waddr;
+      end
+    end else begin : g_waddr_rise
+      assign waddr_macro = macro_waddr;
+    end
+
+    if (WDATA_FALL) begin : g_wdata_fall
+      always_ff @(negedge clk_i) begin
         wdata_macro <= wdata_wide;
       end
-    end else begin : g_write_rise
-      assign wen_macro   = wen_row;
-      assign waddr_macro = macro_waddr;
+    end else begin : g_wdata_rise
       assign wdata_macro = wdata_wide;
     end
 

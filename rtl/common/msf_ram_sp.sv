@@ -5,7 +5,7 @@ module msf_ram_sp
 #(
     parameter  int unsigned WIDTH      = 32,
     parameter  int unsigned DEPTH      = 64,
-    parameter  bit          WRITE_FALL = 1'b1,
+    parameter  bit          WDATA_FALL = 1'b1,
     localparam int unsigned ADDR_W     = DEPTH > 1 ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
@@ -52,21 +52,20 @@ module msf_ram_sp
       assign row = '0;
     end
 
-    // Launch the write data on the falling edge
+    // Launch the write data on the edge WDATA_FALL picks
     // The clock tree reaches the macro clock pins up to 120 ps after the
-    // flops that drive them, and the macro wires do not speed up at the fast
-    // corner, so write data driven from the rising edge misses hold. These
-    // flops move the data half a cycle away from the macro edge, and the word
-    // is still written at the same rising edge as before. Write data that
-    // needs more than half a cycle of logic clears WRITE_FALL and leaves
-    // hold at the macro pins to repair.
+    // flops that drive them, so write data launched on the rising edge
+    // straight from a flop misses hold. A falling-edge flop moves the data
+    // half a cycle away from the macro edge, but leaves only half a cycle for
+    // the logic in front of it. The address, chip enable and write enable
+    // are shared with the read and always launch on the rising edge.
     logic [Cols*MacroWidth-1:0] wdata_macro;
 
-    if (WRITE_FALL) begin : g_write_fall
+    if (WDATA_FALL) begin : g_wdata_fall
       always_ff @(negedge clk_i) begin
         wdata_macro <= wdata_wide;
       end
-    end else begin : g_write_rise
+    end else begin : g_wdata_rise
       assign wdata_macro = wdata_wide;
     end
 

@@ -57,8 +57,11 @@ module msf_isched_ecc_table
   // Keep one RAM copy per read port, all written alike
   for (genvar r = 0; r < READS; r++) begin : g_copy
     msf_ram_1r1w #(
-        .WIDTH(CW_W),
-        .DEPTH(DEPTH)
+        .WIDTH     (CW_W),
+        .DEPTH     (DEPTH),
+        .WDATA_FALL(1'b1),
+        .WADDR_FALL(1'b1),
+        .WEN_FALL  (1'b0)
     ) u_ram (
         .clk_i  (clk_i),
         .re_i   (re_i[r]),

@@ -82,8 +82,11 @@ module msf_isched_req
   row_t           sent_wdata;
 
   msf_ram_1r1w #(
-      .WIDTH(ROW_W),
-      .DEPTH(K)
+      .WIDTH     (ROW_W),
+      .DEPTH     (K),
+      .WDATA_FALL(1'b1),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_sent_ram (
       .clk_i  (clk_i),
       .re_i   (sent_re),

@@ -25,8 +25,11 @@ module msf_isched_table
   // One RAM copy per read port, all written alike
   for (genvar r = 0; r < READS; r++) begin : g_copy
     msf_ram_1r1w #(
-        .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .WIDTH     (WIDTH),
+        .DEPTH     (DEPTH),
+        .WDATA_FALL(1'b1),
+        .WADDR_FALL(1'b1),
+        .WEN_FALL  (1'b0)
     ) u_ram (
         .clk_i  (clk_i),
         .re_i   (re_i[r]),

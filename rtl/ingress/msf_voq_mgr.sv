@@ -336,8 +336,11 @@ module msf_voq_mgr
   end
 
   msf_voq_table #(
-      .WIDTH(CELL_AW),
-      .DEPTH(CELLS)
+      .WIDTH     (CELL_AW),
+      .DEPTH     (CELLS),
+      .WDATA_FALL(1'b1),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_free (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -495,9 +498,12 @@ module msf_voq_mgr
   assign len_wdata = ph ? d2_len_q - 1'b1 : ew_len_q + 1'b1;
 
   msf_voq_table #(
-      .WIDTH    (CNT_W),
-      .DEPTH    (NUM_VOQ),
-      .INIT_ZERO(1'b1)
+      .WIDTH     (CNT_W),
+      .DEPTH     (NUM_VOQ),
+      .INIT_ZERO (1'b1),
+      .WDATA_FALL(1'b1),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_len (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -512,9 +518,12 @@ module msf_voq_mgr
   );
 
   msf_voq_table #(
-      .WIDTH    (SEQ_W),
-      .DEPTH    (NUM_VOQ),
-      .INIT_ZERO(1'b1)
+      .WIDTH     (SEQ_W),
+      .DEPTH     (NUM_VOQ),
+      .INIT_ZERO (1'b1),
+      .WDATA_FALL(1'b1),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_seq (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -529,8 +538,11 @@ module msf_voq_mgr
   );
 
   msf_voq_table #(
-      .WIDTH(CELL_AW),
-      .DEPTH(NUM_VOQ)
+      .WIDTH     (CELL_AW),
+      .DEPTH     (NUM_VOQ),
+      .WDATA_FALL(1'b1),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_tail (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -549,9 +561,15 @@ module msf_voq_mgr
   assign head_we    = ph ? d2_take_q && d2_len_q > cnt_t'(1) : ew_vld_q && ew_len_q == '0;
   assign head_wdata = ph ? link_rdata : ew_addr_q;
 
+  // Launch the head write data on the rising edge
+  // In phase 1 it is the link read, decoded and encoded again, which takes
+  // more than the half cycle of a falling-edge launch.
   msf_voq_table #(
-      .WIDTH(CELL_AW),
-      .DEPTH(NUM_VOQ)
+      .WIDTH     (CELL_AW),
+      .DEPTH     (NUM_VOQ),
+      .WDATA_FALL(1'b0),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_head (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -566,8 +584,11 @@ module msf_voq_mgr
   );
 
   msf_voq_table #(
-      .WIDTH(CELL_AW),
-      .DEPTH(CELLS)
+      .WIDTH     (CELL_AW),
+      .DEPTH     (CELLS),
+      .WDATA_FALL(1'b1),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_link (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -590,8 +611,9 @@ module msf_voq_mgr
   assign cram_wdata = e_word;
 
   msf_ram_sp #(
-      .WIDTH(CELL_WORD_W),
-      .DEPTH(CELLS)
+      .WIDTH     (CELL_WORD_W),
+      .DEPTH     (CELLS),
+      .WDATA_FALL(1'b1)
   ) u_cell_ram (
       .clk_i  (clk_i),
       .en_i   (cram_en),

@@ -3,11 +3,14 @@
 module msf_voq_table
   import msf_pkg::*;
 #(
-    parameter  int unsigned WIDTH     = 10,
-    parameter  int unsigned DEPTH     = 256,
-    parameter  bit          INIT_ZERO = 1'b0,
-    localparam int unsigned ADDR_W    = $clog2(DEPTH),
-    localparam int unsigned CW_W      = WIDTH + secded_chk_w(WIDTH)
+    parameter  int unsigned WIDTH      = 10,
+    parameter  int unsigned DEPTH      = 256,
+    parameter  bit          INIT_ZERO  = 1'b0,
+    parameter  bit          WDATA_FALL = 1'b1,
+    parameter  bit          WADDR_FALL = 1'b1,
+    parameter  bit          WEN_FALL   = 1'b0,
+    localparam int unsigned ADDR_W     = $clog2(DEPTH),
+    localparam int unsigned CW_W       = WIDTH + secded_chk_w(WIDTH)
 ) (
     input  logic              clk_i,
     // Assertions sample rst_ni through disable iff
@@ -47,8 +50,11 @@ module msf_voq_table
   );
 
   msf_ram_1r1w #(
-      .WIDTH(CW_W),
-      .DEPTH(DEPTH)
+      .WIDTH     (CW_W),
+      .DEPTH     (DEPTH),
+      .WDATA_FALL(WDATA_FALL),
+      .WADDR_FALL(WADDR_FALL),
+      .WEN_FALL  (WEN_FALL)
   ) u_ram (
       .clk_i  (clk_i),
       .re_i   (re_i),

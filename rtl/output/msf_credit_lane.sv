@@ -270,8 +270,11 @@ module msf_credit_lane
   end
 
   msf_ram_1r1w #(
-      .WIDTH(ReqRowW),
-      .DEPTH(K)
+      .WIDTH     (ReqRowW),
+      .DEPTH     (K),
+      .WDATA_FALL(1'b1),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b1)
   ) u_req_store (
       .clk_i  (clk_i),
       .re_i   (req_re),
@@ -283,8 +286,11 @@ module msf_credit_lane
   );
 
   msf_ram_1r1w #(
-      .WIDTH(CrdRowW),
-      .DEPTH(K)
+      .WIDTH     (CrdRowW),
+      .DEPTH     (K),
+      .WDATA_FALL(1'b1),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b1)
   ) u_crd_store (
       .clk_i  (clk_i),
       .re_i   (crd_re),

@@ -167,8 +167,11 @@ module msf_egress
   assign tbl_re = first_beat && hdr_good;
 
   msf_ram_1r1w #(
-      .WIDTH(SEQ_W),
-      .DEPTH(FlowCount)
+      .WIDTH     (SEQ_W),
+      .DEPTH     (FlowCount),
+      .WDATA_FALL(1'b1),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_seq_tbl (
       .clk_i  (clk_i),
       .re_i   (tbl_re),
@@ -235,8 +238,11 @@ module msf_egress
   assign beat_waddr = {wr_slot_q, second_beat};
 
   msf_ram_1r1w #(
-      .WIDTH(BEAT_W),
-      .DEPTH(2 * FifoDepth)
+      .WIDTH     (BEAT_W),
+      .DEPTH     (2 * FifoDepth),
+      .WDATA_FALL(1'b1),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_beat_ram (
       .clk_i  (clk_i),
       .re_i   (beat_re),
