@@ -228,8 +228,11 @@ module msf_isched_credit_rx
   logic                 range_err_q;
 
   msf_ram_1r1w #(
-      .WIDTH(COPY_W),
-      .DEPTH(K)
+      .WIDTH     (COPY_W),
+      .DEPTH     (K),
+      .WDATA_FALL(1'b1),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_copy_ram (
       .clk_i  (clk_i),
       .re_i   (copy_re),
@@ -373,38 +376,26 @@ module msf_isched_credit_rx
 
   // Report the idle credits, open requests, starved bits and events
 
-  // Register the open clears of the applied row; the counter block lets a
-  // set of the same cycle win over them
-  logic                        open_vld_q;
-  logic [K_W-1:0]              open_om_q;
-  logic [  N-1:0][NUM_CLS-1:0] open_row_q;
+  // Register the open clears of the applied row, decoded to their VOQs; the
+  // counter block lets a set of the same cycle win over them
+  logic [NV-1:0] open_clr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_vld_q <= 1'b0;
-      open_om_q  <= '0;
-      open_row_q <= '0;
+      open_clr_q <= '0;
     end else begin
-      open_vld_q <= apply_q;
-      open_om_q  <= om_q;
-      for (int unsigned d = 0; d < N; d++) begin
-        for (int unsigned c = 0; c < NUM_CLS; c++) begin
-          open_row_q[d][c] <= room[d][c] == '0;
+      open_clr_q <= '0;
+      if (apply_q) begin
+        for (int unsigned d = 0; d < N; d++) begin
+          for (int unsigned c = 0; c < NUM_CLS; c++) begin
+            open_clr_q[(32'(om_q)*N+d)*NUM_CLS+c] <= room[d][c] == '0;
+          end
         end
       end
     end
   end
 
-  always_comb begin
-    open_clr_o = '0;
-    if (open_vld_q) begin
-      for (int unsigned d = 0; d < N; d++) begin
-        for (int unsigned c = 0; c < NUM_CLS; c++) begin
-          open_clr_o[(32'(open_om_q)*N+d)*NUM_CLS+c] = open_row_q[d][c];
-        end
-      end
-    end
-  end
+  assign open_clr_o = open_clr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -306,7 +306,23 @@ module msf_isched_ctr
     end
   end
 
-  assign visit_o = ph && hold_rd_q;
+  // Register the sweep outputs from the state of the next cycle
+  // The phase of the next cycle is the inverse of ph_i, which ph_next_q
+  // takes, so visit_o, clr_o and block_o keep their cycle and leave a flop.
+  logic visit_q;
+  logic hold_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      visit_q    <= 1'b0;
+      hold_out_q <= 1'b0;
+    end else begin
+      visit_q    <= !ph_i && !ph && !init_i;
+      hold_out_q <= ph_i && hold_fire;
+    end
+  end
+
+  assign visit_o = visit_q;
 
   // Age every idle credit, one output per slot
   assign idle_age_inc = (&iage_rdata) ? iage_rdata : iage_rdata + 1'b1;
@@ -382,8 +398,11 @@ module msf_isched_ctr
   ctr_row_t           row_wdata;
 
   msf_ram_1r1w #(
-      .WIDTH($bits(ctr_row_t)),
-      .DEPTH(K)
+      .WIDTH     ($bits(ctr_row_t)),
+      .DEPTH     (K),
+      .WDATA_FALL(1'b1),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_row_ram (
       .clk_i  (clk_i),
       .re_i   (row_re),
@@ -523,9 +542,9 @@ module msf_isched_ctr
   end
 
   // Drive credited-count changes
-  assign clr_o       = !ph && hold_fire_q;
+  assign clr_o       = hold_out_q;
   assign clr_voq_o   = hold_voq_q;
-  assign block_o     = !ph && hold_fire_q;
+  assign block_o     = hold_out_q;
   assign block_voq_o = hold_voq_q;
   assign inc_o       = ph && enq_q && enq_idle;
   assign inc_voq_o   = enq_voq_q;
@@ -628,6 +647,11 @@ module msf_isched_ctr
   a_park_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (park_i & idle_held_q) == '0)
   else $error("msf_isched_ctr: idle credit parked on an output that holds one");
+
+  a_sweep_outputs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      visit_o == (ph && hold_rd_q) && clr_o == (!ph && hold_fire_q))
+  else $error("msf_isched_ctr: registered sweep output differs from the sweep state");
 `endif
 
 endmodule
