@@ -49,6 +49,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Let detailed placement move a cell up to 108 um
+# Timing repair puts buffers on nets that cross a cluster of SRAM macros,
+# some of them 30 to 50 um from a free site, which is beyond the default of
+# 27 um.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {2000 400}
+
 # Size the smallest blocks by hand
 # The core that 45 percent utilization gives a block of a few hundred cells
 # is narrower than its register-file macro with the halo (12 x 38 um for
@@ -63,12 +69,14 @@ endif
 # Its 6,593 ports need a perimeter of at least 633 um at the pin pitch that
 # the I/O placer keeps. On a 165 um die at the default placement density,
 # global routing overflowed around the port and store read nets, so the die
-# is larger and a low density spreads the cells over the core.
+# is larger and a low density spreads the cells over the core. The register
+# files are placed by hand in the middle of the core, away from the ports.
 ifeq ($(DESIGN_NAME),msf_credit_lane)
 export CORE_UTILIZATION :=
 export DIE_AREA = 0 0 220 220
 export CORE_AREA = 2 2 218 218
 export PLACE_DENSITY = 0.30
+export MACRO_PLACEMENT_TCL = $(MSF_ROOT)/syn/pnr/credit_lane_macros.tcl
 endif
 
 # Timing repair
