@@ -140,12 +140,17 @@ module msf_isched_ctr
   // OM of the fold, one more in every slot, registered from the snapshot's
   // OM in the phase 1 before
   logic  [   K_W-1:0]                     fold_om_q;
+  logic  [   K_W-1:0]                     hold_om_q;
 
+  // Keep the OM after the fold in a flop of its own, so that rd_voq_o
+  // leaves a flop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fold_om_q <= '0;
+      hold_om_q <= K_W'(1);
     end else if (ph) begin
       fold_om_q <= snap_om_i + 1'b1;
+      hold_om_q <= snap_om_i + K_W'(2);
     end
   end
 
@@ -271,7 +276,7 @@ module msf_isched_ctr
   // Age the head of every VOQ, one per slot. The sweep visits a VOQ of the
   // OM whose row is folded in the next slot, so that a hold return can go
   // into that fold whole instead of into the small increments.
-  assign hold_om      = fold_om_q + 1'b1;
+  assign hold_om      = hold_om_q;
   assign hold_ptr     = {hold_om, hold_sub_q};
   assign hold_age_inc = (&age_rdata) ? age_rdata : age_rdata + 1'b1;
   assign hold_fire    = ph && hold_rd_q && stale_i && hold_age_inc >= hold_lim_q;
@@ -650,7 +655,8 @@ module msf_isched_ctr
 
   a_sweep_outputs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      visit_o == (ph && hold_rd_q) && clr_o == (!ph && hold_fire_q))
+      visit_o == (ph && hold_rd_q) && clr_o == (!ph && hold_fire_q)
+      && hold_om_q == fold_om_q + 1'b1)
   else $error("msf_isched_ctr: registered sweep output differs from the sweep state");
 `endif
 
