@@ -73,10 +73,23 @@ endif
 # files are placed by hand in the middle of the core, away from the ports.
 ifeq ($(DESIGN_NAME),msf_credit_lane)
 export CORE_UTILIZATION :=
-export DIE_AREA = 0 0 220 220
-export CORE_AREA = 2 2 218 218
+export DIE_AREA = 0 0 176 176
+export CORE_AREA = 2 2 174 174
 export PLACE_DENSITY = 0.30
 export MACRO_PLACEMENT_TCL = $(MSF_ROOT)/syn/pnr/credit_lane_macros.tcl
+endif
+
+# Leave channels between the SRAM macros
+# With the default halo the macro placer packs the cell RAM macros 4 um
+# apart, and the buffers of nets that cross such a cluster, clock buffers
+# among them, find no free site near by. Wider halos leave channels that
+# cells may use up to 1 um from a macro, and every channel stays wider than
+# the pitch of the M5 power straps. The lower utilization gives the macro
+# placer room for the halos.
+ifneq ($(filter $(DESIGN_NAME),msf_voq_mgr msf_vomq_bank),)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 8 8
+export MACRO_BLOCKAGE_HALO = 1
 endif
 
 # Timing repair
