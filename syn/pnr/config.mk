@@ -79,14 +79,14 @@ export PLACE_DENSITY = 0.30
 export MACRO_PLACEMENT_TCL = $(MSF_ROOT)/syn/pnr/credit_lane_macros.tcl
 endif
 
-# Leave channels between the SRAM macros
-# With the default halo the macro placer packs the cell RAM macros 4 um
-# apart, and the buffers of nets that cross such a cluster, clock buffers
-# among them, find no free site near by. Wider halos leave channels that
-# cells may use up to 1 um from a macro, and every channel stays wider than
-# the pitch of the M5 power straps. The lower utilization gives the macro
-# placer room for the halos.
-ifneq ($(filter $(DESIGN_NAME),msf_voq_mgr msf_vomq_bank),)
+# Leave channels between the cell RAM macros of the VOQ manager
+# With the default halo the macro placer packs its 36 macros 4 um apart,
+# and the buffers of nets that cross such a cluster, clock buffers among
+# them, find no free site near by. Wider halos leave channels that cells may
+# use up to 1 um from a macro, and every channel stays wider than the pitch
+# of the M5 power straps. The lower utilization gives the macro placer room
+# for the halos.
+ifeq ($(DESIGN_NAME),msf_voq_mgr)
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 8 8
 export MACRO_BLOCKAGE_HALO = 1
