@@ -97,3 +97,5 @@ endif
 # routed design cost a few picoseconds more on the fast corner, so repair
 # aims 20 ps above zero to keep hold met at sign-off.
 export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL = $(MSF_ROOT)/syn/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(MSF_ROOT)/syn/pnr/repair.tcl
