@@ -402,10 +402,13 @@ module msf_isched_ctr
   logic     [K_W-1:0] row_waddr;
   ctr_row_t           row_wdata;
 
+  // Launch the folded row on the rising edge
+  // It is the row read with the increments added, which does not fit the
+  // half cycle of a falling-edge launch.
   msf_ram_1r1w #(
       .WIDTH     ($bits(ctr_row_t)),
       .DEPTH     (K),
-      .WDATA_FALL(1'b1),
+      .WDATA_FALL(1'b0),
       .WADDR_FALL(1'b1),
       .WEN_FALL  (1'b0)
   ) u_row_ram (
