@@ -79,6 +79,16 @@ export PLACE_DENSITY = 0.30
 export MACRO_PLACEMENT_TCL = $(MSF_ROOT)/syn/pnr/credit_lane_macros.tcl
 endif
 
+# Size the occupancy block's die for its ports
+# Its 5,068 ports need a perimeter of at least 487 um, against 256 um at
+# 45 percent utilization.
+ifeq ($(DESIGN_NAME),msf_alloc_occ)
+export CORE_UTILIZATION :=
+export DIE_AREA = 0 0 130 130
+export CORE_AREA = 2 2 128 128
+export PLACE_DENSITY = 0.40
+endif
+
 # Leave channels between the cell RAM macros of the VOQ manager
 # With the default halo the macro placer packs its 36 macros 4 um apart,
 # and the buffers of nets that cross such a cluster, clock buffers among
