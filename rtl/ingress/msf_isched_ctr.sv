@@ -140,12 +140,17 @@ module msf_isched_ctr
   // OM of the fold, one more in every slot, registered from the snapshot's
   // OM in the phase 1 before
   logic  [   K_W-1:0]                     fold_om_q;
+  logic  [   K_W-1:0]                     hold_om_q;
 
+  // Keep the OM after the fold in a flop of its own, so that rd_voq_o
+  // leaves a flop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fold_om_q <= '0;
+      hold_om_q <= K_W'(1);
     end else if (ph) begin
       fold_om_q <= snap_om_i + 1'b1;
+      hold_om_q <= snap_om_i + K_W'(2);
     end
   end
 
@@ -271,7 +276,7 @@ module msf_isched_ctr
   // Age the head of every VOQ, one per slot. The sweep visits a VOQ of the
   // OM whose row is folded in the next slot, so that a hold return can go
   // into that fold whole instead of into the small increments.
-  assign hold_om      = fold_om_q + 1'b1;
+  assign hold_om      = hold_om_q;
   assign hold_ptr     = {hold_om, hold_sub_q};
   assign hold_age_inc = (&age_rdata) ? age_rdata : age_rdata + 1'b1;
   assign hold_fire    = ph && hold_rd_q && stale_i && hold_age_inc >= hold_lim_q;
@@ -306,7 +311,23 @@ module msf_isched_ctr
     end
   end
 
-  assign visit_o = ph && hold_rd_q;
+  // Register the sweep outputs from the state of the next cycle
+  // The phase of the next cycle is the inverse of ph_i, which ph_next_q
+  // takes, so visit_o, clr_o and block_o keep their cycle and leave a flop.
+  logic visit_q;
+  logic hold_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      visit_q    <= 1'b0;
+      hold_out_q <= 1'b0;
+    end else begin
+      visit_q    <= !ph_i && !ph && !init_i;
+      hold_out_q <= ph_i && hold_fire;
+    end
+  end
+
+  assign visit_o = visit_q;
 
   // Age every idle credit, one output per slot
   assign idle_age_inc = (&iage_rdata) ? iage_rdata : iage_rdata + 1'b1;
@@ -381,9 +402,15 @@ module msf_isched_ctr
   logic     [K_W-1:0] row_waddr;
   ctr_row_t           row_wdata;
 
+  // Launch the folded row on the rising edge
+  // It is the row read with the increments added, which does not fit the
+  // half cycle of a falling-edge launch.
   msf_ram_1r1w #(
-      .WIDTH($bits(ctr_row_t)),
-      .DEPTH(K)
+      .WIDTH     ($bits(ctr_row_t)),
+      .DEPTH     (K),
+      .WDATA_FALL(1'b0),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_row_ram (
       .clk_i  (clk_i),
       .re_i   (row_re),
@@ -523,9 +550,9 @@ module msf_isched_ctr
   end
 
   // Drive credited-count changes
-  assign clr_o       = !ph && hold_fire_q;
+  assign clr_o       = hold_out_q;
   assign clr_voq_o   = hold_voq_q;
-  assign block_o     = !ph && hold_fire_q;
+  assign block_o     = hold_out_q;
   assign block_voq_o = hold_voq_q;
   assign inc_o       = ph && enq_q && enq_idle;
   assign inc_voq_o   = enq_voq_q;
@@ -628,6 +655,12 @@ module msf_isched_ctr
   a_park_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (park_i & idle_held_q) == '0)
   else $error("msf_isched_ctr: idle credit parked on an output that holds one");
+
+  a_sweep_outputs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      visit_o == (ph && hold_rd_q) && clr_o == (!ph && hold_fire_q)
+      && hold_om_q == fold_om_q + 1'b1)
+  else $error("msf_isched_ctr: registered sweep output differs from the sweep state");
 `endif
 
 endmodule

@@ -49,6 +49,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Let detailed placement move a cell up to 108 um
+# Timing repair puts buffers on nets that cross a cluster of SRAM macros,
+# some of them 30 to 50 um from a free site, which is beyond the default of
+# 27 um.
+export DETAIL_PLACEMENT_ARGS = -max_displacement {2000 400}
+
 # Size the smallest blocks by hand
 # The core that 45 percent utilization gives a block of a few hundred cells
 # is narrower than its register-file macro with the halo (12 x 38 um for
@@ -61,13 +67,39 @@ endif
 
 # Size the credit lane's die by hand
 # Its 6,593 ports need a perimeter of at least 633 um at the pin pitch that
-# the I/O placer keeps, and at 45 percent utilization the die has 480 um. At
-# that size the macro placer also left a 1.1 um strip of rows under a row of
-# its 42 register files, which the power grid cannot connect (PDN-0179).
+# the I/O placer keeps. On a 165 um die at the default placement density,
+# global routing overflowed around the port and store read nets, so the die
+# is larger and a low density spreads the cells over the core. The register
+# files are placed by hand in the middle of the core, away from the ports.
 ifeq ($(DESIGN_NAME),msf_credit_lane)
 export CORE_UTILIZATION :=
-export DIE_AREA = 0 0 165 165
-export CORE_AREA = 2 2 163 163
+export DIE_AREA = 0 0 176 176
+export CORE_AREA = 2 2 174 174
+export PLACE_DENSITY = 0.30
+export MACRO_PLACEMENT_TCL = $(MSF_ROOT)/syn/pnr/credit_lane_macros.tcl
+endif
+
+# Size the occupancy block's die for its ports
+# Its 5,068 ports need a perimeter of at least 487 um, against 256 um at
+# 45 percent utilization.
+ifeq ($(DESIGN_NAME),msf_alloc_occ)
+export CORE_UTILIZATION :=
+export DIE_AREA = 0 0 130 130
+export CORE_AREA = 2 2 128 128
+export PLACE_DENSITY = 0.40
+endif
+
+# Leave channels between the cell RAM macros of the VOQ manager
+# With the default halo the macro placer packs its 36 macros 4 um apart,
+# and the buffers of nets that cross such a cluster, clock buffers among
+# them, find no free site near by. Wider halos leave channels that cells may
+# use up to 1 um from a macro, and every channel stays wider than the pitch
+# of the M5 power straps. The lower utilization gives the macro placer room
+# for the halos.
+ifeq ($(DESIGN_NAME),msf_voq_mgr)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 8 8
+export MACRO_BLOCKAGE_HALO = 1
 endif
 
 # Timing repair
@@ -75,3 +107,5 @@ endif
 # routed design cost a few picoseconds more on the fast corner, so repair
 # aims 20 ps above zero to keep hold met at sign-off.
 export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL = $(MSF_ROOT)/syn/pnr/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(MSF_ROOT)/syn/pnr/repair.tcl
