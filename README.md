@@ -26,7 +26,7 @@ two-cycle slot, so each port moves one 64-byte cell per slot.
 | Document | Contents |
 |---|---|
 | doc/interface.rst | ports, cell and tuser formats, reset, registers, statistics |
-| doc/microarchitecture.rst | units, slot schedule, pipeline offsets, plane protocol |
+| doc/microarchitecture.rst | units, slot schedule, pipeline offsets, plane overview |
 | doc/plane_revision.rst | the vector request and credit plane, the refined hold-down and the IM rotation, as built |
 | doc/timing.rst, doc/layout.rst | synthesis, timing and layout on ASAP7 |
 | doc/units/ | one chapter per unit |
@@ -59,7 +59,7 @@ slang and SymbiYosys must be on `PATH`.
 | `make lint-64`, `make elab-64` | the same checks on the 64-port build, outside CI, unit by unit and then the top level (doc/verification.rst, section "Lint and elaboration at 64 ports") |
 | `make test` | unit testbenches and the top-level set on the 16-port build, with `harness-long` and five egress backpressure runs |
 | `make elab` | Yosys elaboration of the 16-port build; fails on latches, loops, undriven or multiply driven nets |
-| `make mutants` | the mutant rows of units whose own tests pass (`make mutant-M07` runs one) |
+| `make mutants` | the mutant rows of units whose own tests pass (`make mutant-M01` runs one) |
 | `make coverage` | line, branch and user coverage of the unit and 16-port harness tests; at least 90% of the lines and branches of `rtl/`, and every cover point hit or listed (doc/verification.rst) |
 | `make formal` | SymbiYosys proofs at the proof size and a Verilator run of each proof wrapper (doc/verification.rst) |
 | `make ci-checks` | the checks that CI expects to find in `build/results` |
@@ -110,8 +110,15 @@ when it is installed, in `build/ccache`.
   egress queues of 24 cells.
 - SECDED on every cell memory, header routing fields stored twice,
   sequence check per (source, class) at the egress.
-- A 64-port simulation model built from shared unit libraries, in about 28
-  minutes and 1.2 GB on two cores.
+- A soft credit share per source at every output (`CREDIT_SHARE`, 8 after
+  reset): a source that holds the share of an output's credits is served
+  after the sources below it, with class 0 still strict and bounds that
+  keep the class weights and serve every source.
+- A rejoin lead in the OM: an output that returns to its plan after an
+  egress stall plans its next cell 4k slots later, so that cells stand in
+  its queue and the restarted credit loop loses no slot.
+- A 64-port simulation model built from shared unit libraries, in 912 CPU
+  seconds with a peak of 1.33 GB (doc/verification.rst, section Builds).
 
 ## Measured results
 
