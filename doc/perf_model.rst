@@ -66,6 +66,10 @@ table. Every figure on this page names the ``PERF_ARGS`` it was run with.
      - with ``--share-strict0``, the bound on the grants a weighted class
        may be owed against its turn, and every N-th grant of a class taken
        past the share (section "Source share")
+   * - ``--share-stale``, ``--share-class-ptr``, ``--share-lag=N``
+     - under flags a slot old, one source pointer per class with
+       ``--share-strict0``, and a count that ends N slots after the
+       departure (section "Share in the RTL against the model")
 
 What the model contains
 -----------------------
@@ -1217,6 +1221,141 @@ slots. The model makes no returns, and its counts are exact, so neither
 rule would change its figures. The model's class policy has weights of 1
 and one source pointer per output for all classes, with a pointer per
 class only for the picks past the share.
+
+Share in the RTL against the model
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+On bursts of 10 at 16 ports the share lifted the RTL from 0.9846 to 0.9869
+on seed 1 and the model from 0.9852 to 0.9921. The gap is mostly in the
+traffic and in the fabric before the share, not in the share. The harness
+draws other arrivals than the model, and its reference model delivers
+0.9890 on seed 1 against 0.9931 on the model's arrivals. Measured from each
+one's own reference, the RTL lost 0.0044 without the share and the model
+0.0079, so the RTL had less to gain, and with the share the RTL loses
+0.0021 to 0.0033 on three seeds against 0.0003 to 0.0014 in the model.
+
+The RTL columns come from ``make perf-rtl PERF_RTL_PATTERNS=burst10`` with
+``HARNESS_SEED`` of 1, 2 and 3. ``dv/perf/probe/msf_share_probe.sv`` copies
+the share counts, under flags, tokens and grants of every output into the
+summary. The model columns come from ``make perf PERF_ARGS="--ports=16
+--classes=4 --rank=fallback --plane=vector --hold-depth=2 --depth-rank
+'--sched=(s+t+(f^i))' --pattern=burst10 --attribute --source-share=8
+--share-soft --share-output --share-strict0 --share-owed=8
+--share-fair=8 --seed=N"``. The counts of both sides are sampled once per
+output-slot, and "sources with a count" includes idle credits.
+
+.. list-table:: Bursts of 10 at 16 ports with the share, seeds 1 / 2 / 3
+   :header-rows: 1
+
+   * - Figure
+     - RTL
+     - model
+   * - delivered over offered
+     - 0.9869 / 0.9894 / 0.9905
+     - 0.9921 / 0.9908 / 0.9899
+   * - reference model on the same traffic
+     - 0.9890 / 0.9927 / 0.9928
+     - 0.9931 / 0.9922 / 0.9902
+   * - output-slots idle with cells waiting
+     - 0.0318 / 0.0305 / 0.0282
+     - 0.0277 / 0.0289 / 0.0300
+   * - 1 no credit free under the cap
+     - 0.0008 / 0.0011 / 0.0013
+     - 0.0013 / 0.0020 / 0.0012
+   * - 2 credited cells held down
+     - 0.0189 / 0.0187 / 0.0162
+     - 0.0145 / 0.0150 / 0.0166
+   * - 3 credited cells not granted
+     - 0.0120 / 0.0106 / 0.0107
+     - 0.0117 / 0.0118 / 0.0122
+   * - ports holding credited cells, under reason 1
+     - 7.2 / 7.7 / 7.5
+     - 7.8 / 7.1 / 8.1
+   * - sources with a count
+     - 13.4 / 13.5 / 13.5
+     - 12.8 / 12.5 / 12.7
+   * - largest count
+     - 25.6 / 24.5 / 25.1
+     - 23.2 / 23.6 / 22.5
+   * - at the cap, sources with 8 or more counted
+     - 5.4 / 5.6 / 5.6
+     - 6.9 / 7.1 / 6.6
+   * - outstanding credits
+     - 104.0 / 102.8 / 106.0
+     - 94.1 / 94.4 / 90.2
+   * - output-slots with a request, none issued at the cap
+     - 0.0027 / 0.0036 / 0.0039
+     - 0.0013 / 0.0020 / 0.0012
+   * - grants to a source over the share
+     - 0.458 / 0.449 / 0.445
+     - 0.397 / 0.420 / 0.400
+   * - grants past the share by the source bound
+     - 0.080 / 0.079 / 0.079
+     - 0.075 / 0.076 / 0.074
+   * - grants past the share by the class bound
+     - 0.082 / 0.071 / 0.084
+     - 0.070 / 0.062 / 0.063
+   * - port-slots with a credited cell and no launch
+     - 0.0303 / 0.0288 / 0.0266
+     - 0.0267 / 0.0273 / 0.0290
+
+The share as built spreads the credits as the model's share does. An
+output's counts sit at about 13 sources with either, and an output seldom
+waits at the cap while cells for it wait (reason 1 in 0.0008 to 0.0013 of
+output-slots in the RTL, 0.0012 to 0.0020 in the model). No pacing token
+was missing in any output-slot with a request. In 0.032 to 0.034 of the
+grants the source was under the share by its flag and at or over it by its
+count, because the flags are a slot old.
+
+Without the share the model lost most at the cap (reason 1 in 0.0115 of
+output-slots on seed 1, where the share brings it to 0.0013), while the
+RTL reached the cap with cells waiting in 0.0026 of its output-slots
+(section "Probed RTL at 16 ports"). The RTL therefore had little of that
+loss for the share to remove. Its remaining loss, with or without the
+share, is in credited cells held down at the ports (reason 2, 0.018 to
+0.019 on seed 1 against 0.012 to 0.015 in the model), which the share does
+not change.
+
+The model was also run with the differences of the build, each alone and
+all together (``--share-stale``, ``--share-class-ptr`` and
+``--share-lag=N`` added to the ``PERF_ARGS`` above). Each of them moves
+bursts of 10 by at most 0.0002 on seeds 1 to 3.
+
+.. list-table:: Model, bursts of 10 at 16 ports, seeds 1 / 2 / 3
+   :header-rows: 1
+
+   * - Variant (further ``PERF_ARGS``)
+     - Difference it mimics
+     - delivered over offered
+   * - none (the built policy)
+     -
+     - 0.9921 / 0.9908 / 0.9899
+   * - ``--share-stale``
+     - under flags from the counts before the previous slot's grant
+     - 0.9922 / 0.9909 / 0.9899
+   * - ``--share-class-ptr``
+     - one source pointer per class
+     - 0.9920 / 0.9909 / 0.9898
+   * - ``--share-lag=8``
+     - a count ends 8 slots after the departure (egress take, OM reads)
+     - 0.9922 / 0.9908 / 0.9897
+   * - all three
+     -
+     - 0.9920 / 0.9907 / 0.9898
+   * - no share
+     -
+     - 0.9852 / 0.9836 / 0.9847
+
+A lag of 2, 4 and 16 slots gives 0.9922 on seed 1 as well. The model
+counts idle credits as the RTL does, and the returns and the clear of the
+RTL do not occur in the model, so they were not run. These figures call for no change to
+the share logic, because the RTL's share already brings reason 1 to the
+model's level. What the RTL still loses against the model lies in held
+credited cells, and no change for it was found. Why the RTL without the
+share reaches the cap less often than the model was not measured, because
+the RTL with a share of 0 cannot be run with the new probe without a
+register write in the harness. The 64-port RTL was not run with the
+probes.
 
 Results
 -------

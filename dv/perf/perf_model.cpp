@@ -10,6 +10,7 @@
 #include <random>
 #include <string>
 #include <thread>
+#include <tuple>
 #include <vector>
 
 #include "msf_ref_model.h"
@@ -23,6 +24,7 @@ constexpr int VOMQ_DEPTH = 32;
 constexpr int IBUF_CELLS = 1024;
 constexpr int CREDIT_CAP = 128;
 constexpr int IDLE_LIMIT = 64;
+constexpr int SHARE_MARK = 8;
 constexpr int GRANT_LEAD = 5;
 constexpr int ALLOC_AHEAD = 6;
 constexpr int RPT_AHEAD = 7;
@@ -72,6 +74,9 @@ struct Options {
   bool share_strict0 = false;   // class 0 strict over the share, then the weighted classes by share
   int share_owed = 0;           // with share_strict0: grants a weighted class may fall behind the turn
   int share_fair = 0;           // with share_strict0: every n-th grant of a class ignores the share
+  bool share_stale = false;     // under flags from the counts before the previous slot's grant
+  bool share_class_ptr = false; // with share_strict0: one source pointer per class
+  int share_lag = 0;            // a count ends this many slots after the cell's departure
   int plane = 0;       // 0 one counter per message, 1 vector words
   int resync = 8;      // vector plane: every resync-th meeting sends one absolute word
   int hold_depth = 0;  // refined hold: a held flow may enter a VOMQ of 1 to hold_depth cells
@@ -280,6 +285,23 @@ struct Attribution {
   int64_t ungranted[PAIR_CODES] = {};
   int64_t cap_credits[CREDIT_PLACES] = {};
   int64_t cap_holders = 0;
+  int64_t wait_holders = 0;
+  int64_t share_slots = 0;
+  int64_t share_cap_slots = 0;
+  int64_t share_holders_all = 0;
+  int64_t share_max_all = 0;
+  int64_t share_holders_cap = 0;
+  int64_t share_counted_cap = 0;
+  int64_t share_max_cap = 0;
+  int64_t share_over_cap = 0;
+  int64_t share_grants = 0;
+  int64_t issue_slots = 0;
+  int64_t issue_candidate = 0;
+  int64_t issue_cap = 0;
+  int64_t outstanding_sum = 0;
+  int64_t share_grants_over = 0;
+  int64_t share_grants_fair = 0;
+  int64_t share_grants_debt = 0;
   int64_t port_flows = 0;
   int64_t port_slots = 0;
   int64_t port_credited = 0;
@@ -359,6 +381,9 @@ class Fabric {
     port_credited_.assign(N, 0);
     port_asked_.assign(N, 0);
     src_up_.assign(N, std::vector<int>(N, 0));
+    src_seen_.assign(N, std::vector<int>(N, 0));
+    src_prev_.assign(N, std::vector<int>(N, 0));
+    cls_ptr_.assign(N, std::vector<int>(NUM_CLS, 0));
     owed_.assign(N, std::vector<int>(NUM_CLS, 0));
     fair_cnt_.assign(N, std::vector<int>(NUM_CLS, 0));
     fair_ptr_.assign(N, std::vector<int>(NUM_CLS, 0));
@@ -496,6 +521,15 @@ class Fabric {
   // Source share: credits per [output][source] whose cell has not reached
   // the OM, or with share_output has not left the output
   std::vector<std::vector<int>> src_up_;
+  // Counts as the under flags see them, one slot old with share_stale, the
+  // per-class pointers of share_class_ptr and the count ends still to come
+  // with share_lag
+  std::vector<std::vector<int>> src_seen_;
+  std::vector<std::vector<int>> src_prev_;
+  std::vector<std::vector<int>> cls_ptr_;
+  std::deque<std::tuple<int64_t, int, int>> share_ends_;
+  bool last_fair_ = false;
+  bool last_debt_ = false;
   // With share_strict0: grants each weighted class is owed against the
   // turn, and the grant count and pointer of the picks that ignore the share
   std::vector<std::vector<int>> owed_;
@@ -901,6 +935,7 @@ class Fabric {
     // Check where the output's credits are
     int placed = idle + crd_transit_[v] + held + released + central_cells_[v];
     if (placed != outstanding_[v]) fail("credit accounting");
+    attr_.wait_holders += holders;
     if (first != OUT_CAP) return;
     attr_.cap_credits[AT_IDLE] += idle;
     attr_.cap_credits[AT_PLANE] += crd_transit_[v];
@@ -908,6 +943,32 @@ class Fabric {
     attr_.cap_credits[AT_RELEASED] += released;
     attr_.cap_credits[AT_CENTRAL] += central_cells_[v];
     attr_.cap_holders += holders;
+  }
+
+  // Count the sources holding credits of output v and their share counts,
+  // and those with SHARE_MARK or more, the share as built, with or without
+  // the share
+  void sample_share(int v) {
+    int holders = 0;
+    int counted = 0;
+    int most = 0;
+    int over = 0;
+    for (int x = 0; x < N; x++) {
+      int n = src_up_[v][x];
+      if (n > 0) holders++;
+      counted += n;
+      most = std::max(most, n);
+      if (n >= SHARE_MARK) over++;
+    }
+    attr_.share_slots++;
+    attr_.share_holders_all += holders;
+    attr_.share_max_all += most;
+    if (outstanding_[v] < CREDIT_CAP) return;
+    attr_.share_cap_slots++;
+    attr_.share_holders_cap += holders;
+    attr_.share_counted_cap += counted;
+    attr_.share_max_cap += most;
+    attr_.share_over_cap += over;
   }
 
   // Ideal exact-departure rule: a flow may launch when its cell leaves after its predecessor
@@ -1100,6 +1161,7 @@ class Fabric {
     for (int v = 0; v < N; v++) {
       if (opt_.attribute && measuring()) {
         attr_.out_slots++;
+        sample_share(v);
         if (om_queue_[v].empty() && fabric_cells_[v] > 0) attribute_output(v, y);
       }
       if (!om_queue_[v].empty()) {
@@ -1108,7 +1170,8 @@ class Fabric {
         om_used_[v / K]--;
         outstanding_[v]--;
         fabric_cells_[v]--;
-        if (opt_.share_output) src_up_[v][c.src]--;
+        if (opt_.share_output && opt_.share_lag > 0) share_ends_.push_back({y + opt_.share_lag, v, c.src});
+        else if (opt_.share_output) src_up_[v][c.src]--;
         uint32_t& exp = expect_seq_[c.src][vidx(c.dst, c.cls)];
         if (c.seq != exp) fail("cell order");
         exp++;
@@ -1175,17 +1238,18 @@ class Fabric {
       for (int x = 0; x < N; x++) {
         pend[c][x] = req_known_[v][x * NUM_CLS + c] - granted_[v][x * NUM_CLS + c] > 0;
         any[c] = any[c] || pend[c][x];
-        under[c] = under[c] || (pend[c][x] && src_up_[v][x] < opt_.source_share);
+        under[c] = under[c] || (pend[c][x] && src_seen_[v][x] < opt_.source_share);
       }
       if (!any[c]) continue;
-      int from = fair[c] ? fair_ptr_[v][c] : credit_ptr_[v];
+      int from = fair[c] ? fair_ptr_[v][c] : opt_.share_class_ptr ? cls_ptr_[v][c] : credit_ptr_[v];
       for (int n = 0; n < N && cand[c] < 0; n++) {
         int x = (from + n) % N;
-        if (pend[c][x] && (fair[c] || !under[c] || src_up_[v][x] < opt_.source_share)) cand[c] = x;
+        if (pend[c][x] && (fair[c] || !under[c] || src_seen_[v][x] < opt_.source_share)) cand[c] = x;
       }
     }
     int cls = -1;
     int plain = -1;
+    last_debt_ = false;
     if (any[0]) {
       cls = 0;
     } else {
@@ -1204,12 +1268,15 @@ class Fabric {
           owed_[v][share]--;
         } else {
           cls = plain;
+          last_debt_ = true;
         }
       }
     }
     *src_out = cand[cls];
     *cls_out = cls;
+    last_fair_ = fair[cls];
     if (fair[cls]) fair_ptr_[v][cls] = (cand[cls] + 1) % N;
+    else if (opt_.share_class_ptr) cls_ptr_[v][cls] = (cand[cls] + 1) % N;
     else credit_ptr_[v] = (cand[cls] + 1) % N;
     if (opt_.share_fair > 0) fair_cnt_[v][cls] = (fair_cnt_[v][cls] + 1) % opt_.share_fair;
     if (cls > 0) {
@@ -1220,8 +1287,25 @@ class Fabric {
   }
 
   // One credit or idle credit per output per slot
-  void credit_sched(int64_t) {
+  void credit_sched(int64_t y) {
+    while (!share_ends_.empty() && std::get<0>(share_ends_.front()) <= y) {
+      src_up_[std::get<1>(share_ends_.front())][std::get<2>(share_ends_.front())]--;
+      share_ends_.pop_front();
+    }
+    // Let the under flags see the counts before the previous slot's grant
     for (int v = 0; v < N; v++) {
+      src_seen_[v] = opt_.share_stale ? src_prev_[v] : src_up_[v];
+      src_prev_[v] = src_up_[v];
+    }
+    for (int v = 0; v < N; v++) {
+      if (opt_.attribute && measuring()) {
+        attr_.issue_slots++;
+        attr_.outstanding_sum += outstanding_[v];
+        if (pending_[v] > 0) {
+          attr_.issue_candidate++;
+          if (outstanding_[v] >= CREDIT_CAP) attr_.issue_cap++;
+        }
+      }
       if (outstanding_[v] >= CREDIT_CAP) continue;
       int src = -1;
       int cls = -1;
@@ -1241,7 +1325,7 @@ class Fabric {
         int c = o == 0 ? 0 : 1 + (crd_wrr_[v] - 1 + o - 1) % (NUM_CLS - 1);
         for (int n = 0; n < N; n++) {
           int x = (credit_ptr_[v] + n) % N;
-          bool share_full = pass == 0 && opt_.source_share > 0 && src_up_[v][x] >= opt_.source_share;
+          bool share_full = pass == 0 && opt_.source_share > 0 && src_seen_[v][x] >= opt_.source_share;
           if (!share_full && req_known_[v][x * NUM_CLS + c] - granted_[v][x * NUM_CLS + c] > 0) {
             src = x;
             cls = c;
@@ -1250,6 +1334,14 @@ class Fabric {
         }
       }
       if (src >= 0) {
+        if (opt_.attribute && measuring()) {
+          attr_.share_grants++;
+          if (opt_.source_share > 0 && src_seen_[v][src] >= opt_.source_share) {
+            attr_.share_grants_over++;
+            if (picked && last_fair_) attr_.share_grants_fair++;
+            else if (picked && last_debt_) attr_.share_grants_debt++;
+          }
+        }
         granted_[v][src * NUM_CLS + cls]++;
         pending_[v]--;
         grant_delta_[src][vidx(v, cls)]++;
@@ -1615,6 +1707,44 @@ void print_attribution(const std::vector<Job>& jobs) {
     int64_t slots = r.attr.out_reason[OUT_CAP];
     return fixed(slots ? static_cast<double>(r.attr.cap_holders) / slots : 0.0, 1);
   });
+  row("ports holding credited cells, idle with cells waiting", [&](const Result& r) {
+    int64_t slots = r.attr.out_waiting;
+    return fixed(slots ? static_cast<double>(r.attr.wait_holders) / slots : 0.0, 1);
+  });
+  row("sources with a share count, mean per output-slot", [&](const Result& r) {
+    int64_t slots = r.attr.share_slots;
+    return fixed(slots ? static_cast<double>(r.attr.share_holders_all) / slots : 0.0, 2);
+  });
+  row("largest share count, mean per output-slot", [&](const Result& r) {
+    int64_t slots = r.attr.share_slots;
+    return fixed(slots ? static_cast<double>(r.attr.share_max_all) / slots : 0.0, 2);
+  });
+  row("output-slots at the cap before the departure", [&](const Result& r) { return share(r.attr.share_cap_slots, r.attr.share_slots); });
+  row("there, sources with a share count", [&](const Result& r) {
+    int64_t slots = r.attr.share_cap_slots;
+    return fixed(slots ? static_cast<double>(r.attr.share_holders_cap) / slots : 0.0, 2);
+  });
+  row("there, sum of the share counts", [&](const Result& r) {
+    int64_t slots = r.attr.share_cap_slots;
+    return fixed(slots ? static_cast<double>(r.attr.share_counted_cap) / slots : 0.0, 1);
+  });
+  row("there, largest share count", [&](const Result& r) {
+    int64_t slots = r.attr.share_cap_slots;
+    return fixed(slots ? static_cast<double>(r.attr.share_max_cap) / slots : 0.0, 2);
+  });
+  row("there, sources with 8 or more counted", [&](const Result& r) {
+    int64_t slots = r.attr.share_cap_slots;
+    return fixed(slots ? static_cast<double>(r.attr.share_over_cap) / slots : 0.0, 2);
+  });
+  row("outstanding credits, mean per output-slot", [&](const Result& r) {
+    int64_t slots = r.attr.issue_slots;
+    return fixed(slots ? static_cast<double>(r.attr.outstanding_sum) / slots : 0.0, 1);
+  });
+  row("output-slots with a request to credit", [&](const Result& r) { return share(r.attr.issue_candidate, r.attr.issue_slots); });
+  row("of those, none issued at the cap", [&](const Result& r) { return share(r.attr.issue_cap, r.attr.issue_candidate); });
+  row("grants to a source at or over the share", [&](const Result& r) { return share(r.attr.share_grants_over, r.attr.share_grants); });
+  row("of all grants, past the share by the source bound", [&](const Result& r) { return share(r.attr.share_grants_fair, r.attr.share_grants); });
+  row("of all grants, past the share by the class bound", [&](const Result& r) { return share(r.attr.share_grants_debt, r.attr.share_grants); });
   std::printf("  share of port-slots, credited cell and no launch, by first reason\n");
   row("port-slots with a credited cell", [&](const Result& r) {
     return share(r.attr.port_credited, r.attr.port_slots);
@@ -1641,7 +1771,8 @@ const char* kUsage =
     "                  [--plane=counter|vector] [--resync=N] [--hold-depth=N] [--depth-rank]\n"
     "                  [--attribute] [--idle-limit=N] [--request-window=N] [--source-share=N]\n"
     "                  [--share-soft] [--share-output] [--share-class] [--share-strict0]\n"
-    "                  [--share-owed=N] [--share-fair=N]\n";
+    "                  [--share-owed=N] [--share-fair=N] [--share-stale] [--share-class-ptr]\n"
+    "                  [--share-lag=N]\n";
 
 }  // namespace
 
@@ -1667,6 +1798,9 @@ int main(int argc, char** argv) {
   bool share_strict0 = false;
   int share_owed = 0;
   int share_fair = 0;
+  bool share_stale = false;
+  bool share_class_ptr = false;
+  int share_lag = 0;
   uint32_t seed = 1;
   int plane = 0;
   int resync = 8;
@@ -1730,6 +1864,12 @@ int main(int argc, char** argv) {
       share_owed = std::atoi(argv[a] + 13);
     } else if (!std::strncmp(argv[a], "--share-fair=", 13)) {
       share_fair = std::atoi(argv[a] + 13);
+    } else if (!std::strcmp(argv[a], "--share-stale")) {
+      share_stale = true;
+    } else if (!std::strcmp(argv[a], "--share-class-ptr")) {
+      share_class_ptr = true;
+    } else if (!std::strncmp(argv[a], "--share-lag=", 12)) {
+      share_lag = std::atoi(argv[a] + 12);
     } else if (!std::strncmp(argv[a], "--seed=", 7)) {
       seed = static_cast<uint32_t>(std::strtoul(argv[a] + 7, nullptr, 10));
     } else if (!std::strcmp(argv[a], "--plane=counter")) {
@@ -1811,6 +1951,9 @@ int main(int argc, char** argv) {
     o.share_strict0 = share_strict0;
     o.share_owed = share_owed;
     o.share_fair = share_fair;
+    o.share_stale = share_stale;
+    o.share_class_ptr = share_class_ptr;
+    o.share_lag = share_lag;
     o.seed = seed;
     o.plane = plane;
     o.resync = resync;

@@ -93,6 +93,43 @@ def main():
         print("    %-52s %.4f" % (label, d["present_" + key] / outs))
     print("    %-52s %.4f" % ("1 with requests at the credit scheduler", d["cap_pending"] / outs))
 
+    # Credit concentration and the share counts of the credit schedulers
+    share_slots = d["share_slots"]
+    cap_slots = d["share_cap_slots"]
+    if share_slots <= 0:
+        sys.exit("probe_summary: no share samples in the window")
+    print("  credit concentration, means per output-slot")
+    print("    %-52s %.1f" % ("ports holding credited cells, under reason 1",
+                              d["credited_ports_cap"] / max(d["first_cap"], 1)))
+    print("    %-52s %.1f" % ("ports holding credited cells, idle with cells waiting",
+                              d["credited_ports_waiting"] / max(d["out_waiting"], 1)))
+    print("    %-52s %.2f" % ("sources with a share count", d["share_holders_all"] / share_slots))
+    print("    %-52s %.2f" % ("largest share count", d["share_max_all"] / share_slots))
+    print("    %-52s %.4f" % ("output-slots at the cap", cap_slots / share_slots))
+    print("    %-52s %.2f" % ("at the cap, sources with a share count",
+                              d["share_holders_cap"] / max(cap_slots, 1)))
+    print("    %-52s %.1f" % ("at the cap, sum of the share counts",
+                              d["share_counted_cap"] / max(cap_slots, 1)))
+    print("    %-52s %.2f" % ("at the cap, largest share count", d["share_max_cap"] / max(cap_slots, 1)))
+    print("    %-52s %.2f" % ("at the cap, sources at or over the share",
+                              d["share_over_cap"] / max(cap_slots, 1)))
+    print("    %-52s %.1f" % ("at the cap, idle credits parked", d["share_parked_cap"] / max(cap_slots, 1)))
+    print("    %-52s %.1f" % ("outstanding credits", d["outstanding_sum"] / share_slots))
+    print("    %-52s %.2f" % ("egress level, cells", d["egress_level_sum"] / share_slots))
+    print("  share of output-slots with a candidate at the credit scheduler")
+    cand = max(d["candidate_slots"], 1)
+    print("    %-52s %.4f" % ("output-slots with a candidate", d["candidate_slots"] / share_slots))
+    print("    %-52s %.4f" % ("credit issued", d["candidate_granted"] / cand))
+    print("    %-52s %.4f" % ("none, at the cap", d["candidate_cap"] / cand))
+    print("    %-52s %.4f" % ("none, no pacing token", d["candidate_token"] / cand))
+    print("    %-52s %.4f" % ("none, stopped or not running", d["candidate_other"] / cand))
+    grants = max(d["share_grants"], 1)
+    print("  share of credit grants")
+    print("    %-52s %.4f" % ("to a source over the share by its flag", d["share_grants_over"] / grants))
+    print("    %-52s %.4f" % ("of them past the share by the source bound", d["share_grants_fair"] / grants))
+    print("    %-52s %.4f" % ("of them past the share by the class bound", d["share_grants_debt"] / grants))
+    print("    %-52s %.4f" % ("under by its flag, at or over by its count", d["share_grants_stale"] / grants))
+
     # Port-slots with a credited cell and no launch
     print("  share of port-slots, credited cell and no launch, by first reason")
     print("    %-52s %.4f" % ("port-slots with a credited cell", d["port_credited"] / slots))

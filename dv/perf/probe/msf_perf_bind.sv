@@ -71,6 +71,30 @@ bind msf_credit_sched msf_credit_probe #(
     .budget_i     (out_budget)
 );
 
+bind msf_credit_out msf_share_probe #(
+    .CFG  (CFG),
+    .OUT_W(OUT_W)
+) u_share_probe (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .ph_i         (ph_i),
+    .cap_i        (cap_i),
+    .share_i      (share_i),
+    .count_i      (share_q),
+    .under_i      (under_q),
+    .hold_i       (hold_q),
+    .outstanding_i(outstanding_q),
+    .grant_i      (grant_o),
+    .grant_src_i  (grant_src_o),
+    .grant_cls_i  (grant_cls_o),
+    .fair_i       (cls_fair_q),
+    .debt_i       (debt_q),
+    .token_i      (token_q),
+    .pick_any_i   (pick_any),
+    .room_i       (room),
+    .level_i      (32'(pace_i.level))
+);
+
 bind msf_fabric_cell msf_perf_report #(
     .CFG(CFG)
 ) u_perf_report (

@@ -75,6 +75,35 @@ package msf_perf_probe_pkg;
   longint unsigned ungranted[PAIR_CODES];
   longint unsigned out_cap_pending = 0;
 
+  // Share counts of the credit schedulers, per output-slot and per grant
+  longint unsigned share_slots = 0;
+  longint unsigned share_holders_all = 0;
+  longint unsigned share_max_all = 0;
+  longint unsigned share_cap_slots = 0;
+  longint unsigned share_holders_cap = 0;
+  longint unsigned share_counted_cap = 0;
+  longint unsigned share_max_cap = 0;
+  longint unsigned share_over_cap = 0;
+  longint unsigned share_parked_cap = 0;
+  longint unsigned share_grants = 0;
+  longint unsigned share_grants_over = 0;
+  longint unsigned share_grants_fair = 0;
+  longint unsigned share_grants_debt = 0;
+  longint unsigned share_grants_stale = 0;
+
+  // Issue of the credit schedulers, per output-slot with a candidate
+  longint unsigned outstanding_sum = 0;
+  longint unsigned egress_level_sum = 0;
+  longint unsigned candidate_slots = 0;
+  longint unsigned candidate_granted = 0;
+  longint unsigned candidate_cap = 0;
+  longint unsigned candidate_token = 0;
+  longint unsigned candidate_other = 0;
+
+  // Ports holding credited cells of an idle output with cells waiting
+  longint unsigned credited_ports_cap = 0;
+  longint unsigned credited_ports_waiting = 0;
+
   // Port-slots with a credited cell and no launch
   longint unsigned port_credited = 0;
   longint unsigned port_reason[6];

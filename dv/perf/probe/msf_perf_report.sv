@@ -53,6 +53,11 @@ module msf_perf_report
             if (first < 0) first = x;
           end
           out_waiting++;
+          for (int u = 0; u < P; u++) begin
+            if (credited[u][v*NUM_CLS+:NUM_CLS] == '0) continue;
+            credited_ports_waiting++;
+            if (first == 0) credited_ports_cap++;
+          end
           out_first[first]++;
           if (present[0] && requests_pending[v]) out_cap_pending++;
           if (first == 2) ungranted[best]++;
@@ -100,6 +105,18 @@ module msf_perf_report
             "PROBE cycle %0d port_credited %0d port_held %0d port_unreported %0d port_inflight %0d port_rule %0d port_full %0d port_void %0d",
             cycle, port_credited, port_reason[0], port_reason[1], port_reason[2], port_reason[3],
             port_reason[4], port_reason[5]);
+        $display(
+            "PROBE cycle %0d share_slots %0d share_holders_all %0d share_max_all %0d share_cap_slots %0d share_holders_cap %0d share_counted_cap %0d share_max_cap %0d share_over_cap %0d share_parked_cap %0d",
+            cycle, share_slots, share_holders_all, share_max_all, share_cap_slots,
+            share_holders_cap, share_counted_cap, share_max_cap, share_over_cap, share_parked_cap);
+        $display(
+            "PROBE cycle %0d share_grants %0d share_grants_over %0d share_grants_fair %0d share_grants_debt %0d share_grants_stale %0d credited_ports_cap %0d credited_ports_waiting %0d",
+            cycle, share_grants, share_grants_over, share_grants_fair, share_grants_debt,
+            share_grants_stale, credited_ports_cap, credited_ports_waiting);
+        $display(
+            "PROBE cycle %0d outstanding_sum %0d egress_level_sum %0d candidate_slots %0d candidate_granted %0d candidate_cap %0d candidate_token %0d candidate_other %0d",
+            cycle, outstanding_sum, egress_level_sum, candidate_slots, candidate_granted,
+            candidate_cap, candidate_token, candidate_other);
       end
     end
   end
