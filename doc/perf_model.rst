@@ -1339,18 +1339,18 @@ bursts of 10 by at most 0.0002 on seeds 1 to 3.
    * - ``--share-lag=8``
      - a count ends 8 slots after the departure (egress take, OM reads)
      - 0.9922 / 0.9908 / 0.9897
-   * - all three
+   * - all three, with ``--share-lag=8``
      -
      - 0.9920 / 0.9907 / 0.9898
-   * - no share
+   * - no share (none of the share options)
      -
      - 0.9852 / 0.9836 / 0.9847
 
 A lag of 2, 4 and 16 slots gives 0.9922 on seed 1 as well. The model
 counts idle credits as the RTL does, and the returns and the clear of the
-RTL do not occur in the model, so they were not run. These figures call for no change to
-the share logic, because the RTL's share already brings reason 1 to the
-model's level. What the RTL still loses against the model lies in held
+RTL do not occur in the model, so they were not run. These figures call
+for no change to the share logic, because the RTL's share already brings
+reason 1 to the model's level. What the RTL still loses against the model lies in held
 credited cells, and no change for it was found. Why the RTL without the
 share reaches the cap less often than the model was not measured, because
 the RTL with a share of 0 cannot be run with the new probe without a
