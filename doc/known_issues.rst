@@ -28,8 +28,16 @@ Targets missed
        stalls and holds leave slots unused. With the share as built the
        model gives 0.9909 to 0.9923 without drops and 0.9613 to 0.9647 with
        24,478 to 25,607 drops at 64 ports on seeds 1 to 3, so bursts of 10
-       meet the target there and the RTL gains about a third of what the
-       model gains (performance model chapter, section Source share). The
+       meet the target there. The harness's bursts are other traffic than
+       the model's (its reference model gives 0.9890 at 16 ports on seed 1,
+       the model's reference 0.9931), and against its own reference the RTL
+       with the share loses 0.0021 to 0.0033 at 16 ports on seeds 1 to 3
+       (``make perf-rtl PERF_RTL_PATTERNS=burst10``), the model 0.0003 to
+       0.0014. The share spreads the credits in the RTL as in the model.
+       The rest of the RTL's loss is credited cells held down at their
+       ports, 0.018 to 0.019 of output-slots against 0.012 to 0.015 in the
+       model, and no change for it has been found (performance model
+       chapter, section Share in the RTL against the model). The
        share across all classes would come within 0.004 of the reference
        model on bursts of 30, but it breaks the strict class 0 and the class
        weights (review rows S2 and S3). Bursts of 30 also overflow the
