@@ -2089,10 +2089,11 @@ README's 64-port figures. The sweep on the same RTL at 16 ports gave the
 Hold run against runs without a stall
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The hold run was repeated on the present RTL beside its reference runs, at
-16 ports on seeds 1 to 3 and at 64 ports on seed 1, with ``HARNESS_SEED``
-and ``HARNESS_PORTS=64`` on the targets named. The hold run gave the
-figures of the tables above on every seed. Every figure is taken over the
+The hold run was repeated on the present RTL beside its reference runs, on
+seeds 1 to 3 at 16 ports, and at 64 ports on seeds 1 to 3 for the hold and
+the surge and on seed 1 for the others, with ``HARNESS_SEED`` and
+``HARNESS_PORTS=64`` on the targets named. The hold run gave the figures of
+the tables above where they overlap. Every figure is taken over the
 same slots, from 400 to 3,000 slots after the release of the hold (1,400
 to 4,000 slots after the warm-up), over the 2,401 windows of 200 slots that
 lie wholly inside them. In every run, cells for output 5 waited in every
@@ -2142,6 +2143,22 @@ while cells waited from 200 slots after the release to the end of the run.
      - 197 (200)
      - 5
      - fail, bound met from slot 1,712
+   * -
+     - 64, 2
+     - 1,094
+     - 0.9992, 0.9846, 1.0000
+     - 0 (0, 0)
+     - 199 (200)
+     - 3
+     - pass, bound met from slot 178
+   * -
+     - 64, 3
+     - 1,055
+     - 0.9996, 1.0081, 1.0000
+     - 0 (0, 0)
+     - 199 (200)
+     - 4
+     - pass, bound met from slot 218
    * - ``harness-egress-hold-surge``
      - 16, 1
      - 1,127
@@ -2170,6 +2187,22 @@ while cells waited from 200 slots after the release to the end of the run.
      - 64, 1
      - 1,074
      - 1.0000, 0.9919, 1.0000
+     - 0 (0, 0)
+     - 200 (200)
+     - 0
+     - pass
+   * -
+     - 64, 2
+     - 1,082
+     - 1.0000, 0.9846, 1.0000
+     - 0 (0, 0)
+     - 200 (200)
+     - 0
+     - pass
+   * -
+     - 64, 3
+     - 1,055
+     - 1.0000, 1.0081, 1.0000
      - 0 (0, 0)
      - 200 (200)
      - 0
@@ -2242,7 +2275,7 @@ while cells waited from 200 slots after the release to the end of the run.
 The runs show that the shortfall of the hold run is not the capacity of an
 output at full load. With the backlog of the hold built by the surge and no
 stall, output 5 delivers 200 cells in every window on every seed, at 16 and
-at 64 ports, and misses no slot after the first 200. Without the hold and
+at 64 ports, and misses no slot at all. Without the hold and
 at 0.98 its queue empties now and then, in the model as well, so those
 windows fall short in the model too. The hold run instead keeps missing
 single slots long after its recovery (at 64 ports in slots 612, 862, 1,711,
