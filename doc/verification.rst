@@ -1567,25 +1567,15 @@ Results
 ~~~~~~~
 
 The figures were measured with seed 1, with ``CTRL.ENABLE`` written 2,000
-cycles after reset and taking effect when ``STATUS.INIT_DONE`` sets. The
-64-port figures come from the targets as written (``MEASURE_PORTS=64``) and
-the 16-port figures from the same targets with ``MEASURE_PORTS=16``. The
-16-port figures were measured on the final RTL. The 64-port figures were
-measured before the timing changes of ``msf_om_ctrl``, ``msf_om_rows``,
-``msf_egress``, ``msf_credit_out``, ``msf_isched_elig``, ``msf_voq_mgr`` and
-``msf_rr_arb``, which were checked against the earlier RTL at unit level
-(identical unit-test totals, and cycle-by-cycle comparisons for the ingress
-blocks and the arbiter) and left every 16-port figure unchanged. The
-16-port patterns are scaled as described in Traffic patterns (hot spot to
-(src + 8) mod 16, permutation over 4 x 4 modules). The model columns give
-the reference model on the same traffic.
-
-The transpose was added after the other figures. Its 16-port figure comes
-from ``make throughput MEASURE_PORTS=16`` on the RTL of this release, a run
-in which every other 16-port figure came within 0.0007 of the table (bursts
-of 30 with 5,627 drops, the permutation with 93,852). It has not been
-measured at 64 ports, because the 64-port model of this release has not been
-built. The transpose and the permutation are not figures of the
+cycles after reset and taking effect when ``STATUS.INIT_DONE`` sets, on the
+RTL with the source share in the output credit schedulers, with
+``CREDIT_SHARE`` at its reset value. The 64-port figures come from the
+targets as written (``MEASURE_PORTS=64``) and the 16-port figures from the
+same targets with ``MEASURE_PORTS=16``, both models built from an empty
+build folder after the share was added. The 16-port patterns are scaled as
+described in Traffic patterns (hot spot to (src + 8) mod 16, permutation
+over 4 x 4 modules). The model columns give the reference model on the
+same traffic. The transpose and the permutation are not figures of the
 requirements. The ``RESULT`` line still compares them with 0.99 and no drops
 and marks them "not a requirement figure".
 
@@ -1601,86 +1591,95 @@ and marks them "not a requirement figure".
      - Measured by
    * - uniform, delivered / offered
      - 0.99, no drops
-     - 0.9999, no drops (met)
+     - 1.0002, no drops (met)
      - 0.9998
-     - 1.0000, no drops (met)
+     - 1.0001, no drops (met)
      - 1.0001
      - ``make throughput``
    * - ON-OFF burst 10
      - 0.99, no drops
-     - 0.9819, no drops (miss)
+     - 0.9878, no drops (miss)
      - 0.9914
-     - 0.9844, no drops (miss)
+     - 0.9869, no drops (miss)
      - 0.9890
      - ``make throughput``
    * - ON-OFF burst 30
      - 0.99, no drops
-     - 0.9280, 54,330 drops (miss)
+     - 0.9491, 27,867 drops (miss)
      - 0.9789, 829 drops
-     - 0.9529, 5,779 drops (miss)
+     - 0.9687, 1,297 drops (miss)
      - 0.9827, 31 drops
      - ``make throughput``
    * - unbalanced 0.6
      - 0.99, no drops
-     - 1.0002, no drops (met)
+     - 1.0005, no drops (met)
      - 1.0000
-     - 1.0001, no drops (met)
+     - 1.0003, no drops (met)
      - 1.0001
      - ``make throughput``
    * - hot spot
      - 0.99, no drops
-     - 0.9894, no drops (miss)
+     - 1.0006, no drops (met)
      - 1.0000
-     - 0.9971, no drops (met)
+     - 0.9992, no drops (met)
      - 0.9997
      - ``make throughput``
    * - flows into one OM
      - 0.99, no drops
-     - 0.7386, 327,511 drops (miss)
+     - 1.0002, no drops (met)
      - 1.0000
-     - 1.0000, no drops (met)
+     - 0.9999, no drops (met)
      - 0.9998
      - ``make throughput``
    * - permutation of finding D1
      - none, not a requirement figure
-     - 0.2391, 956,249 drops
+     - 0.8579, 158,554 drops
      - 1.0000
-     - 0.6917, 93,823 drops
+     - 0.9993, no drops
      - 1.0000
      - ``make throughput``
    * - transpose
      - none, not a requirement figure
-     - not measured
-     - not measured
-     - 0.9277, 18,016 drops
+     - 0.4980, 620,118 drops
+     - 1.0000
+     - 0.8880, 27,159 drops
      - 1.0000
      - ``make throughput``
    * - zero-load latency, idle credits
      - at most 80 cycles
      - 48 to 62, mean 55.0 (met)
      - 2
-     - 47 to 54, mean 51.5 (met)
-     - 2
+     - not measured
+     - not measured
      - ``make latency``
    * - zero-load latency after 1,200 quiet slots
      - at most 80 cycles
      - 48 to 62, mean 55.6 (met)
      - 2
-     - 48 to 54, mean 51.1 (met)
-     - 2
+     - not measured
+     - not measured
      - ``make latency``
    * - isolation, background mean delay
      - within 10%, no background loss
-     - 75.34 to 75.48 cycles, ratio 1.002, no loss (met)
+     - 66.34 to 66.44 cycles, ratio 1.001, no loss (met)
      - 2.82 to 2.82 cycles
-     - 70.85 to 71.07 cycles, ratio 1.003, no loss (met)
-     - 2.40 to 2.40 cycles
+     - not measured
+     - not measured
      - ``make isolation``
 
-``make harness-all-pairs-64`` passes: two cells of each of the 16,384
-(source, output, class) flows of the 64-port fabric arrive in order, exactly
-once, at their own ports (13,664 cycles in 152 s). The rest of the CI set
-has not been run at 64 ports.
+Against the RTL before the share, on the same harness and seed, the share
+raises bursts of 10 from 0.9858 to 0.9878 at 64 ports and from 0.9846 to
+0.9869 at 16 ports, and bursts of 30 from 0.9378 with 42,719 drops to
+0.9491 with 27,867 drops at 64 ports and from 0.9573 with 4,491 drops to
+0.9687 with 1,297 drops at 16 ports. Both still miss the target. The
+permutation, the transpose, the latency and the isolation figures are the
+same as before the share, and the other patterns moved by at most 0.0001.
+The 16-port latency and isolation were not measured on this RTL.
+
+``make harness-all-pairs-64`` passed on the RTL before the share: two cells
+of each of the 16,384 (source, output, class) flows of the 64-port fabric
+arrived in order, exactly once, at their own ports (13,664 cycles in 152
+s). It has not been run with the share.
 
 Every run reconciles every accepted cell with the drop counters, and the
 voids sent equal the voids discarded. The delivered / offered figures count
@@ -1696,17 +1695,15 @@ Known issues
 
    * - Issue
      - Seen in
-   * - the permutation of finding D1 runs at 0.69 of offered at 16 ports
-       and 0.24 at 64 ports, with threshold drops
+   * - throughput misses on ON-OFF bursts of 10 and 30 at 64 and at 16
+       ports, with drops on bursts of 30
+     - ``make throughput``, ``make throughput MEASURE_PORTS=16``
+   * - the permutation of finding D1 runs at 0.86 of offered at 64 ports,
+       with threshold drops
      - ``make throughput``
-   * - the transpose runs at 0.93 of offered at 16 ports, with congestion
-       drops
-     - ``make throughput MEASURE_PORTS=16``
-   * - throughput misses on ON-OFF bursts of 10 and 30 at 16 ports
-     - ``make throughput MEASURE_PORTS=16``
-   * - throughput misses at 64 ports on hot spot, flows into one OM, ON-OFF
-       bursts and the permutation
-     - ``make throughput``
+   * - the transpose runs at 0.50 of offered at 64 ports and 0.89 at 16
+       ports, with congestion drops
+     - ``make throughput``, ``make throughput MEASURE_PORTS=16``
 
 Egress backpressure
 -------------------
@@ -2089,12 +2086,12 @@ README's 64-port figures. The sweep on the same RTL at 16 ports gave the
 Hold run against runs without a stall
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The hold run was repeated on the present RTL beside its reference runs, on
-seeds 1 to 3 at 16 ports, and at 64 ports on seeds 1 to 3 for the hold and
-the surge and on seed 1 for the others, with ``HARNESS_SEED`` and
-``HARNESS_PORTS=64`` on the targets named. The hold run gave the figures of
-the tables above where they overlap. Every figure is taken over the
-same slots, from 400 to 3,000 slots after the release of the hold (1,400
+The hold run was repeated on the RTL before the source share, beside its
+reference runs, on seeds 1 to 3 at 16 ports, and at 64 ports on seeds 1 to
+3 for the hold and the surge and on seed 1 for the others, with
+``HARNESS_SEED`` and ``HARNESS_PORTS=64`` on the targets named. The hold
+run gave the figures of the tables above where they overlap. Every figure
+is taken over the same slots, from 400 to 3,000 slots after the release of the hold (1,400
 to 4,000 slots after the warm-up), over the 2,401 windows of 200 slots that
 lie wholly inside them. In every run, cells for output 5 waited in every
 slot of every window. The last column counts the slots without a delivery
