@@ -1826,13 +1826,16 @@ highest load that must run without a drop), ``harness-egress-r090-l095``
 Results
 ~~~~~~~
 
-The 16-port figures come from ``make harness-egress-sweep`` on seed 1 on the
-present RTL, which paces credits with a 24-cell egress queue and a token
-for every drained cell. Delivered / offered and delivered / egress rate are
-over all outputs, with the worst single output in parentheses where the run
-checks each output against that figure. Drops are congestion drops over the
-whole run, and the model column gives the reference model's delivered /
-offered on the same traffic. Every run of the sweep passes at 16 ports.
+The figures come from ``make harness-egress-sweep`` on seed 1, at 16 ports
+and at 64 ports (``HARNESS_PORTS=64``), on the RTL with the source share in
+the output credit schedulers, which paces credits with a 24-cell egress
+queue and a token for every drained cell. Both models were built from an
+empty build folder after the share was added. Delivered / offered and
+delivered / egress rate are over all outputs, with the worst single output
+in parentheses where the run checks each output against that figure. Drops
+are congestion drops over the whole run, and the model column gives the
+reference model's delivered / offered on the same traffic. At 16 ports every
+run passes except ``harness-egress-hold``, which passed before the share.
 
 .. list-table:: Egress-rate runs, 16-port fabric (``make harness-egress-sweep``)
    :header-rows: 1
@@ -1850,25 +1853,25 @@ offered on the same traffic. Every run of the sweep passes at 16 ports.
      - 1.0000
      - pass
    * - ``harness-egress-r097-l080``
-     - 0.9999 (0.9985)
-     - 0.8255
+     - 1.0000 (0.9986)
+     - 0.8256
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l090``
-     - 0.9999 (0.9978)
+     - 1.0000 (0.9978)
      - 0.9269
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l095``
-     - 1.0000 (1.0032)
-     - 0.9786
+     - 1.0000 (0.9968)
+     - 0.9787
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r099-l080``
-     - 1.0000 (0.9984)
+     - 1.0000 (0.9985)
      - 0.8089
      - 0
      - 1.0000
@@ -1880,8 +1883,8 @@ offered on the same traffic. Every run of the sweep passes at 16 ports.
      - 1.0000
      - pass
    * - ``harness-egress-r099-l095``
-     - 1.0000 (1.0017)
-     - 0.9589
+     - 1.0000 (0.9982)
+     - 0.9588
      - 0
      - 1.0000
      - pass
@@ -1892,26 +1895,26 @@ offered on the same traffic. Every run of the sweep passes at 16 ports.
      - 1.0000
      - pass
    * - ``harness-egress-r100-l090``
-     - 0.9999 (0.9985)
+     - 0.9999 (0.9984)
      - 0.8993
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r100-l095``
-     - 1.0000 (0.9984)
+     - 1.0000 (0.9985)
      - 0.9495
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r090-l095``
-     - 0.9482
-     - 0.9999 (0.9990)
-     - 2,071
+     - 0.9479
+     - 0.9996 (0.9972)
+     - 2,143
      - 0.9483
      - pass
    * - ``harness-egress-r090-l090``
-     - 0.9961
-     - 0.9949
+     - 0.9962
+     - 0.9950
      - 0
      - 0.9965
      - no figure; scoreboard and statistics pass
@@ -1924,29 +1927,29 @@ offered on the same traffic. Every run of the sweep passes at 16 ports.
      - Value
    * - ``harness-egress-isolation``
      - always-ready outputs, delivered / offered, cells lost
-     - 0.9999, 0
+     - 1.0000, 0
    * -
      - always-ready outputs against the run with every port ready (worst
        output)
-     - 1.0000 (1.0003)
+     - 1.0000 (0.9998)
    * -
-     - slow outputs, delivered / egress rate (worst output)
-     - 1.0000 (1.0000)
+     - slow outputs, delivered / egress rate, worst output
+     - 1.0000
    * -
      - run with every port ready, delivered / offered, drops
      - 1.0000, 0
    * - ``harness-egress-hold``
      - cells for output 5 waiting at the release
-     - 1,117
+     - 1,116
    * -
      - first slot after the release from which every window meets 99%
-     - 104 (bound 400)
+     - 430 (bound 400, fail)
    * -
-     - worst window from slot 400 on (3,536 windows)
-     - 0.9900 (198 cells of 200)
+     - worst window from slot 400 on (3,538 windows)
+     - 0.9850 (fewest 197 cells of 200 between slots 400 and 3,000)
    * -
-     - other outputs, worst of five windows of 1,000 slots
-     - 1.0035
+     - other outputs, worst of 5 windows of 1,000 slots
+     - 1.0033
    * -
      - other outputs against the model over 4,000 slots, worst output
      - 1.0022
@@ -1954,12 +1957,23 @@ offered on the same traffic. Every run of the sweep passes at 16 ports.
      - cells lost or out of order, congestion drops
      - 0, 0
 
-The hold run passes on seed 1 with its worst window exactly at the bound.
-On seed 2 it fails: from slot 400 after the release the held output delivers
-195 cells in 200 slots, with the model at 200, and it is back at its rate
-only from slot 566 after the release. Seed 3 passes (back at rate from slot
-78). These two runs used the binary of the sweep directly with ``+seed=2``
-and ``+seed=3``.
+The 16-port hold run fails on seed 1: the window from slot 400 after the
+release delivers 197 cells of 200, with the model at 200, and the output is
+back at its rate only from slot 430. Before the share it passed with a worst
+window of 198 and was back at its rate from slot 104. On seed 3 (``make
+harness-egress-hold HARNESS_SEED=3``) it now fails with 196 cells from slot
+560, where it passed before, and on seed 2 it now passes (worst window 198,
+back at its rate from slot 395), where it failed before with 195. The
+surge run without a stall (``make harness-egress-hold-surge``) still misses
+no slot at 16 ports on seed 1.
+
+At 64 ports one run fails, as before the share but on another output. In
+``harness-egress-r097-l095-64`` output 26 delivers 19,117 cells against
+19,313 offered, 0.9899, with the model at 19,165 and no drop. Before the
+share output 26 was inside the bound, and output 19 failed with 1.0103; it
+now delivers 1.0096. The 64-port hold run passes with the share. Before it
+it failed with 197 cells in the window from slot 1,516 and was back at its
+rate only from slot 1,712.
 
 .. list-table:: Egress-rate runs, 64-port fabric (``make harness-egress-sweep HARNESS_PORTS=64``)
    :header-rows: 1
@@ -1971,50 +1985,49 @@ and ``+seed=3``.
      - Model
      - Result
    * - ``harness-egress-r090-l080-64``
-     - 1.0001 (1.0018)
+     - 1.0001 (1.0027)
      - 0.8892
      - 0
      - 1.0001
      - pass
    * - ``harness-egress-r097-l080-64``
-     - 1.0000 (0.9987)
+     - 1.0000 (0.9986)
      - 0.8251
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l090-64``
-     - 1.0000 (0.9954)
-     - 0.9276
+     - 1.0001 (0.9966)
+     - 0.9277
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l095-64``
-     - 0.9993 (1.0103)
+     - 0.9993 (0.9899)
      - 0.9787
      - 0
      - 0.9996
-     - fail, output 19 delivers 19,277 cells against 19,080 offered, with
-       the model at 19,187
+     - fail, output 26 delivers 19,117 cells against 19,313 offered, with the model at 19,165
    * - ``harness-egress-r099-l080-64``
-     - 1.0000 (0.9986)
+     - 1.0000 (0.9987)
      - 0.8084
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r099-l090-64``
-     - 1.0000 (0.9986)
+     - 1.0000 (0.9987)
      - 0.9089
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r099-l095-64``
-     - 1.0000 (0.9924)
-     - 0.9596
+     - 0.9999 (0.9909)
+     - 0.9595
      - 0
      - 0.9999
      - pass
    * - ``harness-egress-r100-l080-64``
-     - 1.0000 (0.9986)
+     - 1.0000 (0.9988)
      - 0.8004
      - 0
      - 1.0000
@@ -2026,20 +2039,20 @@ and ``+seed=3``.
      - 1.0000
      - pass
    * - ``harness-egress-r100-l095-64``
-     - 1.0000 (1.0032)
+     - 1.0000 (1.0031)
      - 0.9502
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r090-l095-64``
-     - 0.9468
-     - 0.9993 (0.9976)
-     - 11,241
+     - 0.9465
+     - 0.9990 (0.9971)
+     - 11,809
      - 0.9474
      - pass
    * - ``harness-egress-r090-l090-64``
-     - 0.9952
-     - 0.9948
+     - 0.9954
+     - 0.9951
      - 0
      - 0.9959
      - no figure; scoreboard and statistics pass
@@ -2059,18 +2072,21 @@ and ``+seed=3``.
      - 1.0000 (1.0004)
    * -
      - slow outputs, delivered / egress rate, worst output
-     - 0.9952
+     - 0.9953
+   * -
+     - run with every port ready, delivered / offered, drops
+     - 1.0000, 0
    * - ``harness-egress-hold-64``
      - cells for output 5 waiting at the release
      - 1,070
    * -
      - first slot after the release from which every window meets 99%
-     - 1,712 (bound 400, fail)
+     - 172 (bound 400)
    * -
-     - worst window from slot 400 on (3,531 windows)
-     - 0.9850 (197 cells of 200, at slot 1,516 after the release)
+     - worst window from slot 400 on (3,512 windows)
+     - 0.9900 (fewest 198 cells of 200 between slots 400 and 3,000)
    * -
-     - other outputs, worst of five windows of 1,000 slots
+     - other outputs, worst of 5 windows of 1,000 slots
      - 1.0011
    * -
      - other outputs against the model over 4,000 slots, worst output
@@ -2078,10 +2094,6 @@ and ``+seed=3``.
    * -
      - cells lost or out of order, congestion drops
      - 0, 0
-
-The 64-port runs were measured on the RTL of commit 2056f8d, the RTL of the
-README's 64-port figures. The sweep on the same RTL at 16 ports gave the
-16-port figures above run for run.
 
 Hold run against runs without a stall
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
