@@ -2351,6 +2351,11 @@ and 15 slots, which it covers, gave none.
      - 1, 0
      - pass
 
+With the source share the picture is the same on seed 1. After its first
+200 slots the hold run misses 4 single slots at 16 ports, where it now
+fails, and 4 at 64 ports, where it now passes with a worst window of 198.
+The surge misses no slot at either size.
+
 Harness tests at 64 ports
 -------------------------
 
