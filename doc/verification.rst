@@ -1649,22 +1649,22 @@ and marks them "not a requirement figure".
      - at most 80 cycles
      - 48 to 62, mean 55.0 (met)
      - 2
-     - not measured
-     - not measured
+     - 47 to 54, mean 51.5 (met)
+     - 2
      - ``make latency``
    * - zero-load latency after 1,200 quiet slots
      - at most 80 cycles
      - 48 to 62, mean 55.6 (met)
      - 2
-     - not measured
-     - not measured
+     - 48 to 54, mean 51.1 (met)
+     - 2
      - ``make latency``
    * - isolation, background mean delay
      - within 10%, no background loss
      - 66.34 to 66.44 cycles, ratio 1.001, no loss (met)
      - 2.82 to 2.82 cycles
-     - not measured
-     - not measured
+     - 69.20 to 69.30 cycles, ratio 1.001, no loss (met)
+     - 2.40 to 2.40 cycles
      - ``make isolation``
 
 Against the RTL before the share, on the same harness and seed, the share
@@ -1674,12 +1674,10 @@ raises bursts of 10 from 0.9858 to 0.9878 at 64 ports and from 0.9846 to
 0.9687 with 1,297 drops at 16 ports. Both still miss the target. The
 permutation, the transpose, the latency and the isolation figures are the
 same as before the share, and the other patterns moved by at most 0.0001.
-The 16-port latency and isolation were not measured on this RTL.
 
-``make harness-all-pairs-64`` passed on the RTL before the share: two cells
-of each of the 16,384 (source, output, class) flows of the 64-port fabric
-arrived in order, exactly once, at their own ports (13,664 cycles in 152
-s). It has not been run with the share.
+``make harness-all-pairs-64`` passes with the share: two cells of each of
+the 16,384 (source, output, class) flows of the 64-port fabric arrive in
+order, exactly once, at their own ports (13,066 cycles in 54 s).
 
 Every run reconciles every accepted cell with the drop counters, and the
 voids sent equal the voids discarded. The delivered / offered figures count
