@@ -2349,10 +2349,18 @@ and 15 slots, which it covers, gave none.
      - 1, 0
      - pass
 
-With the source share the picture is the same on seed 1. After its first
-200 slots the hold run misses 4 single slots at 16 ports, where it now
-fails, and 4 at 64 ports, where it now passes with a worst window of 198.
-The surge misses no slot at either size.
+With the source share the hold run on seed 1 misses 4 single slots after
+its first 200 slots at both sizes, and it fails at 16 ports (worst window
+197) and passes at 64 ports (worst window 198). At 64 ports it passes on
+seeds 2 and 3 with 4 and 8 such misses (``make harness-egress-hold
+HARNESS_PORTS=64 HARNESS_SEED=n``). A surge followed by a stall of 40 slots
+at 16 ports fails on seed 1 (197 cells, bound met from slot 1,809) and
+passes on seeds 2 and 3. The surge without a stall misses no slot at 16
+ports on seeds 1 and 3 and at 64 ports on seed 1, but at 16 ports on seed 2
+it misses two single slots, one between slots 600 and 800 and one between
+2,200 and 2,400 after the release, and passes with a worst window of 199.
+With the share, an output that was never stalled can therefore miss a slot
+too, which it did in none of the surge runs before the share.
 
 Harness tests at 64 ports
 -------------------------
