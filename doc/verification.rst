@@ -1965,6 +1965,13 @@ back at its rate from slot 395), where it failed before with 195. The
 surge run without a stall (``make harness-egress-hold-surge``) still misses
 no slot at 16 ports on seed 1.
 
+Over seeds 1 to 10 at 16 ports the hold run fails on three seeds before the
+share (2, 4 and 5) and on six with it (1, 3, 5, 6, 8 and 10). Every seed in
+both sets misses 2 to 7 single slots after the first 200 slots from the
+release. These runs started the 16-port model directly with ``+seed=n``,
+as ``make harness-egress-hold HARNESS_SEED=n`` does. The model before the
+share was built from the RTL of commit 31417a1 with the present harness.
+
 At 64 ports one run fails, as before the share but on another output. In
 ``harness-egress-r097-l095-64`` output 26 delivers 19,117 cells against
 19,313 offered, 0.9899, with the model at 19,165 and no drop. Before the
