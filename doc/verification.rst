@@ -1513,25 +1513,18 @@ kept in ``build/verif/throughput.txt`` (``throughput-64.txt`` at 64 ports).
 Results
 ~~~~~~~
 
-The figures were measured on seed 1, with ``CTRL.ENABLE`` written 2,000
-cycles after reset and taking effect when ``STATUS.INIT_DONE`` sets. The
-64-port figures come from the targets as written and the 16-port figures
-from the same targets with ``MEASURE_PORTS=16``, with the patterns scaled
-as Traffic patterns gives them. The model columns give the reference model
-on the same traffic. The 64-port figures were measured before the timing
-changes of ``msf_om_ctrl``, ``msf_om_rows``, ``msf_egress``,
-``msf_credit_out``, ``msf_isched_elig``, ``msf_voq_mgr`` and
-``msf_rr_arb``. Those changes left the unit-test totals and every 16-port
-figure unchanged, and the ingress blocks and the arbiter behave cycle by
-cycle as before.
-
-The 16-port transpose figure comes from a later run on the RTL of this
-release, in which every other 16-port figure came within 0.0007 of the
-table (bursts of 30 with 5,627 drops, the permutation with 93,852). The
-transpose has not been measured at 64 ports. The transpose and the
-permutation are not figures of the requirements. The ``RESULT`` line still
-compares them with 0.99 and no drops and marks them "not a requirement
-figure".
+The figures were measured with seed 1, with ``CTRL.ENABLE`` written 2,000
+cycles after reset and taking effect when ``STATUS.INIT_DONE`` sets, on the
+RTL with the source share in the output credit schedulers, with
+``CREDIT_SHARE`` at its reset value. The 64-port figures come from the
+targets as written (``MEASURE_PORTS=64``) and the 16-port figures from the
+same targets with ``MEASURE_PORTS=16``, both models built from an empty
+build folder after the share was added. The 16-port patterns are scaled as
+described in Traffic patterns (hot spot to (src + 8) mod 16, permutation
+over 4 x 4 modules). The model columns give the reference model on the
+same traffic. The transpose and the permutation are not figures of the
+requirements. The ``RESULT`` line still compares them with 0.99 and no drops
+and marks them "not a requirement figure".
 
 .. list-table::
    :header-rows: 1
@@ -1545,58 +1538,58 @@ figure".
      - Measured by
    * - uniform, delivered / offered
      - 0.99, no drops
-     - 0.9999, no drops (met)
+     - 1.0002, no drops (met)
      - 0.9998
-     - 1.0000, no drops (met)
+     - 1.0001, no drops (met)
      - 1.0001
      - ``make throughput``
    * - ON-OFF burst 10
      - 0.99, no drops
-     - 0.9819, no drops (miss)
+     - 0.9878, no drops (miss)
      - 0.9914
-     - 0.9844, no drops (miss)
+     - 0.9869, no drops (miss)
      - 0.9890
      - ``make throughput``
    * - ON-OFF burst 30
      - 0.99, no drops
-     - 0.9280, 54,330 drops (miss)
+     - 0.9491, 27,867 drops (miss)
      - 0.9789, 829 drops
-     - 0.9529, 5,779 drops (miss)
+     - 0.9687, 1,297 drops (miss)
      - 0.9827, 31 drops
      - ``make throughput``
    * - unbalanced 0.6
      - 0.99, no drops
-     - 1.0002, no drops (met)
+     - 1.0005, no drops (met)
      - 1.0000
-     - 1.0001, no drops (met)
+     - 1.0003, no drops (met)
      - 1.0001
      - ``make throughput``
    * - hot spot
      - 0.99, no drops
-     - 0.9894, no drops (miss)
+     - 1.0006, no drops (met)
      - 1.0000
-     - 0.9971, no drops (met)
+     - 0.9992, no drops (met)
      - 0.9997
      - ``make throughput``
    * - flows into one OM
      - 0.99, no drops
-     - 0.7386, 327,511 drops (miss)
+     - 1.0002, no drops (met)
      - 1.0000
-     - 1.0000, no drops (met)
+     - 0.9999, no drops (met)
      - 0.9998
      - ``make throughput``
    * - permutation of finding D1
      - none, not a requirement figure
-     - 0.2391, 956,249 drops
+     - 0.8579, 158,554 drops
      - 1.0000
-     - 0.6917, 93,823 drops
+     - 0.9993, no drops
      - 1.0000
      - ``make throughput``
    * - transpose
      - none, not a requirement figure
-     - not measured
-     - not measured
-     - 0.9277, 18,016 drops
+     - 0.4980, 620,118 drops
+     - 1.0000
+     - 0.8880, 27,159 drops
      - 1.0000
      - ``make throughput``
    * - zero-load latency, idle credits
@@ -1615,16 +1608,23 @@ figure".
      - ``make latency``
    * - isolation, background mean delay
      - within 10%, no background loss
-     - 75.34 to 75.48 cycles, ratio 1.002, no loss (met)
+     - 66.34 to 66.44 cycles, ratio 1.001, no loss (met)
      - 2.82 to 2.82 cycles
-     - 70.85 to 71.07 cycles, ratio 1.003, no loss (met)
+     - 69.20 to 69.30 cycles, ratio 1.001, no loss (met)
      - 2.40 to 2.40 cycles
      - ``make isolation``
 
-``make harness-all-pairs-64`` passes. Two cells of each of the 16,384
-(source, output, class) flows of the 64-port fabric arrive in order, exactly
-once, at their own ports. Harness tests at 64 ports gives the results of the
-other directed tests at 64 ports.
+Against the RTL before the share, on the same harness and seed, the share
+raises bursts of 10 from 0.9858 to 0.9878 at 64 ports and from 0.9846 to
+0.9869 at 16 ports, and bursts of 30 from 0.9378 with 42,719 drops to
+0.9491 with 27,867 drops at 64 ports and from 0.9573 with 4,491 drops to
+0.9687 with 1,297 drops at 16 ports. Both still miss the target. The
+permutation, the transpose, the latency and the isolation figures are the
+same as before the share, and the other patterns moved by at most 0.0001.
+
+``make harness-all-pairs-64`` passes with the share: two cells of each of
+the 16,384 (source, output, class) flows of the 64-port fabric arrive in
+order, exactly once, at their own ports (13,066 cycles in 54 s).
 
 Every run reconciles every accepted cell with the drop counters, and the
 voids sent equal the voids discarded. The delivered / offered figures count
@@ -1640,17 +1640,15 @@ Known issues
 
    * - Issue
      - Seen in
-   * - the permutation of finding D1 runs at 0.69 of offered at 16 ports
-       and 0.24 at 64 ports, with threshold drops
+   * - throughput misses on ON-OFF bursts of 10 and 30 at 64 and at 16
+       ports, with drops on bursts of 30
+     - ``make throughput``, ``make throughput MEASURE_PORTS=16``
+   * - the permutation of finding D1 runs at 0.86 of offered at 64 ports,
+       with threshold drops
      - ``make throughput``
-   * - the transpose runs at 0.93 of offered at 16 ports, with congestion
-       drops
-     - ``make throughput MEASURE_PORTS=16``
-   * - throughput misses on ON-OFF bursts of 10 and 30 at 16 ports
-     - ``make throughput MEASURE_PORTS=16``
-   * - throughput misses at 64 ports on hot spot, flows into one OM, ON-OFF
-       bursts and the permutation
-     - ``make throughput``
+   * - the transpose runs at 0.50 of offered at 64 ports and 0.89 at 16
+       ports, with congestion drops
+     - ``make throughput``, ``make throughput MEASURE_PORTS=16``
 
 Egress backpressure
 -------------------
@@ -1771,13 +1769,16 @@ load that must run without a drop), ``harness-egress-r090-l095``
 Results
 ~~~~~~~
 
-The 16-port figures come from ``make harness-egress-sweep`` on seed 1. The
-RTL paces credits with a 24-cell egress queue and a token for every drained
-cell. Delivered / offered and delivered / egress rate are
-over all outputs, with the worst single output in parentheses where the run
-checks each output against that figure. Drops are congestion drops over the
-whole run, and the model column gives the reference model's delivered /
-offered on the same traffic. Every run of the sweep passes at 16 ports.
+The figures come from ``make harness-egress-sweep`` on seed 1, at 16 ports
+and at 64 ports (``HARNESS_PORTS=64``), on the RTL with the source share in
+the output credit schedulers, which paces credits with a 24-cell egress
+queue and a token for every drained cell. Both models were built from an
+empty build folder after the share was added. Delivered / offered and
+delivered / egress rate are over all outputs, with the worst single output
+in parentheses where the run checks each output against that figure. Drops
+are congestion drops over the whole run, and the model column gives the
+reference model's delivered / offered on the same traffic. At 16 ports every
+run passes except ``harness-egress-hold``, which passed before the share.
 
 .. list-table:: Egress-rate runs, 16-port fabric (``make harness-egress-sweep``)
    :header-rows: 1
@@ -1795,25 +1796,25 @@ offered on the same traffic. Every run of the sweep passes at 16 ports.
      - 1.0000
      - pass
    * - ``harness-egress-r097-l080``
-     - 0.9999 (0.9985)
-     - 0.8255
+     - 1.0000 (0.9986)
+     - 0.8256
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l090``
-     - 0.9999 (0.9978)
+     - 1.0000 (0.9978)
      - 0.9269
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l095``
-     - 1.0000 (1.0032)
-     - 0.9786
+     - 1.0000 (0.9968)
+     - 0.9787
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r099-l080``
-     - 1.0000 (0.9984)
+     - 1.0000 (0.9985)
      - 0.8089
      - 0
      - 1.0000
@@ -1825,8 +1826,8 @@ offered on the same traffic. Every run of the sweep passes at 16 ports.
      - 1.0000
      - pass
    * - ``harness-egress-r099-l095``
-     - 1.0000 (1.0017)
-     - 0.9589
+     - 1.0000 (0.9982)
+     - 0.9588
      - 0
      - 1.0000
      - pass
@@ -1837,26 +1838,26 @@ offered on the same traffic. Every run of the sweep passes at 16 ports.
      - 1.0000
      - pass
    * - ``harness-egress-r100-l090``
-     - 0.9999 (0.9985)
+     - 0.9999 (0.9984)
      - 0.8993
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r100-l095``
-     - 1.0000 (0.9984)
+     - 1.0000 (0.9985)
      - 0.9495
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r090-l095``
-     - 0.9482
-     - 0.9999 (0.9990)
-     - 2,071
+     - 0.9479
+     - 0.9996 (0.9972)
+     - 2,143
      - 0.9483
      - pass
    * - ``harness-egress-r090-l090``
-     - 0.9961
-     - 0.9949
+     - 0.9962
+     - 0.9950
      - 0
      - 0.9965
      - no figure; scoreboard and statistics pass
@@ -1869,29 +1870,29 @@ offered on the same traffic. Every run of the sweep passes at 16 ports.
      - Value
    * - ``harness-egress-isolation``
      - always-ready outputs, delivered / offered, cells lost
-     - 0.9999, 0
+     - 1.0000, 0
    * -
      - always-ready outputs against the run with every port ready (worst
        output)
-     - 1.0000 (1.0003)
+     - 1.0000 (0.9998)
    * -
-     - slow outputs, delivered / egress rate (worst output)
-     - 1.0000 (1.0000)
+     - slow outputs, delivered / egress rate, worst output
+     - 1.0000
    * -
      - run with every port ready, delivered / offered, drops
      - 1.0000, 0
    * - ``harness-egress-hold``
      - cells for output 5 waiting at the release
-     - 1,117
+     - 1,116
    * -
      - first slot after the release from which every window meets 99%
-     - 104 (bound 400)
+     - 430 (bound 400, fail)
    * -
-     - worst window from slot 400 on (3,536 windows)
-     - 0.9900 (198 cells of 200)
+     - worst window from slot 400 on (3,538 windows)
+     - 0.9850 (fewest 197 cells of 200 between slots 400 and 3,000)
    * -
-     - other outputs, worst of five windows of 1,000 slots
-     - 1.0035
+     - other outputs, worst of 5 windows of 1,000 slots
+     - 1.0033
    * -
      - other outputs against the model over 4,000 slots, worst output
      - 1.0022
@@ -1899,12 +1900,30 @@ offered on the same traffic. Every run of the sweep passes at 16 ports.
      - cells lost or out of order, congestion drops
      - 0, 0
 
-The hold run passes on seed 1 with its worst window exactly at the bound.
-It fails on seed 2. From slot 400 after the release the held output
-delivers 195 cells in 200 slots, with the model at 200, and it is back at
-its rate only from slot 566 after the release. Seed 3 passes, back at rate
-from slot 78. Both seeds were run on the sweep's binary with ``+seed=2``
-and ``+seed=3``.
+The 16-port hold run fails on seed 1: the window from slot 400 after the
+release delivers 197 cells of 200, with the model at 200, and the output is
+back at its rate only from slot 430. Before the share it passed with a worst
+window of 198 and was back at its rate from slot 104. On seed 3 (``make
+harness-egress-hold HARNESS_SEED=3``) it now fails with 196 cells from slot
+560, where it passed before, and on seed 2 it now passes (worst window 198,
+back at its rate from slot 395), where it failed before with 195. The
+surge run without a stall (``make harness-egress-hold-surge``) still misses
+no slot at 16 ports on seed 1.
+
+Over seeds 1 to 10 at 16 ports the hold run fails on three seeds before the
+share (2, 4 and 5) and on six with it (1, 3, 5, 6, 8 and 10). Every seed in
+both sets misses 2 to 7 single slots after the first 200 slots from the
+release. These runs started the 16-port model directly with ``+seed=n``,
+as ``make harness-egress-hold HARNESS_SEED=n`` does. The model before the
+share was built from the RTL of commit 31417a1 with the present harness.
+
+At 64 ports one run fails, as before the share but on another output. In
+``harness-egress-r097-l095-64`` output 26 delivers 19,117 cells against
+19,313 offered, 0.9899, with the model at 19,165 and no drop. Before the
+share output 26 was inside the bound, and output 19 failed with 1.0103; it
+now delivers 1.0096. The 64-port hold run passes with the share. Before it
+it failed with 197 cells in the window from slot 1,516 and was back at its
+rate only from slot 1,712.
 
 .. list-table:: Egress-rate runs, 64-port fabric (``make harness-egress-sweep HARNESS_PORTS=64``)
    :header-rows: 1
@@ -1916,50 +1935,49 @@ and ``+seed=3``.
      - Model
      - Result
    * - ``harness-egress-r090-l080-64``
-     - 1.0001 (1.0018)
+     - 1.0001 (1.0027)
      - 0.8892
      - 0
      - 1.0001
      - pass
    * - ``harness-egress-r097-l080-64``
-     - 1.0000 (0.9987)
+     - 1.0000 (0.9986)
      - 0.8251
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l090-64``
-     - 1.0000 (0.9954)
-     - 0.9276
+     - 1.0001 (0.9966)
+     - 0.9277
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l095-64``
-     - 0.9993 (1.0103)
+     - 0.9993 (0.9899)
      - 0.9787
      - 0
      - 0.9996
-     - fail, output 19 delivers 19,277 cells against 19,080 offered, with
-       the model at 19,187
+     - fail, output 26 delivers 19,117 cells against 19,313 offered, with the model at 19,165
    * - ``harness-egress-r099-l080-64``
-     - 1.0000 (0.9986)
+     - 1.0000 (0.9987)
      - 0.8084
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r099-l090-64``
-     - 1.0000 (0.9986)
+     - 1.0000 (0.9987)
      - 0.9089
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r099-l095-64``
-     - 1.0000 (0.9924)
-     - 0.9596
+     - 0.9999 (0.9909)
+     - 0.9595
      - 0
      - 0.9999
      - pass
    * - ``harness-egress-r100-l080-64``
-     - 1.0000 (0.9986)
+     - 1.0000 (0.9988)
      - 0.8004
      - 0
      - 1.0000
@@ -1971,20 +1989,20 @@ and ``+seed=3``.
      - 1.0000
      - pass
    * - ``harness-egress-r100-l095-64``
-     - 1.0000 (1.0032)
+     - 1.0000 (1.0031)
      - 0.9502
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r090-l095-64``
-     - 0.9468
-     - 0.9993 (0.9976)
-     - 11,241
+     - 0.9465
+     - 0.9990 (0.9971)
+     - 11,809
      - 0.9474
      - pass
    * - ``harness-egress-r090-l090-64``
-     - 0.9952
-     - 0.9948
+     - 0.9954
+     - 0.9951
      - 0
      - 0.9959
      - no figure; scoreboard and statistics pass
@@ -2004,18 +2022,21 @@ and ``+seed=3``.
      - 1.0000 (1.0004)
    * -
      - slow outputs, delivered / egress rate, worst output
-     - 0.9952
+     - 0.9953
+   * -
+     - run with every port ready, delivered / offered, drops
+     - 1.0000, 0
    * - ``harness-egress-hold-64``
      - cells for output 5 waiting at the release
      - 1,070
    * -
      - first slot after the release from which every window meets 99%
-     - 1,712 (bound 400, fail)
+     - 172 (bound 400)
    * -
-     - worst window from slot 400 on (3,531 windows)
-     - 0.9850 (197 cells of 200, at slot 1,516 after the release)
+     - worst window from slot 400 on (3,512 windows)
+     - 0.9900 (fewest 198 cells of 200 between slots 400 and 3,000)
    * -
-     - other outputs, worst of five windows of 1,000 slots
+     - other outputs, worst of 5 windows of 1,000 slots
      - 1.0011
    * -
      - other outputs against the model over 4,000 slots, worst output
@@ -2024,18 +2045,15 @@ and ``+seed=3``.
      - cells lost or out of order, congestion drops
      - 0, 0
 
-The 64-port runs were measured on the RTL of commit 2056f8d, the RTL of the
-README's 64-port figures. The sweep on the same RTL at 16 ports gave the
-16-port figures above run for run.
-
 Hold run against runs without a stall
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The hold run was repeated on the present RTL beside its reference runs, at
-16 ports on seeds 1 to 3 and at 64 ports on seed 1, with ``HARNESS_SEED``
-and ``HARNESS_PORTS=64`` on the targets named. The hold run gave the
-figures of the tables above on every seed. Every figure is taken over the
-same slots, from 400 to 3,000 slots after the release of the hold (1,400
+The hold run was repeated on the RTL before the source share, beside its
+reference runs, on seeds 1 to 3 at 16 ports, and at 64 ports on seeds 1 to
+3 for the hold and the surge and on seed 1 for the others, with
+``HARNESS_SEED`` and ``HARNESS_PORTS=64`` on the targets named. The hold
+run gave the figures of the tables above where they overlap. Every figure
+is taken over the same slots, from 400 to 3,000 slots after the release of the hold (1,400
 to 4,000 slots after the warm-up), over the 2,401 windows of 200 slots that
 lie wholly inside them. In every run, cells for output 5 waited in every
 slot of every window. The last column counts the slots without a delivery
@@ -2084,6 +2102,22 @@ while cells waited from 200 slots after the release to the end of the run.
      - 197 (200)
      - 5
      - fail, bound met from slot 1,712
+   * -
+     - 64, 2
+     - 1,094
+     - 0.9992, 0.9846, 1.0000
+     - 0 (0, 0)
+     - 199 (200)
+     - 3
+     - pass, bound met from slot 178
+   * -
+     - 64, 3
+     - 1,055
+     - 0.9996, 1.0081, 1.0000
+     - 0 (0, 0)
+     - 199 (200)
+     - 4
+     - pass, bound met from slot 218
    * - ``harness-egress-hold-surge``
      - 16, 1
      - 1,127
@@ -2112,6 +2146,22 @@ while cells waited from 200 slots after the release to the end of the run.
      - 64, 1
      - 1,074
      - 1.0000, 0.9919, 1.0000
+     - 0 (0, 0)
+     - 200 (200)
+     - 0
+     - pass
+   * -
+     - 64, 2
+     - 1,082
+     - 1.0000, 0.9846, 1.0000
+     - 0 (0, 0)
+     - 200 (200)
+     - 0
+     - pass
+   * -
+     - 64, 3
+     - 1,055
+     - 1.0000, 1.0081, 1.0000
      - 0 (0, 0)
      - 200 (200)
      - 0
@@ -2184,7 +2234,7 @@ while cells waited from 200 slots after the release to the end of the run.
 The runs show that the shortfall of the hold run is not the capacity of an
 output at full load. With the backlog of the hold built by the surge and no
 stall, output 5 delivers 200 cells in every window on every seed, at 16 and
-at 64 ports, and misses no slot after the first 200. Without the hold and
+at 64 ports, and misses no slot at all. Without the hold and
 at 0.98 its queue empties now and then, in the model as well, so those
 windows fall short in the model too. The hold run instead keeps missing
 single slots long after its recovery (at 64 ports in slots 612, 862, 1,711,
@@ -2250,6 +2300,19 @@ and 15 slots, which it covers, gave none.
      - 200
      - 1, 0
      - pass
+
+With the source share the hold run on seed 1 misses 4 single slots after
+its first 200 slots at both sizes, and it fails at 16 ports (worst window
+197) and passes at 64 ports (worst window 198). At 64 ports it passes on
+seeds 2 and 3 with 4 and 8 such misses (``make harness-egress-hold
+HARNESS_PORTS=64 HARNESS_SEED=n``). A surge followed by a stall of 40 slots
+at 16 ports fails on seed 1 (197 cells, bound met from slot 1,809) and
+passes on seeds 2 and 3. The surge without a stall misses no slot at 16
+ports on seeds 1 and 3 and at 64 ports on seed 1, but at 16 ports on seed 2
+it misses two single slots, one between slots 600 and 800 and one between
+2,200 and 2,400 after the release, and passes with a worst window of 199.
+With the share, an output that was never stalled can therefore miss a slot
+too, which it did in none of the surge runs before the share.
 
 Harness tests at 64 ports
 -------------------------
