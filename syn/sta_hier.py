@@ -277,8 +277,8 @@ def main():
         checks = re.search(r"^Startpoint:.*?slack \((?:MET|VIOLATED)\)\n", level_text, re.M | re.S)
         if not checks:
             fail(f"cannot read the worst path of {module}")
-        parts.append(f"level {module}\n" + checks.group(0).replace("Path Group: internal",
-                                                                   f"Path Group: {module}"))
+        parts.append(f"level {module}\n" + re.sub(r"^Path Group: \S+$", f"Path Group: {module}",
+                                                   checks.group(0), flags=re.M))
         worst.append(float(slack))
         total += float(tns)
         count += int(violators)

@@ -10,14 +10,22 @@ foreach lib $::env(SYN_LIBS) {
 read_verilog $::env(SYN_NETLIST)
 link_design $module
 
-# Read the constraints without the input driving cell
+# Read the constraints without the input driving cell and port delays
 # The parent drives each input through its own cell and times that delay, so
 # the model's input arcs start from an ideal driver with a nominal slew.
-rename set_driving_cell sdc_set_driving_cell
-proc set_driving_cell {args} {}
+# Without port delays a path from or to a port is unconstrained here, and
+# the parent times it through the model. The delays are never set and
+# removed again, because OpenSTA keeps the worst slack of the removed paths
+# and crashes on some modules when the delays refer to a register clock pin.
+foreach command {set_driving_cell set_input_delay set_output_delay} {
+  rename $command sdc_$command
+  proc $command {args} {}
+}
 read_sdc [file join [file dirname [info script]] constraints.sdc]
-rename set_driving_cell {}
-rename sdc_set_driving_cell set_driving_cell
+foreach command {set_driving_cell set_input_delay set_output_delay} {
+  rename $command {}
+  rename sdc_$command $command
+}
 set_input_transition $::env(SYN_LEVEL_SLEW) [all_inputs -no_clocks]
 
 # Apply the slews that the parent drives, where a pass above has found them
@@ -37,20 +45,7 @@ if {[info exists ::env(SYN_SLEWS_ONLY)]} {
   exit
 }
 
-# Write the model
-# OpenSTA moves the port delays and loads aside while it builds the model, so
-# every arc starts at an input with zero delay and every output delay is a
-# table over the load that the parent will present.
-write_timing_model -library_name $::env(SYN_LEVEL_LIBRARY) -cell_name $module \
-  $::env(SYN_LEVEL_MODEL)
-puts "model written"
-
 # Time the paths that start and end inside
-# With the port delays removed, a path from or to a port is unconstrained
-# here and is timed in the parent through the model.
-unset_input_delay -clock clk [all_inputs -no_clocks]
-unset_output_delay -clock clk [all_outputs]
-group_path -name internal -from [all_clocks]
 report_checks -path_delay max -digits 1 -fields {fanout}
 report_worst_slack -max -digits 1
 report_tns -digits 1
@@ -63,3 +58,10 @@ if {[info exists ::env(SYN_LEVEL_HOLD)] && $::env(SYN_LEVEL_HOLD)} {
   report_checks -path_delay min -digits 1 -fields {fanout}
   report_worst_slack -min -digits 1
 }
+
+# Write the model
+# Every arc starts at an input with zero delay, and every output delay is a
+# table over the load that the parent will present.
+write_timing_model -library_name $::env(SYN_LEVEL_LIBRARY) -cell_name $module \
+  $::env(SYN_LEVEL_MODEL)
+puts "model written"
