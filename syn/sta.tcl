@@ -56,10 +56,18 @@ if {[info exists ::env(SYN_SLEWS_ONLY)]} {
 }
 
 # Group paths by block boundary
-group_path -name reg2reg -from [all_registers -clock_pins] -to [all_registers -data_pins]
-group_path -name in2reg -from [all_inputs -no_clocks] -to [all_registers -data_pins]
-group_path -name reg2out -from [all_registers -clock_pins] -to [all_outputs]
-group_path -name in2out -from [all_inputs -no_clocks] -to [all_outputs]
+# A group with no pin at one end is left out, because OpenSTA refuses it.
+set groups {}
+foreach {name from to} [list \
+    reg2reg [all_registers -clock_pins] [all_registers -data_pins] \
+    in2reg [all_inputs -no_clocks] [all_registers -data_pins] \
+    reg2out [all_registers -clock_pins] [all_outputs] \
+    in2out [all_inputs -no_clocks] [all_outputs]] {
+  if {[llength $from] > 0 && [llength $to] > 0} {
+    group_path -name $name -from $from -to $to
+    lappend groups $name
+  }
+}
 
 # Time one block of inputs when a block is given
 # Block -1 applies no input delay and times the paths from registers, and
@@ -77,6 +85,9 @@ if {[info exists ::env(SYN_INPUT_BLOCK_INDEX)]} {
     apply_inputs [expr {$block * $input_block}] [expr {($block + 1) * $input_block - 1}]
   }
   foreach group $block_groups {
+    if {[lsearch -exact $groups $group] < 0} {
+      continue
+    }
     report_checks -path_delay max -path_group $group -digits 1 -fields {fanout}
     foreach path [find_timing_paths -path_delay max -path_group $group -slack_max 0 \
                     -group_path_count 1000000 -endpoint_path_count 1] {

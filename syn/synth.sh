@@ -19,6 +19,12 @@ export CLOCK_PERIOD_PS=$period IO_FRACTION=$io_fraction SYNTH_RESET_UNTIMED=1 DE
 params=()
 case $block in
   msf_isched_table) params=(-G READS=2) ;;
+  # Give the select lookup the rotation (port + slot) mod 8 of a 64-port
+  # stage, because its default table is zero and leaves nothing to time
+  msf_clos_sel_lookup)
+    table=$(python3 -c "print(\"1536'h%x\" % sum(((port + slot) % 8) << ((slot * 8 + port) * 3)
+                                            for slot in range(64) for port in range(8)))")
+    params=(-G "TABLE=$table") ;;
 esac
 
 # Check the tools and the platform
