@@ -286,8 +286,12 @@ should read a margin below that as unconfirmed.
 Results
 -------
 
-Every figure below was measured with ``make synth`` on the RTL of commit
-31417a1, except where the table names a later target. Cells include the
+Every figure below is for the RTL of commit 2f87bd8. ``msf_regs``,
+``msf_egress``, ``msf_credit_sched``, ``msf_credit_out`` and the 16-port
+fabric were synthesized on that commit with ``make synth-unit-<design>``.
+The other designs were measured with ``make synth`` on commit 31417a1,
+whose RTL is the same for them, and ``msf_clos_core`` was timed again with
+the target that its row names. Cells include the
 flops of small memories and the buffers that ABC and ``insbuf`` place, and
 exclude the macros. Slack is the worst setup slack over all groups in ps.
 A failing endpoint is counted once per distinct module below the top.
@@ -303,8 +307,8 @@ A failing endpoint is counted once per distinct module below the top.
      - Failing endpoints
      - Measured by
    * - ``msf_regs``
-     - 8,742
-     - 1,542
+     - 8,869
+     - 1,558
      - none
      - 502.2 (reg2reg)
      - 0
@@ -353,10 +357,10 @@ A failing endpoint is counted once per distinct module below the top.
      - 1,816
      - ``make synth-unit-msf_ingress_sched``
    * - ``msf_egress``
-     - 4,848
-     - 651
+     - 4,820
+     - 658
      - 2 x ``fakeregfile_128x64``, 5 x ``fakeregfile_64x64``
-     - -416.0 (in2reg)
+     - -513.0 (in2reg)
      - 1
      - ``make synth-unit-msf_egress``
    * - ``msf_vomq_bank``
@@ -374,10 +378,10 @@ A failing endpoint is counted once per distinct module below the top.
      - 0
      - ``make synth-unit-msf_om``
    * - ``msf_credit_sched``
-     - 704,832
-     - 101,655
+     - 799,841
+     - 107,439
      - 336 x ``fakeregfile_32x46``
-     - 172.2 (in2reg)
+     - 107.7 (in2reg)
      - 0
      - ``make synth-unit-msf_credit_sched``
    * - ``msf_stats_acc``
@@ -521,10 +525,10 @@ A failing endpoint is counted once per distinct module below the top.
      - 0
      - ``make synth-unit-msf_credit_build``
    * - ``msf_credit_out``
-     - 13,269
-     - 1,252
+     - 25,235
+     - 1,975
      - none
-     - 89.0 (in2out)
+     - 223.8 (in2out)
      - 0
      - ``make synth-unit-msf_credit_out``
    * - ``msf_clos_xbar_slice``
@@ -626,18 +630,18 @@ A failing endpoint is counted once per distinct module below the top.
      - 0
      - ``make synth-unit-msf_isched_phase``
    * - ``msf_fabric_cell_16``
-     - 3,784,037
-     - 550,852
+     - 3,839,063
+     - 554,932
      - 816 x ``fakeram7_256x256``, 448 x ``fakeregfile_128x64``, 727 x ``fakeregfile_32x46``, 176 x ``fakeregfile_64x64``
-     - -7,869.2 (own level of ``msf_fabric_cell``)
-     - 1,177
+     - -8,377.0 (own level of ``msf_fabric_cell``)
+     - 1,208
      - ``make synth-unit-msf_fabric_cell_16``, through models of its leaves
 
 Every leaf is under the budget of 40,000 cells. The largest is
-``msf_isched_meter`` with 29,323 cells inside ``msf_ingress_sched``, and
-the ``leaf`` lines of each summary give the rest. ``msf_clos_lane_dly``
-and ``msf_clos_sel_lookup`` are small at their defaults, and their full
-size is timed inside ``msf_clos_core``.
+``msf_isched_req`` with 29,391 cells, and the ``leaf`` lines of each
+summary give the rest. ``msf_clos_lane_dly`` is small at its defaults and
+``msf_clos_sel_lookup`` with its rotation table, and both are timed at
+their full size inside ``msf_clos_core``.
 
 Misses
 ------
@@ -698,10 +702,10 @@ logic has a full cycle.
        flop of the same table, 30 cells
      - 448.1 (reg2reg)
    * - ``msf_egress``
-     - -416.0
+     - -513.0
      - 1
-     - ``om_i[352]`` to the write enable of the beat RAM, 17 cells
-     - 341.8 (reg2out)
+     - ``om_i[345]`` to the write enable of the beat RAM, 18 cells
+     - 305.6 (reg2out)
    * - ``msf_stats``
      - -406.9
      - 663
@@ -738,24 +742,34 @@ Time base of the 16-port fabric
 
 The 16-port fabric is timed through models of its leaves, by the timing
 step of ``make synth-unit-msf_fabric_cell_16`` or again with ``make
-sta-hier DESIGN=msf_fabric_cell_16``. The 108 modules below its top lie in
-five levels, and the timing step took 14 minutes with 0.4 GB at most. The
-top level, a wrapper around ``msf_fabric_cell`` at the 16-port size, has
-323.9 ps. The own level of ``msf_fabric_cell`` misses by
-7,869.2 ps at 283 endpoints, and every one of them lies on the time base.
-The Clos core drives each bit of ``tb_o`` from one flop to the ``tb_i``
-inputs of 57 units (769.8 fF on bit 0), and nothing buffers that net
-before placement. Its slew of 10.8 ns sets both the arrival and the setup
-value of every model input it reaches. With a false path through ``tb_o``
-(measured with OpenSTA on the same models, with a script outside the
-repository) the worst path of that level has 42.5 ps, from an OM output
-into the write enable of an egress beat RAM, a falling-edge write flop.
+sta-hier DESIGN=msf_fabric_cell_16``, which gives the same figures on the
+same netlist. The 108 modules below its top lie in five levels. The timing
+step took 12 minutes with one OpenSTA job and 0.4 GB at most, and the
+mapping before it 7 minutes and 3.7 GB. The top level, a wrapper around
+``msf_fabric_cell`` at the 16-port size, has 321.1 ps.
+
+The own level of ``msf_fabric_cell`` misses by 8,377.0 ps at 307
+endpoints. 283 of them start at the time base. The Clos core drives each
+bit of ``tb_o`` from one flop to the ``tb_i`` inputs of 57 units (811.6 fF
+on bit 0), and nothing buffers that net before placement. Its slew of
+11.4 ns sets both the arrival and the setup value of every model input
+that it reaches. The other 24 endpoints are OM outputs into the write
+enable of an egress beat RAM, a falling-edge write flop, with 3.9 ps
+negative slack at worst. That is also the worst path of the level with a
+false path through ``tb_o``, measured with OpenSTA on the same models and
+a script outside the repository.
 
 Below its top the 16-port fabric shows the write flop misses of the
-previous section: ``msf_isched_cal`` by 472.4 ps, ``msf_isched_cred`` by
-471.6 ps, ``msf_stats`` by 288.0 ps, ``msf_isched_req`` by 188.6 ps,
-``msf_voq_mgr`` by 159.2 ps and ``msf_isched_ctr`` by 152.7 ps, each on its
-own internal paths. The own level of ``msf_ingress_sched`` misses by
-78.2 ps, from ``rd_cred_o`` of ``msf_isched_elig`` into the row RAM write
-flops of ``msf_isched_ctr``. The 1,177 failing endpoints count each
-distinct module once.
+previous section, each ending at a write flop: ``msf_isched_cal`` by
+472.4 ps, ``msf_isched_cred`` by 471.6 ps, ``msf_stats`` by 290.7 ps,
+``msf_isched_req`` by 187.1 ps, ``msf_isched_ctr`` by 171.1 ps and
+``msf_voq_mgr`` by 159.2 ps, each on its own internal paths. The own level
+of ``msf_ingress_sched`` misses by 143.2 ps, from ``rd_cred_o`` of
+``msf_isched_elig`` into the row RAM write flops of ``msf_isched_ctr``.
+The 1,208 failing endpoints count each distinct module once.
+
+Note that a unit whose RTL is unchanged need not map to the same netlist
+in two runs of the fabric. Between the runs on commits 31417a1 and
+2f87bd8, ``msf_isched_ctr`` went from 8,851 to 8,951 cells, and the own
+level of ``msf_ingress_sched`` from 78.2 ps to 143.2 ps of negative slack.
+The cause was not investigated.
