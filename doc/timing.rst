@@ -50,12 +50,13 @@ per distinct module. The scripts are ``syn/synth.sh`` and ``syn/sta.sh``,
 which stop with an error when a tool, a library or a report section is
 missing.
 
-``make synth -j2`` with ``STA_JOBS=1`` ran for 41 minutes on a shared
-machine without the timing step of the Clos core, which takes 15 minutes
-and 1.1 GB on its own. No other run used more than 3.7 GB (the mapping of
-the 16-port fabric), and two jobs together at most 4.9 GB. Run it under ``ulimit -v`` on a
-shared machine, so that a run which outgrows its share stops instead of
-starving other jobs.
+``make synth -j2`` with ``STA_JOBS=1`` took 41 minutes on a shared
+machine, in a run where the timing step of the Clos core stopped early.
+``make synth-unit-msf_clos_core`` alone takes 10 minutes with
+``STA_JOBS=2`` and 1.1 GB. No run needs more than 3.7 GB (the mapping of
+the 16-port fabric), and two jobs together took at most 5.1 GB. Run it under
+``ulimit -v`` on a shared machine, so that a run which outgrows its share
+stops instead of starving other jobs.
 
 .. list-table:: Settings
    :header-rows: 1
@@ -287,11 +288,10 @@ Results
 -------
 
 Every figure below is for the RTL of commit 2f87bd8. ``msf_regs``,
-``msf_egress``, ``msf_credit_sched``, ``msf_credit_out`` and the 16-port
-fabric were synthesized on that commit with ``make synth-unit-<design>``.
-The other designs were measured with ``make synth`` on commit 31417a1,
-whose RTL is the same for them, and ``msf_clos_core`` was timed again with
-the target that its row names. Cells include the
+``msf_egress``, ``msf_credit_sched``, ``msf_credit_out``,
+``msf_clos_core`` and the 16-port fabric were synthesized on that commit
+with ``make synth-unit-<design>``. The other designs were measured with
+``make synth`` on commit 31417a1, whose RTL is the same for them. Cells include the
 flops of small memories and the buffers that ABC and ``insbuf`` place, and
 exclude the macros. Slack is the worst setup slack over all groups in ps.
 A failing endpoint is counted once per distinct module below the top.
@@ -326,8 +326,8 @@ A failing endpoint is counted once per distinct module below the top.
      - none
      - 1,179.8 (in2reg)
      - 0
-     - ``make synth-unit-msf_clos_core``, then ``make sta-hier
-       DESIGN=msf_clos_core``, through models of its leaves
+     - ``make synth-unit-msf_clos_core``, through models of its leaves,
+       and again with ``make sta-hier DESIGN=msf_clos_core``
    * - ``msf_slot_alloc``
      - 339,342
      - 25,353
