@@ -281,8 +281,8 @@ they give 105.6 ps more. Its flat worst path leaves ``msf_om_ctrl``
 through nets that also drive outputs of that leaf into the other leaves,
 and the model of ``msf_om_ctrl`` is built without those loads, so the same
 output is reached at 609.6 ps in the model and at 777.6 ps flat. A figure
-through models can therefore be optimistic by up to about 170 ps, and you
-should read a margin below that as unconfirmed.
+through models can therefore be optimistic, by 168 ps on that path, and
+you should read a small margin from models as unconfirmed.
 
 Results
 -------
@@ -291,10 +291,11 @@ Every figure below is for the RTL of commit 2f87bd8. ``msf_regs``,
 ``msf_egress``, ``msf_credit_sched``, ``msf_credit_out``,
 ``msf_clos_core`` and the 16-port fabric were synthesized on that commit
 with ``make synth-unit-<design>``. The other designs were measured with
-``make synth`` on commit 31417a1, whose RTL is the same for them. Cells include the
-flops of small memories and the buffers that ABC and ``insbuf`` place, and
-exclude the macros. Slack is the worst setup slack over all groups in ps.
-A failing endpoint is counted once per distinct module below the top.
+``make synth`` on commit 31417a1, whose RTL is the same for them. Cells
+include the flops of small memories and the buffers that ABC and
+``insbuf`` place, and exclude the macros. Slack is the worst setup slack
+over all groups in ps. A failing endpoint is counted once per distinct
+module below the top.
 
 .. list-table:: Designs at 2,083 ps, slow corner
    :header-rows: 1
