@@ -52,7 +52,7 @@ pnr-outputs:
 # instances share one netlist here. Icarus runs it on lean primitives built
 # from the Liberty functions, because with the PDK cell models it needs more
 # memory than this machine has. GATE_MEM_KB caps every Icarus and Yosys run.
-# The fabric compile peaks near 7.5 GB, so the default is 9 GB.
+# The fabric compile peaks near 8 GB, so the default is 9 GB.
 GATE_MEM_KB ?= 9000000
 
 gate:
