@@ -652,8 +652,8 @@ Write launch of the RAM wrappers
 
 In the designs below every failing endpoint is a falling-edge write flop
 of a RAM wrapper (``wdata_macro`` or ``wen_macro``). The logic ahead of
-these flops takes most of a cycle, and the falling-edge launch leaves it
-half a period (see Memories). The last column gives the worst slack of
+these flops needs more than the half period that the falling-edge launch
+leaves it (see Memories). The last column gives the worst slack of
 the same netlist with a false path to every such flop, measured with
 OpenSTA and a script outside the repository. Every design meets the clock
 there, so the write launch is the only cause of these misses. They remain
