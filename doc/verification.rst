@@ -1777,8 +1777,11 @@ empty build folder after the share was added. Delivered / offered and
 delivered / egress rate are over all outputs, with the worst single output
 in parentheses where the run checks each output against that figure. Drops
 are congestion drops over the whole run, and the model column gives the
-reference model's delivered / offered on the same traffic. At 16 ports every
-run passes except ``harness-egress-hold``, which passed before the share.
+reference model's delivered / offered on the same traffic. The rows of
+``harness-egress-hold`` come from the RTL with the rejoin lead of the OM as
+well, and every other row from the RTL before the lead, which moves only
+outputs that return to their plan after a stall of 8 slots. Every run of
+the sweep passes at 16 ports.
 
 .. list-table:: Egress-rate runs, 16-port fabric (``make harness-egress-sweep``)
    :header-rows: 1
@@ -1886,10 +1889,10 @@ run passes except ``harness-egress-hold``, which passed before the share.
      - 1,116
    * -
      - first slot after the release from which every window meets 99%
-     - 430 (bound 400, fail)
+     - 82 (bound 400)
    * -
-     - worst window from slot 400 on (3,538 windows)
-     - 0.9850 (fewest 197 cells of 200 between slots 400 and 3,000)
+     - worst window from slot 400 on (3,544 windows)
+     - 1.0000 (fewest 200 cells of 200 between slots 400 and 3,000)
    * -
      - other outputs, worst of 5 windows of 1,000 slots
      - 1.0033
@@ -1900,22 +1903,14 @@ run passes except ``harness-egress-hold``, which passed before the share.
      - cells lost or out of order, congestion drops
      - 0, 0
 
-The 16-port hold run fails on seed 1: the window from slot 400 after the
-release delivers 197 cells of 200, with the model at 200, and the output is
-back at its rate only from slot 430. Before the share it passed with a worst
-window of 198 and was back at its rate from slot 104. On seed 3 (``make
-harness-egress-hold HARNESS_SEED=3``) it now fails with 196 cells from slot
-560, where it passed before, and on seed 2 it now passes (worst window 198,
-back at its rate from slot 395), where it failed before with 195. The
-surge run without a stall (``make harness-egress-hold-surge``) still misses
-no slot at 16 ports on seed 1.
-
-Over seeds 1 to 10 at 16 ports the hold run fails on three seeds before the
-share (2, 4 and 5) and on six with it (1, 3, 5, 6, 8 and 10). Every seed in
-both sets misses 2 to 7 single slots after the first 200 slots from the
-release. These runs started the 16-port model directly with ``+seed=n``,
-as ``make harness-egress-hold HARNESS_SEED=n`` does. The model before the
-share was built from the RTL of commit 31417a1 with the present harness.
+With the rejoin lead of the OM (OM unit chapter, section Throughput under
+egress backpressure), the 16-port hold run passes on seeds 1 to 10 (``make
+harness-egress-hold HARNESS_SEED=n``, the model started with ``+seed=n``
+for seeds 4 to 10). The held output is back at its rate from slot 74 to 103
+after the release, and every window of 200 slots from slot 400 on delivers
+200 cells, as the model does. Before the lead the run failed on three of
+these seeds without the share and on six with it, each with 2 to 7 single
+missed slots long after the release.
 
 At 64 ports one run fails, as before the share but on another output. In
 ``harness-egress-r097-l095-64`` output 26 delivers 19,117 cells against
