@@ -538,7 +538,11 @@ the count can be far above the block figure of :doc:`timing`. A figure
 after global routing is the worst over both corners from the flow's
 global-route metrics, and is given where the run stopped before sign-off.
 Every figure was measured by ``make pnr-unit UNIT=<unit> NUM_CORES=2``
-unless the list of misses says otherwise.
+unless the list of misses says otherwise. ``msf_credit_out`` ran that
+target to global routing, and its detailed routing, final stages,
+sign-off timing and check then ran alone from its global-route database
+with the same flow steps and scripts, because its router needs the whole
+memory budget.
 
 .. list-table:: Layout results at 2,083 ps
    :header-rows: 1
@@ -649,12 +653,12 @@ unless the list of misses says otherwise.
      - stopped in detailed routing over the memory budget
    * - ``msf_credit_out``
      - 28,503
-     - 149.6 after global routing
-     - 20.3 after global routing
-     - 0, 0 after global routing
-     - not finished
-     - not run
-     - stopped before detailed routing, over the memory budget
+     - 174.0, 504.8
+     - 45.0, 16.1
+     - 0, 0
+     - 0 of 31,395
+     - 0
+     - pass
    * - ``msf_isched_meter``
      - 36,101
      -
@@ -745,9 +749,6 @@ figure.
 * ``msf_credit_lane`` routes globally without overflow and meets setup by
   219.4 ps and hold by 20.0 ps after global routing. Its 38,897 nets need
   more memory in detailed routing than the budget (see Memory).
-* ``msf_credit_out`` meets setup by 149.6 ps and hold by 20.3 ps after
-  global routing. Its 31,543 nets need more memory in detailed routing
-  than is left beside a second run.
 * ``msf_alloc_occ`` meets setup by 146.1 ps and hold by 20.1 ps after
   global routing. Its 25,368 nets had taken 7.5 GB at a fifth of the
   first pass of detailed routing, more than was left beside a second run.
@@ -778,10 +779,10 @@ Memory
 
 The detailed router takes most of the memory of a run, and its peak grows
 with the number of nets, by about 0.25 MB per net on top of about 1.2 GB.
-``msf_egress`` peaked at 3.1 GB for 6,710 nets, and earlier runs of
-``msf_credit_out`` and ``msf_isched_credit_rx`` with three threads at
-6.0 GB for 18,315 nets and 9.1 GB for 31,151 nets. ``msf_credit_lane``
-had reached 9.8 GB at a fifth of its first pass with 38,897 nets. Layout
+``msf_egress`` peaked at 3.1 GB for 6,710 nets and ``msf_credit_out`` at
+8.8 GB for 31,395 nets, and an earlier run of ``msf_isched_credit_rx``
+with three threads at 9.1 GB for 31,151 nets. ``msf_credit_lane`` had
+reached 9.8 GB at a fifth of its first pass with 38,897 nets. Layout
 is given 10 GB of the shared build machine in all, so a unit of more than
 about 27,000 nets is routed alone or not at all, and its row in Results
 then gives the figures after global routing.
