@@ -408,9 +408,12 @@ The rule is therefore as follows.
    * - ``msf_vomq_bank`` ``u_ram``
      - falling (SRAM)
      - the cell comes from the arrival registers and the port
+   * - ``msf_isched_ctr`` ``u_row_ram``
+     - rising, falling, rising
+     - the folded row is the row read with the increments added, which
+       missed the half cycle by 550 ps
    * - ``msf_isched_req`` ``u_sent_ram``, ``msf_isched_credit_rx``
-       ``u_copy_ram``, ``msf_isched_ctr`` ``u_row_ram``,
-       ``msf_isched_table``, ``msf_isched_ecc_table``
+       ``u_copy_ram``, ``msf_isched_table``, ``msf_isched_ecc_table``
      - falling, falling, rising
      - the rule
    * - ``msf_om_aq``, ``msf_om_rows``, ``msf_stats``, ``msf_om_slice``
