@@ -230,7 +230,7 @@ module msf_isched_credit_rx
   msf_ram_1r1w #(
       .WIDTH     (COPY_W),
       .DEPTH     (K),
-      .WDATA_FALL(1'b1),
+      .WDATA_FALL(1'b0),
       .WADDR_FALL(1'b1),
       .WEN_FALL  (1'b0)
   ) u_copy_ram (

@@ -59,7 +59,7 @@ module msf_isched_ecc_table
     msf_ram_1r1w #(
         .WIDTH     (CW_W),
         .DEPTH     (DEPTH),
-        .WDATA_FALL(1'b1),
+        .WDATA_FALL(1'b0),
         .WADDR_FALL(1'b1),
         .WEN_FALL  (1'b0)
     ) u_ram (

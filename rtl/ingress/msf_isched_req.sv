@@ -84,7 +84,7 @@ module msf_isched_req
   msf_ram_1r1w #(
       .WIDTH     (ROW_W),
       .DEPTH     (K),
-      .WDATA_FALL(1'b1),
+      .WDATA_FALL(1'b0),
       .WADDR_FALL(1'b1),
       .WEN_FALL  (1'b0)
   ) u_sent_ram (

@@ -613,7 +613,7 @@ module msf_voq_mgr
   msf_ram_sp #(
       .WIDTH     (CELL_WORD_W),
       .DEPTH     (CELLS),
-      .WDATA_FALL(1'b1)
+      .WDATA_FALL(1'b0)
   ) u_cell_ram (
       .clk_i  (clk_i),
       .en_i   (cram_en),

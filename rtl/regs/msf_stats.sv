@@ -216,8 +216,11 @@ module msf_stats
   end
 
   msf_ram_1r1w #(
-      .WIDTH(NUM_EV * COUNTER_W),
-      .DEPTH(ROWS)
+      .WIDTH     (NUM_EV * COUNTER_W),
+      .DEPTH     (ROWS),
+      .WDATA_FALL(1'b0),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_ram (
       .clk_i  (clk_i),
       .re_i   (take),
