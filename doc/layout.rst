@@ -392,9 +392,9 @@ The rule is therefore as follows.
      - falling, falling, rising
      - the rule
    * - ``msf_voq_mgr`` ``u_cell_ram``
-     - falling (SRAM)
-     - the cell word comes from the beat registers, the port and the
-       header encoder
+     - rising (SRAM)
+     - the cell word comes through the header encoder and its check bits,
+       which missed the half cycle by 160 ps in synthesis
    * - ``msf_egress`` ``u_beat_ram``
      - falling, falling, rising
      - the data comes straight from ``om_i``, while the enable comes from
@@ -413,10 +413,15 @@ The rule is therefore as follows.
      - the folded row is the row read with the increments added, which
        missed the half cycle by 550 ps
    * - ``msf_isched_req`` ``u_sent_ram``, ``msf_isched_credit_rx``
-       ``u_copy_ram``, ``msf_isched_table``, ``msf_isched_ecc_table``
+       ``u_copy_ram``, ``msf_isched_ecc_table`` (calendar and credit
+       tables), ``msf_stats`` ``u_ram``
+     - rising, falling, rising
+     - the written values are read, checked or summed in the cycle of the
+       write, which missed the half cycle by 197 to 672 ps in synthesis
+   * - ``msf_isched_table``
      - falling, falling, rising
      - the rule
-   * - ``msf_om_aq``, ``msf_om_rows``, ``msf_stats``, ``msf_om_slice``
+   * - ``msf_om_aq``, ``msf_om_rows``, ``msf_om_slice``
      - wrapper defaults
      - the rule
 

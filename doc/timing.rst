@@ -287,15 +287,18 @@ you should read a small margin from models as unconfirmed.
 Results
 -------
 
-Every figure below is for the RTL of commit 2f87bd8. ``msf_regs``,
-``msf_egress``, ``msf_credit_sched``, ``msf_credit_out``,
-``msf_clos_core`` and the 16-port fabric were synthesized on that commit
-with ``make synth-unit-<design>``. The other designs were measured with
-``make synth`` on commit 31417a1, whose RTL is the same for them. Cells
-include the flops of small memories and the buffers that ABC and
-``insbuf`` place, and exclude the macros. Slack is the worst setup slack
-over all groups in ps. A failing endpoint is counted once per distinct
-module below the top.
+The rows of ``msf_voq_mgr``, ``msf_ingress_sched`` and its blocks
+(``msf_isched_*``), ``msf_stats``, ``msf_egress``, ``msf_om`` and
+``msf_credit_out`` come from ``make synth-unit-<design>`` on commit
+0b32714, the RTL with the source share, the rejoin lead and the write
+launch per pin group of the RAM wrappers. ``msf_regs``,
+``msf_credit_sched``, ``msf_clos_core`` and the 16-port fabric were
+synthesized on commit 2f87bd8, and the other designs with ``make synth`` on
+commit 31417a1, whose RTL is the same for them apart from the write launch
+of their RAM wrappers. Cells include the flops of small memories and the
+buffers that ABC and ``insbuf`` place, and exclude the macros. Slack is the
+worst setup slack over all groups in ps. A failing endpoint is counted once
+per distinct module below the top.
 
 .. list-table:: Designs at 2,083 ps, slow corner
    :header-rows: 1
@@ -315,11 +318,11 @@ module below the top.
      - 0
      - ``make synth-unit-msf_regs``
    * - ``msf_stats``
-     - 63,986
-     - 12,095
+     - 62,972
+     - 11,070
      - 16 x ``fakeregfile_64x64``
-     - -406.9 (reg2reg)
-     - 663
+     - 91.2 (in2reg)
+     - 0
      - ``make synth-unit-msf_stats``
    * - ``msf_clos_core``
      - 1,537,569
@@ -344,11 +347,11 @@ module below the top.
      - 0
      - ``make synth-unit-msf_ingress_rx``
    * - ``msf_voq_mgr``
-     - 20,483
-     - 3,198
+     - 19,818
+     - 2,539
      - 12 x ``fakeram7_256x256``, 24 x ``fakeregfile_128x64``
-     - -160.5 (reg2reg)
-     - 7
+     - 43.9 (reg2reg)
+     - 0
      - ``make synth-unit-msf_voq_mgr``
    * - ``msf_ingress_sched``
      - 161,179
@@ -358,11 +361,11 @@ module below the top.
      - 1,816
      - ``make synth-unit-msf_ingress_sched``
    * - ``msf_egress``
-     - 4,820
-     - 658
+     - 4,804
+     - 655
      - 2 x ``fakeregfile_128x64``, 5 x ``fakeregfile_64x64``
-     - -513.0 (in2reg)
-     - 1
+     - 255.8 (reg2out)
+     - 0
      - ``make synth-unit-msf_egress``
    * - ``msf_vomq_bank``
      - 12,517
@@ -372,10 +375,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_vomq_bank``
    * - ``msf_om``
-     - 703,740
-     - 79,398
+     - 714,307
+     - 79,942
      - 288 x ``fakeram7_256x256``, 16 x ``fakeregfile_128x64``
-     - 1.2 (reg2reg)
+     - 32.4 (reg2reg)
      - 0
      - ``make synth-unit-msf_om``
    * - ``msf_credit_sched``
@@ -428,32 +431,32 @@ module below the top.
      - 0
      - ``make synth-unit-msf_voq_table``
    * - ``msf_isched_elig``
-     - 51,913
-     - 4,332
+     - 51,572
+     - 4,006
      - 20 x ``fakeregfile_128x64``
-     - -672.0 (reg2reg)
-     - 354
+     - 36.8 (in2reg)
+     - 0
      - ``make synth-unit-msf_isched_elig``
    * - ``msf_isched_ctr``
-     - 28,744
-     - 4,511
+     - 28,028
+     - 3,553
      - 2 x ``fakeregfile_128x64``, 21 x ``fakeregfile_32x46``
-     - -389.0 (in2reg)
-     - 1,011
+     - 46.3 (in2out)
+     - 0
      - ``make synth-unit-msf_isched_ctr``
    * - ``msf_isched_plane_rx``
-     - 49,503
-     - 5,378
+     - 49,121
+     - 5,117
      - 11 x ``fakeregfile_32x46``
-     - -632.0 (reg2reg)
-     - 576
+     - 106.7 (reg2out)
+     - 0
      - ``make synth-unit-msf_isched_plane_rx``
    * - ``msf_isched_req``
-     - 29,391
-     - 3,482
+     - 28,326
+     - 2,521
      - 21 x ``fakeregfile_32x46``
-     - -197.4 (reg2reg)
-     - 291
+     - 129.8 (in2reg)
+     - 0
      - ``make synth-unit-msf_isched_req``
    * - ``msf_isched_launch``
      - 1,836
@@ -526,10 +529,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_credit_build``
    * - ``msf_credit_out``
-     - 25,235
-     - 1,975
+     - 24,704
+     - 1,976
      - none
-     - 223.8 (in2out)
+     - 192.1 (in2out)
      - 0
      - ``make synth-unit-msf_credit_out``
    * - ``msf_clos_xbar_slice``
@@ -554,18 +557,18 @@ module below the top.
      - 0
      - ``make synth-unit-msf_alloc_port``
    * - ``msf_isched_cred``
-     - 1,870
-     - 195
+     - 1,834
+     - 159
      - 10 x ``fakeregfile_128x64``
-     - -574.5 (reg2reg)
-     - 27
+     - 99.2 (reg2reg)
+     - 0
      - ``make synth-unit-msf_isched_cred``
    * - ``msf_isched_cal``
-     - 6,240
-     - 871
+     - 5,976
+     - 581
      - 10 x ``fakeregfile_128x64``
-     - -672.0 (reg2reg)
-     - 322
+     - 85.5 (in2reg)
+     - 0
      - ``make synth-unit-msf_isched_cal``
    * - ``msf_isched_hold``
      - 23,533
@@ -582,11 +585,11 @@ module below the top.
      - 0
      - ``make synth-unit-msf_isched_table``
    * - ``msf_isched_credit_rx``
-     - 19,965
-     - 1,686
+     - 20,221
+     - 1,425
      - 11 x ``fakeregfile_32x46``
-     - -588.1 (reg2reg)
-     - 576
+     - 206.1 (in2reg)
+     - 0
      - ``make synth-unit-msf_isched_credit_rx``
    * - ``msf_isched_meter``
      - 29,128
@@ -650,93 +653,24 @@ Misses
 Write launch of the RAM wrappers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the designs below every failing endpoint is a falling-edge write flop
-of a RAM wrapper (``wdata_macro`` or ``wen_macro``). The logic ahead of
-these flops needs more than the half period that the falling-edge launch
-leaves it (see Memories). The last column gives the worst slack of
-the same netlist with a false path to every such flop, measured with
-OpenSTA and a script outside the repository. Every design meets the clock
-there, so the write launch is the only cause of these misses. They remain
-until the write pins of these wrappers are launched so that the write
-logic has a full cycle.
+With every write pin of the wrappers launched from a falling-edge flop
+(commit 2f87bd8), eleven designs missed the clock by 160.5 to 672.0 ps,
+and every failing endpoint was a write flop whose logic needs more than
+half the period. With a false path to those flops each design met the
+clock by 58.9 ps or more. The wrappers now launch each pin group on its
+own edge (layout chapter, section RAM macros). The write enable leaves a
+rising-edge flop, and so does the write data wherever it comes through
+logic: the calendar and credit tables of the port scheduler, its copy and
+sent-values RAMs, the counter block's row RAM, the VOQ cell and head RAMs
+and the statistics RAM. Each of those designs meets the clock on commit
+0b32714 (table above). Write data that comes straight from a flop keeps
+the falling-edge launch for its hold margin at the macro, so rising-edge
+data from logic relies on hold repair in layout where its shortest path
+is short.
 
-.. list-table:: Misses at the write flops (``make synth-unit-<design>``)
-   :header-rows: 1
-
-   * - Design
-     - Worst slack
-     - Failing endpoints
-     - Worst path
-     - Without the write flops
-   * - ``msf_ingress_sched``
-     - -664.3
-     - 1,816
-     - the forwarding register of the calendar table
-       (``u_elig/u_cal/u_tbl/fwd_q_reg``) to a write data flop of that
-       table, 31 cells
-     - 177.7 (reg2reg)
-   * - ``msf_isched_elig``
-     - -672.0
-     - 354
-     - the same path as in ``msf_ingress_sched``
-     - 216.3 (in2out)
-   * - ``msf_isched_cal``
-     - -672.0
-     - 322
-     - the same path
-     - 308.2 (reg2out)
-   * - ``msf_isched_plane_rx``
-     - -632.0
-     - 576
-     - ``u_word/field_a_q[104]_reg`` to a write data flop of the copy RAM,
-       29 cells
-     - 150.5 (reg2out)
-   * - ``msf_isched_credit_rx``
-     - -588.1
-     - 576
-     - ``field_a_q[104]_reg`` to a write data flop of the copy RAM, 30 cells
-     - 293.1 (reg2out)
-   * - ``msf_isched_cred``
-     - -574.5
-     - 27
-     - a read of the credits-out table (``u_out_tbl``) to a write data
-       flop of the same table, 30 cells
-     - 448.1 (reg2reg)
-   * - ``msf_egress``
-     - -513.0
-     - 1
-     - ``om_i[345]`` to the write enable of the beat RAM, 18 cells
-     - 305.6 (reg2out)
-   * - ``msf_stats``
-     - -406.9
-     - 663
-     - ``wr_row_q[5]_reg`` to a write data flop of the accumulator RAM,
-       26 cells
-     - 101.4 (in2reg)
-   * - ``msf_isched_ctr``
-     - -389.0
-     - 1,011
-     - ``rd_cred_i[0]`` to a write data flop of the row RAM, 16 cells
-     - 58.9 (in2out)
-   * - ``msf_isched_req``
-     - -197.4
-     - 291
-     - ``c_used_q[21]_reg`` to a write data flop of the sent-values RAM,
-       25 cells
-     - 228.3 (reg2reg)
-   * - ``msf_voq_mgr``
-     - -160.5
-     - 7
-     - read of ``u_seq`` to a write data flop of the cell RAM, 18 cells
-     - 269.8 (in2reg)
-
-Several designs that pass have their worst path at a write flop too.
-``msf_om`` meets the clock by only 1.2 ps, from a read valid flop of
-``msf_om_ctrl`` through 16 cells to a write data flop of the free-row RAM
-of ``msf_om_rows``, and ``msf_om_data`` (15.7 ps) and ``msf_om_slice``
-(63.5 ps) end at the write data flops of the bank RAMs. The four lane
-picks of the allocation chain in ``msf_om_alloc`` have 168.7 ps alone and
-106.8 ps inside ``msf_om`` through models.
+``msf_om`` meets the clock by 32.4 ps (``make synth-unit-msf_om``). The
+four lane picks of the allocation chain in ``msf_om_alloc`` have 168.7 ps
+alone and 106.8 ps inside ``msf_om`` through models (commit 2f87bd8).
 
 Time base of the 16-port fabric
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
