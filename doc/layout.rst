@@ -393,8 +393,8 @@ The rule is therefore as follows.
      - the rule
    * - ``msf_voq_mgr`` ``u_cell_ram``
      - rising (SRAM)
-     - the cell word comes through the header encoder and its check bits,
-       which missed the half cycle by 160 ps in synthesis
+     - the cell word carries the sequence number read from ``u_seq`` in
+       the same cycle, which missed the half cycle by 160 ps in synthesis
    * - ``msf_egress`` ``u_beat_ram``
      - falling, falling, rising
      - the data comes straight from ``om_i``, while the enable comes from
