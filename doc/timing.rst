@@ -354,11 +354,11 @@ per distinct module below the top.
      - 0
      - ``make synth-unit-msf_voq_mgr``
    * - ``msf_ingress_sched``
-     - 161,179
-     - 18,522
+     - 159,146
+     - 16,016
      - 22 x ``fakeregfile_128x64``, 53 x ``fakeregfile_32x46``
-     - -664.3 (reg2reg)
-     - 1,816
+     - 3.8 (in2reg)
+     - 0
      - ``make synth-unit-msf_ingress_sched``
    * - ``msf_egress``
      - 4,804
