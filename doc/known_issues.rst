@@ -60,33 +60,44 @@ Targets missed
        drops with the revision (``make perf``). The two patterns are not the
        same traffic, and the difference is not explained.
    * - Timing of the 16-port fabric, and tie fanout in the Clos core
-     - On the RTL of commit 4694c03, before the credit pacing and the
-       registered credit lane output, every block of ``make synth-block``
-       and every unit timed whole met 480 MHz at the slow corner, and none
-       has been timed again since: ``msf_ingress_sched`` by 48.9 ps,
-       ``msf_credit_sched`` by 163.7 ps, ``msf_om`` by 57 ps,
-       ``msf_slot_alloc`` by 539.7 ps (``make synth-unit-NAME``) and
-       ``msf_clos_core`` by 1,179.8 ps through models of its leaves (``make
-       synth-unit-msf_clos_core``, then ``make sta-hier
-       DESIGN=msf_clos_core``). The 16-port fabric has not been timed whole.
-       All figures come from synthesis without wires, clock tree or
-       buffering. Each constant net of the core is driven by one tie cell
-       (one ``TIELO`` to 320 pins, and up to 2,856 pins on one ``TIEHI`` in
+     - The 16-port fabric, timed whole through models of its leaves on
+       commit 2f87bd8 (``make synth-unit-msf_fabric_cell_16``, and ``make
+       sta-hier DESIGN=msf_fabric_cell_16``), has 3,839,063 cells and misses
+       480 MHz by 8,377.0 ps. In the own level of ``msf_fabric_cell`` 283 of
+       its 307 failing endpoints start at the time base: the Clos core
+       drives each bit of ``tb_o`` from one flop to 57 units, unbuffered
+       before placement (811.6 fF and 11.4 ns slew on bit 0). The units
+       below it showed the falling-edge write misses that the per-pin
+       launch removes in the unit runs (timing chapter, Write launch of the
+       RAM wrappers), and the fabric has not been timed again on the final
+       RTL. Each constant net of the core is driven by one tie cell (one
+       ``TIELO`` to 320 pins, one ``TIEHI`` to 2,856 pins in
        ``msf_clos_lane_dly``), which the layout flow must repair, and the
        core has not been laid out.
    * - Margin of the port scheduler
-     - ``msf_ingress_sched`` meets 480 MHz by 48.9 ps as a whole (``make
-       synth-unit-msf_ingress_sched``), on the read-modify-write of
-       credits-in copy A in ``msf_isched_cred``. The layout flow
-       synthesizes flat, so the ``msf_isched_phase`` copies of
-       ``msf_isched_credit_rx``, ``msf_isched_hold`` and
-       ``msf_isched_cred`` may be merged there, which was not checked. The
-       phase selects only at register inputs, so a merge adds fanout but no
-       long path.
-   * - Margin of the OM allocation chain
-     - ``msf_om_alloc`` meets 480 MHz by 119 ps register to register alone
-       and by 57 ps inside ``msf_om`` (``make synth-unit-msf_om``), four
-       lane picks in series. The figures come from synthesis without wires.
+     - ``msf_ingress_sched`` meets 480 MHz by 3.8 ps as a whole (``make
+       synth-unit-msf_ingress_sched``, commit 0b32714), an input to
+       register path, and its blocks by 36.8 ps or more. The figures come
+       from synthesis without wires, so the unit needs margin from layout
+       that it does not have yet. The layout flow synthesizes flat, so the
+       ``msf_isched_phase`` copies may be merged there, which was not
+       checked.
+   * - Margin of the OM
+     - ``msf_om`` meets 480 MHz by 32.4 ps (``make synth-unit-msf_om``,
+       commit 0b32714). The four lane picks of ``msf_om_alloc`` have
+       168.7 ps alone and 106.8 ps inside ``msf_om`` through models (commit
+       2f87bd8). The figures come from synthesis without wires.
+   * - Timing through leaf models can be optimistic
+     - A model is built without the loads of its parent on its outputs. On
+       ``msf_om`` the models gave 106.8 ps against 1.2 ps flat (``make
+       sta-hier DESIGN=msf_om``, commit 2f87bd8), because an output of
+       ``msf_om_ctrl`` arrives at 609.6 ps in its model and 777.6 ps flat.
+       The figures of ``msf_clos_core`` and of the 16-port fabric come from
+       models only.
+   * - Synthesis of an unchanged unit varies between runs
+     - ``msf_isched_ctr`` mapped to 8,851 and 8,951 cells in two runs of
+       the 16-port fabric, and the own level of ``msf_ingress_sched`` to
+       78.2 and 143.2 ps of negative slack. The cause was not investigated.
    * - Request-to-credit loop
      - The port takes its request snapshot two slots before a meeting, so
        the loop of the revised plane chapter is 49 slots at k = 8. The
@@ -142,25 +153,33 @@ Not built
        reaches the OM's ``q_mismatch`` drop, because errors reach the banks
        only with cells whose routing copies agree.
    * - Layout of every unit and of the 16-port fabric
-     - No unit passes ``make pnr-unit`` with the present constraints, which
-       count every port delay from a register clock pin of the unit
-       (layout chapter, section Constraints). The twelve units that passed
-       before were timed from the ideal clock edge and have not been laid
-       out again. ``msf_credit_lane`` now passes clock tree synthesis with
-       its registered ``crd_o`` and falling-edge store writes, but fails
-       global routing on congestion (overflow of 7,711 tracks on its 165 x
-       165 um die). ``msf_voq_mgr`` misses setup by 475.9 ps at the
-       falling-edge write data of its VOQ head table, whose data comes
-       through logic, and a hold miss of -205.3 ps at ``deq_o`` is not
-       analysed. ``msf_vomq_bank`` met setup and hold after global routing
-       and did not finish detailed routing. ``msf_egress`` on its present
-       RTL misses setup by 348.3 ps at the falling-edge write enable of its
-       beat RAM, and with rising-edge writes stops in hold repair at the
-       beat RAM's write data. ``msf_credit_out``, ``msf_isched_ctr``,
-       ``msf_isched_meter``, ``msf_isched_req``, ``msf_clos_xbar_slice``,
-       ``msf_om_aq``, ``msf_credit_build``, ``msf_om_alloc`` and
-       ``msf_om_ctrl`` have not been laid out with the present constraints.
-       The 16-port fabric is too large for a flat layout on this machine.
+     - With the present constraints and the per-pin RAM write launch,
+       ``msf_isched_table``, ``msf_om_rows``, ``msf_voq_table``,
+       ``msf_isched_launch``, ``msf_alloc_port``, ``msf_egress``,
+       ``msf_ingress_rx``, ``msf_clos_xbar_slice`` and ``msf_credit_out``
+       pass ``make pnr-unit`` (``msf_credit_out`` routed alone from its
+       global-route database, layout chapter). ``msf_credit_lane`` (setup
+       219.4 ps, hold 20.0 ps after global routing), ``msf_alloc_occ``
+       (146.1 ps, 20.1 ps) and ``msf_vomq_bank`` (179.8 ps, 20.2 ps) need
+       more memory in detailed routing than layout is given on the build
+       machine. ``msf_voq_mgr`` misses setup by 236.7 ps after global
+       routing, from the head pointer read through the head table's check
+       decoder and write forwarding to the cell RAM and link table read
+       addresses. ``msf_isched_ctr`` misses setup by 141.3 ps at its
+       snapshot outputs, the row RAM read through logic to the port.
+       ``msf_isched_meter``, ``msf_isched_req``, ``msf_om_aq``,
+       ``msf_credit_build``, ``msf_om_alloc``, ``msf_om_ctrl``,
+       ``msf_regs``, ``msf_stats_acc`` and ``msf_isched_credit_rx`` have
+       not been laid out with these constraints. These figures predate the
+       rising-edge write data of commit 0b32714 in ``msf_voq_mgr``,
+       ``msf_isched_req``, ``msf_isched_credit_rx``, the port scheduler's
+       tables and ``msf_stats``. The 16-port fabric is too large for a flat
+       layout on this machine and is covered unit by unit.
+   * - Memory of detailed routing
+     - The flow's detailed router needs about 1.2 GB plus 0.25 MB per net,
+       so a unit of more than about 27,000 nets can only be routed alone
+       within the 10 GB that layout is given (``msf_credit_out`` peaked at
+       8.8 GB), and ``msf_credit_lane`` (38,897 nets) not at all.
    * - Outputs of laid-out units that do not leave a flop
      - ``make pnr-outputs`` lists the outputs of the units of
        ``PNR_UNITS`` that come through logic. ``crd_o`` and ``fold_vld_o``
@@ -173,21 +192,20 @@ Not built
        ``msf_om_ctrl``, because registering one moves a hand-over between
        units by a cycle.
    * - Falling-edge write flops of the RAM wrappers
-     - The RAM wrappers launch the macro write pins from falling-edge
-       flops, which carry no reset. They take the idle write enable at the
-       first falling edge while the fabric is still in reset. ``make gate``
-       passes with them, and its check of the lean cell models against the
-       PDK models found no mismatch.
+     - The RAM wrappers launch each group of write pins from the edge that
+       its instance picks (layout chapter, RAM macros). The falling-edge
+       flops carry no reset and take the idle write enable at the first
+       falling edge while the fabric is still in reset.
    * - Gate-level test on the PDK models
-     - ``make gate`` passes on a netlist of the present RTL, commit ded3ff4
-       (3,852,461 cells, with the falling-edge flops of the RAM wrappers):
-       every control output known from the first cycle after reset, all
-       128 cells delivered correctly, 0 errors. Icarus
-       runs it on primitives built from the Liberty functions, which are
-       checked against the PDK models cell by cell and on six units,
-       because the full fabric on the PDK models needs more memory than
-       the machine has. The compile needs 7.6 GB, so the run needs an
-       otherwise quiet machine.
+     - ``make gate`` passes on a netlist of commit 2f87bd8 (3,918,052
+       cells), with the source share and before the rejoin lead and the
+       per-pin RAM write launch: every control output known from the first
+       cycle after reset, all 128 cells delivered correctly, 0 errors.
+       It has not been run on the final RTL. Icarus runs it on primitives
+       built from the Liberty functions, which are checked against the PDK
+       models cell by cell and on six units, because the full fabric on the
+       PDK models needs more memory than the machine has. The compile needs
+       8.0 GB, so the run needs an otherwise quiet machine.
    * - Corrected plane words in the statistics
      - The credit scheduler reports corrected request words on
        ``plane_corr_o``, which is left unconnected at the fabric top because
