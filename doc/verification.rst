@@ -1912,13 +1912,16 @@ after the release, and every window of 200 slots from slot 400 on delivers
 these seeds without the share and on six with it, each with 2 to 7 single
 missed slots long after the release.
 
-At 64 ports one run fails, as before the share but on another output. In
-``harness-egress-r097-l095-64`` output 26 delivers 19,117 cells against
-19,313 offered, 0.9899, with the model at 19,165 and no drop. Before the
-share output 26 was inside the bound, and output 19 failed with 1.0103; it
-now delivers 1.0096. The 64-port hold run passes with the share. Before it
-it failed with 197 cells in the window from slot 1,516 and was back at its
-rate only from slot 1,712.
+The 64-port runs come from the RTL with the share and the rejoin lead
+(commit 3fd2f80). Two of them fail by single outputs at the edge of the 1%
+bound at load 0.95. In ``harness-egress-r097-l095-64`` five outputs lie
+outside it, the worst at 1.0148 of its offered cells, because the window
+counts a backlog that drains inside it, and in
+``harness-egress-r099-l095-64`` output 26 delivers 0.9897. The whole
+fabric delivers 1.0004 and 0.9998 of its offered cells, without drops. On
+the RTL with the share and without the lead, output 26 failed the first of
+these runs at 0.9899 and the second passed with a worst output of 0.9909.
+The 64-port hold run passes.
 
 .. list-table:: Egress-rate runs, 64-port fabric (``make harness-egress-sweep HARNESS_PORTS=64``)
    :header-rows: 1
@@ -1930,7 +1933,7 @@ rate only from slot 1,712.
      - Model
      - Result
    * - ``harness-egress-r090-l080-64``
-     - 1.0001 (1.0027)
+     - 1.0001 (1.0032)
      - 0.8892
      - 0
      - 1.0001
@@ -1942,17 +1945,17 @@ rate only from slot 1,712.
      - 1.0000
      - pass
    * - ``harness-egress-r097-l090-64``
-     - 1.0001 (0.9966)
-     - 0.9277
+     - 1.0003 (1.0073)
+     - 0.9279
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l095-64``
-     - 0.9993 (0.9899)
-     - 0.9787
+     - 1.0004 (1.0148)
+     - 0.9798
      - 0
      - 0.9996
-     - fail, output 26 delivers 19,117 cells against 19,313 offered, with the model at 19,165
+     - fail, five outputs outside 1%, the first output 1 with 19,263 cells delivered against 19,048 offered
    * - ``harness-egress-r099-l080-64``
      - 1.0000 (0.9987)
      - 0.8084
@@ -1966,11 +1969,11 @@ rate only from slot 1,712.
      - 1.0000
      - pass
    * - ``harness-egress-r099-l095-64``
-     - 0.9999 (0.9909)
-     - 0.9595
+     - 0.9998 (0.9897)
+     - 0.9594
      - 0
      - 0.9999
-     - pass
+     - fail, output 26 delivers 19,115 cells against 19,313 offered
    * - ``harness-egress-r100-l080-64``
      - 1.0000 (0.9988)
      - 0.8004
@@ -1990,9 +1993,9 @@ rate only from slot 1,712.
      - 1.0000
      - pass
    * - ``harness-egress-r090-l095-64``
-     - 0.9465
-     - 0.9990 (0.9971)
-     - 11,809
+     - 0.9466
+     - 0.9992 (0.9955)
+     - 14,596
      - 0.9474
      - pass
    * - ``harness-egress-r090-l090-64``
@@ -2014,10 +2017,10 @@ rate only from slot 1,712.
    * -
      - always-ready outputs against the run with every port ready (worst
        output)
-     - 1.0000 (1.0004)
+     - 1.0000 (0.9996)
    * -
      - slow outputs, delivered / egress rate, worst output
-     - 0.9953
+     - 0.9945
    * -
      - run with every port ready, delivered / offered, drops
      - 1.0000, 0
@@ -2026,10 +2029,10 @@ rate only from slot 1,712.
      - 1,070
    * -
      - first slot after the release from which every window meets 99%
-     - 172 (bound 400)
+     - 163 (bound 400)
    * -
-     - worst window from slot 400 on (3,512 windows)
-     - 0.9900 (fewest 198 cells of 200 between slots 400 and 3,000)
+     - worst window from slot 400 on (3,529 windows)
+     - 1.0000 (fewest 200 cells of 200 between slots 400 and 3,000)
    * -
      - other outputs, worst of 5 windows of 1,000 slots
      - 1.0011

@@ -125,72 +125,82 @@ when it is installed, in `build/ccache`.
 The figures below were measured with seed 1, over 20,000 slots after
 warm-up at 0.98 load for throughput, each beside the reference model's
 figure on the same traffic, at 64 ports with the default
-`MEASURE_PORTS=64` and at 16 ports with `MEASURE_PORTS=16`. The 64-port
-figures were measured on the RTL of commit 2056f8d, with credits paced by
-the egress ports. Later commits change only the macro write path of the
-RAM wrappers, which synthesis and layout use and simulation does not,
-tests, scripts and documents. The 16-port figures of this table are those
-of the RTL before the credit pacing (commit 4694c03). With every egress
-port always ready, pacing never holds a credit back (doc/units/om.rst), and
-the 64-port figures did not change with it.
+`MEASURE_PORTS=64` and at 16 ports with `MEASURE_PORTS=16`, with
+`CREDIT_SHARE` at its reset value of 8. The 64-port latency, isolation and
+egress figures and the 64-port bursts were measured on commit 3fd2f80, and
+the other 64-port throughput figures on commit 81e8661, which gave the same
+burst figures. The 16-port throughput figures come from the RTL before the
+rejoin lead (commit 1e96725), which acts only after an egress stall. Later
+commits change the write launch of RAM wrappers, which only synthesis and
+layout use, tests, scripts and documents.
 
 | Figure | Target | 64 ports | 16 ports | Measured by |
 |---|---|---|---|---|
 | zero-load latency, idle credits in place | at most 80 cycles | 48 to 62 cycles | 47 to 54 cycles | `make latency` |
 | zero-load latency after a quiet period | at most 80 cycles | 48 to 62 cycles | 48 to 54 cycles | `make latency` |
 | isolation, background mean delay | within 10% | 66.34 to 66.44 cycles, ratio 1.001, no loss | 69.20 to 69.30 cycles, ratio 1.001, no loss | `make isolation` |
-| throughput, uniform 0.98 | within 1%, no drops | 1.0003, no drops (model 0.9998) | 1.0001, no drops (model 1.0001) | `make throughput` |
-| throughput, diagonal 0.6 | within 1%, no drops | 1.0004, no drops (model 1.0000) | 1.0002, no drops (model 1.0001) | `make throughput` |
-| throughput, hot spot | within 1%, no drops | 1.0005, no drops (model 1.0000) | 0.9992, no drops (model 0.9997) | `make throughput` |
+| throughput, uniform 0.98 | within 1%, no drops | 1.0002, no drops (model 0.9998) | 1.0001, no drops (model 1.0001) | `make throughput` |
+| throughput, diagonal 0.6 | within 1%, no drops | 1.0005, no drops (model 1.0000) | 1.0003, no drops (model 1.0001) | `make throughput` |
+| throughput, hot spot | within 1%, no drops | 1.0006, no drops (model 1.0000) | 0.9992, no drops (model 0.9997) | `make throughput` |
 | throughput, flows into one OM | within 1%, no drops | 1.0002, no drops (model 1.0000) | 0.9999, no drops (model 0.9998) | `make throughput` |
-| throughput, ON-OFF bursts of 10 | within 1%, no drops | 0.9858, no drops (miss; model 0.9914) | 0.9846, no drops (miss; model 0.9890) | `make throughput` |
-| throughput, ON-OFF bursts of 30 | within 1%, no drops | 0.9378, 42,719 drops (miss; model 0.9789, 829 drops) | 0.9573, 4,491 drops (miss; model 0.9827, 31 drops) | `make throughput` |
+| throughput, ON-OFF bursts of 10 | within 1%, no drops | 0.9878, no drops (miss; model 0.9914) | 0.9869, no drops (miss; model 0.9890) | `make throughput` |
+| throughput, ON-OFF bursts of 30 | within 1%, no drops | 0.9491, 27,867 drops (miss; model 0.9789, 829 drops) | 0.9687, 1,297 drops (miss; model 0.9827, 31 drops) | `make throughput` |
 | throughput, permutation of review finding D1 (not a requirement figure) | reported | 0.8579, 158,554 drops (model 1.0000) | 0.9993, no drops (model 1.0000) | `make throughput` |
 | throughput, transpose (not a requirement figure) | reported | 0.4980, 620,118 drops (model 1.0000) | 0.8880, 27,159 drops (model 1.0000) | `make throughput` |
+
+The 16-port latency and isolation figures were measured on the RTL before
+the share and gave the same figures with it. Without the share (the same
+RTL with `CREDIT_SHARE` at 0) bursts of 10 and 30 gave 0.9858 and 0.9378
+with 42,719 drops at 64 ports.
 
 Under egress backpressure each port's `tready` is drawn at random in every
 cycle, on a fraction r of cycles, with uniform load L on every input, over
 20,000 slots after warm-up (`make harness-egress-sweep`, with
-`HARNESS_PORTS=64` at 64 ports, on the same RTL as above; doc/units/om.rst
-gives the figures and doc/verification.rst the runs).
+`HARNESS_PORTS=64` at 64 ports, on commit 3fd2f80; doc/units/om.rst gives
+the design and doc/verification.rst the runs). The 16-port runs other than
+the held port come from the RTL before the rejoin lead.
 
 | Figure | Target | 64 ports | 16 ports | Measured by |
 |---|---|---|---|---|
-| r in {0.90, 0.97, 0.99, 1.0}, L in {0.8, 0.9, 0.95}, L at most r - 0.02 (10 runs) | no drops, every output within 1% of offered | no drops in any run, every output within 1% in 9 runs; at r 0.97 and L 0.95 one output delivers 1.0103 of its offered cells, the fabric 0.9993 (miss) | no drops, every output within 1% in all 10 runs | `make harness-egress-sweep` |
-| r 0.90, L 0.95 | every output within 1% of its egress rate | 0.9993 of the egress rate, worst output 0.9976 | 0.9999, worst output 0.9990 | `make harness-egress-r090-l095` |
-| every fourth port at r 0.90, the others always ready, L 0.95 | always-ready outputs as in the run without slow ports | 1.0000 of that run, worst output 1.0004, no drop; slow outputs at 0.9952 of their egress rate or better | 1.0000, worst output 1.0003, no drop; slow outputs 1.0000 | `make harness-egress-isolation` |
-| one port held not ready for 1,000 slots, its output offered 1.0 | no loss, other outputs keep their rate, back at the egress rate from 400 slots after the release | no loss, other outputs within 1%; a window of 200 slots at 1,516 slots after the release delivers 197 of 200, bound met from slot 1,712 (miss) | no loss, bound met from slot 104 after the release | `make harness-egress-hold` |
+| r in {0.90, 0.97, 0.99, 1.0}, L in {0.8, 0.9, 0.95}, L at most r - 0.02 (10 runs) | no drops, every output within 1% of offered | no drops in any run, every output within 1% in 8 runs; at r 0.97 and L 0.95 five outputs lie outside 1%, the worst at 1.0148, and at r 0.99 and L 0.95 one output delivers 0.9897, the fabric 1.0004 and 0.9998 (miss) | no drops, every output within 1% in all 10 runs | `make harness-egress-sweep` |
+| r 0.90, L 0.95 | every output within 1% of its egress rate | 0.9992 of the egress rate, worst output 0.9955 | 0.9996, worst output 0.9972 | `make harness-egress-r090-l095` |
+| every fourth port at r 0.90, the others always ready, L 0.95 | always-ready outputs as in the run without slow ports | 1.0001 of that run, worst output 0.9996, no drop; slow outputs at 0.9945 of their egress rate or better | 1.0000, worst output 0.9998, no drop; slow outputs 1.0000 | `make harness-egress-isolation` |
+| one port held not ready for 1,000 slots, its output offered 1.0 | no loss, other outputs keep their rate, back at the egress rate from 400 slots after the release | no loss, other outputs within 1%, back at the egress rate from slot 163 after the release | no loss, back at the egress rate from slot 74 to 103 after the release on seeds 1 to 10 | `make harness-egress-hold` |
 
 `make harness-all-pairs-64` delivered both cells of every one of the 16,384
 (source, output, class) flows of the 64-port fabric in order and exactly
-once on the present RTL. The permutation IP(i,s) to OP((i - s) mod k, s) of
-review finding D1 and the transpose IP(i,s) to OP(s,i) are not figures of
-the requirements. The slot-level model (`make perf`, doc/perf_model.rst)
-gives every pattern with the same plane, hold-down and rotation.
+once with the share (commit 1e96725). The slot-level model (`make perf`,
+doc/perf_model.rst) gives every pattern with the same plane, hold-down and
+rotation, and attributes the burst loss.
 
-Blocks are synthesized and timed on ASAP7 at `CFG_64` with the layout SDC,
-one at a time and as whole units with their hierarchy kept (`make
-synth-block`, `make synth-unit-NAME`, doc/timing.rst). Every leaf is under
-the 40,000-cell budget. On the RTL of commit 4694c03, before the credit
-pacing and the registered credit lane output, every block and every unit
-timed whole met 480 MHz at the slow corner in synthesis without wires:
-`msf_ingress_sched` by 48.9 ps, `msf_credit_sched` by 163.7 ps, `msf_om` by
-57 ps, `msf_slot_alloc` by 539.7 ps, and `msf_clos_core`, timed through
-models of its leaves (`make sta-hier`), by 1,179.8 ps. These have not been
-run again on the present RTL, and the 16-port fabric has no whole-unit
-timing figure (doc/known_issues.rst).
+Every unit is synthesized and timed on ASAP7 at `CFG_64` with the layout
+SDC, with its hierarchy kept (`make synth`, `make synth-unit-NAME`,
+doc/timing.rst), and every leaf is under the 40,000-cell budget. Every
+unit of `make synth` meets 480 MHz at the slow corner in synthesis without
+wires, `msf_ingress_sched` by 3.8 ps, `msf_om` by 32.4 ps,
+`msf_credit_sched` by 107.7 ps and `msf_clos_core` by 1,179.8 ps through
+models of its leaves. The units changed by the final commits were
+synthesized on them (commit 0b32714), the others on earlier commits with
+the same logic, whose RAM write enables have since moved to the rising
+edge, which only lengthens their setup window. The 16-port fabric, timed whole through models of its
+leaves on commit 2f87bd8, misses by 8,377.0 ps on its time base, which the
+Clos core drives unbuffered to 57 units (doc/known_issues.rst).
 
 Layout runs unit by unit at `CFG_64` from one config (syn/pnr/config.mk)
 and one SDC (syn/constraints.sdc), which counts every port delay from a
 register clock pin of the unit, so that a neighbour is modelled as a block
-clocked through a tree like its own. No unit passes `make pnr-unit` with
-these constraints yet. Twelve units passed with the earlier constraints,
-which counted from the ideal edge, and have not been laid out again.
-`msf_credit_lane` fails global routing on congestion, `msf_voq_mgr` and
-`msf_egress` miss setup at falling-edge RAM write pins, `msf_vomq_bank` did
-not finish detailed routing, and the other units have not been laid out
-with these constraints (doc/layout.rst, doc/known_issues.rst). `make gate`
-passes on a netlist of the present RTL: every control output is known from
+clocked through a tree like its own. The 16-port fabric is covered unit by
+unit from the same config and SDC, because a flat layout of it does not fit
+the build machine. Nine units pass `make pnr-unit` with these constraints:
+`msf_isched_table`, `msf_om_rows`, `msf_voq_table`, `msf_isched_launch`,
+`msf_alloc_port`, `msf_egress`, `msf_ingress_rx`, `msf_clos_xbar_slice`
+and `msf_credit_out`. `msf_credit_lane`, `msf_alloc_occ` and
+`msf_vomq_bank` meet setup and hold after global routing but need more
+memory in detailed routing than the machine gives, `msf_voq_mgr` and
+`msf_isched_ctr` miss setup, and nine units have not been laid out with
+these constraints (doc/layout.rst, doc/known_issues.rst). `make gate`
+passes on a netlist of commit 2f87bd8, with the share and before the rejoin
+lead and the per-pin RAM write launch: every control output is known from
 the first cycle after reset, and all 128 cells of its test arrive
 correctly.
 
@@ -199,20 +209,19 @@ permutation in every slot (unbounded), and, bounded, that cells are
 conserved through the VOMQs and the OM buffer in their computed slots, in
 flow order under the refined hold rule, and that a designated pair of the
 age override is granted. `make model` checks the plane words, the restart
-handshake and the refined hold in Murphi.
-`make coverage` measured 98.4% of the lines and 96.9% of the branches of
-`rtl/` (`.ci/run` on commit 9c30789), and every cover point is hit or
-listed with its reason in dv/coverage/missed.tsv.
+handshake and the refined hold in Murphi. `make coverage` measured 98.2% of
+the lines and 96.8% of the branches of `rtl/` (`.ci/run` on commit
+3fd2f80), and every cover point is hit or listed with its reason in
+dv/coverage/missed.tsv.
 
 ## Status
 
 This is the cell build with the vector plane, the refined hold-down, the
-IM rotation and credits paced by the egress ports, with every leaf under the
-40,000-cell budget and every block and unit timed meeting 480 MHz in
-synthesis without wires. It is not release 1.0: the throughput target is
-missed on ON-OFF bursts, two egress backpressure runs miss at 64 ports, the
-16-port fabric has not been timed whole, and most units do not yet pass
-`make pnr`. `.ci/run` passes on commit 9c30789 on a fresh clone with an
-empty HOME (82 checks passed, the 7 known mutant survivors listed), and
-later commits change only documents and one comment. See doc/known_issues.rst for
-everything that is not built or not passing.
+IM rotation, credits paced by the egress ports, the soft source share and
+the rejoin lead, with every leaf under the 40,000-cell budget and every
+unit meeting 480 MHz in synthesis without wires. It is not release 1.0:
+the throughput target is missed on ON-OFF bursts of 10 and 30, two egress
+backpressure runs miss at 64 ports by outputs at the edge of 1%, the
+16-port fabric misses 480 MHz on its unbuffered time base, and nine of the
+units laid out pass `make pnr`. CI_STATUS_LINE
+See doc/known_issues.rst for everything that is not built or not passing.
