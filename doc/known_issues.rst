@@ -227,13 +227,17 @@ Tests failing or not run
        check requires. On six other random streams, with the share off, it
        drained 2,580 to 2,690 and fell below the bound on four, so the check
        passes on the test's fixed seed and depends on it.
-   * - One output above 1% of its offered cells at 64 ports
-     - In ``harness-egress-r097-l095-64`` (``make harness-egress-r097-l095
-       HARNESS_PORTS=64``) output 19 delivers 19,277 cells against 19,080
-       offered in the measured window, 1.0103, with no drop. The reference
-       model delivers 19,187 for it on the same traffic, so most of the
-       excess is its queue draining in the window at 98% utilization. Every
-       other output and the whole fabric (0.9993) are within 1%.
+   * - Outputs at the edge of 1% at 64 ports and load 0.95
+     - Two runs of ``make harness-egress-sweep HARNESS_PORTS=64`` fail by
+       single outputs, with no drop. In ``harness-egress-r097-l095-64``
+       five outputs lie outside 1% of their offered cells, the worst at
+       1.0148, because the measured window counts a backlog that drains
+       inside it, and the whole fabric delivers 1.0004. In
+       ``harness-egress-r099-l095-64`` output 26 delivers 19,115 cells
+       against 19,313 offered, 0.9897, and the fabric 0.9998. The second
+       run passed before the rejoin lead, with a worst output of 0.9909, so
+       the lead likely costs an output that stalls often a few slots at
+       98% utilization. This was not analysed further.
    * - Directed harness tests at 64 ports run outside CI, on one seed
      - Every directed harness test passes at 64 ports on seed 1 on the RTL
        of commit c2ae608 (``make harness-<name>-64``, the 22 targets of
