@@ -184,13 +184,16 @@ Not built
      - ``make pnr-outputs`` lists the outputs of the units of
        ``PNR_UNITS`` that come through logic. ``crd_o`` and ``fold_vld_o``
        of ``msf_credit_lane``, ``ret_vld_o`` of ``msf_isched_launch`` and
-       ``snap_om_o`` of ``msf_isched_req`` now leave flops without changing
-       any cycle at the ports. The others remain, among them the grant
+       ``snap_om_o`` of ``msf_isched_req``, ``visit_o``, ``clr_o``,
+       ``block_o`` and ``rd_voq_o`` of ``msf_isched_ctr`` and
+       ``open_clr_o`` of ``msf_isched_credit_rx`` now leave flops without
+       changing any cycle at the ports. The others remain, among them the grant
        outputs of ``msf_credit_out``, the snapshot and row outputs of
        ``msf_credit_lane`` and ``msf_isched_ctr``, the read data of the
        table wrappers and several read and write controls of
        ``msf_om_ctrl``, because registering one moves a hand-over between
-       units by a cycle.
+       units by a cycle. The snapshot outputs of ``msf_isched_ctr`` miss
+       setup in layout for this reason.
    * - Falling-edge write flops of the RAM wrappers
      - The RAM wrappers launch each group of write pins from the edge that
        its instance picks (layout chapter, RAM macros). The falling-edge

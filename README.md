@@ -67,7 +67,7 @@ slang and SymbiYosys must be on `PATH`.
 | `make harness-all-pairs-64` | every (source, output, class) flow of the 64-port fabric, in order and exactly once (outside CI) |
 | `make harness-64`, `make harness-NAME-64` | the directed harness tests on the 64-port fabric (outside CI, doc/verification.rst) |
 | `make harness-sweep SWEEP_TESTS=... SEEDS=...` | harness tests over a list of seeds, one result per test and seed (outside CI) |
-| `make harness-egress-sweep`, `make harness-egress-NAME` | the egress backpressure runs (ready fraction and load, isolation, a held port) with a summary table, at 64 ports with `HARNESS_PORTS=64` (outside CI, doc/verification.rst) |
+| `make harness-egress-sweep`, `make harness-egress-NAME` | the egress backpressure runs (ready fraction and load, isolation, a held port, and the held port's reference runs `harness-egress-hold-base`, `-base-l098` and `-surge`) with a summary table, at 64 ports with `HARNESS_PORTS=64` (outside CI, doc/verification.rst) |
 | `make latency`, `make isolation`, `make throughput` | the requirement figures, at 64 ports unless `MEASURE_PORTS=16` |
 | `make model` | the Murphi models of the plane and of the allocator pipeline (outside CI) |
 | `make perf`, `make perf-rtl` | the slot-level performance model, and the probed 16-port RTL (outside CI) |
@@ -75,7 +75,7 @@ slang and SymbiYosys must be on `PATH`.
 | `make synth` | every distinct unit at `CFG_64` and the 16-port fabric, synthesized and timed at the slow corner with the layout SDC (outside CI, doc/timing.rst) |
 | `make sta-hier DESIGN=name`, `make sta-flat DESIGN=name` | timing of a design synthesized by `make synth-unit-NAME` again, through extracted models of its leaves or flat (outside CI, doc/timing.rst) |
 | `make pnr`, `make pnr-unit UNIT=name` | OpenROAD flow on ASAP7 for each unit under the 40,000-cell leaf budget, checked at WC and BC (outside CI, doc/layout.rst) |
-| `make gate`, `make gate-rtl`, `make ram-map` | Icarus gate-level test of the hierarchical 16-port netlist from X on cell primitives built from the Liberty functions and checked against the PDK models (about 7.5 GB and 50 minutes, doc/layout.rst), the same testbench on the RTL, and a check of the RAM wrappers built from the ASAP7 fake macros |
+| `make gate`, `make gate-rtl`, `make ram-map` | Icarus gate-level test of the hierarchical 16-port netlist from X on cell primitives built from the Liberty functions and checked against the PDK models (about 8 GB and 40 minutes, doc/layout.rst), the same testbench on the RTL, and a check of the RAM wrappers built from the ASAP7 fake macros |
 
 Unit, harness and mutant builds share compiled objects through ccache
 when it is installed, in `build/ccache`.
