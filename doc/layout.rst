@@ -15,7 +15,7 @@ and the OM as its row, queue, allocator and control blocks.
 
 The 16-port fabric is covered unit by unit from the same configuration and
 constraints, because a flat layout of it does not fit the 23 GB build
-machine. Its gate-level netlist holds 3,852,461 cells (``make gate``),
+machine. Its gate-level netlist holds 3,918,052 cells (``make gate``),
 over a hundred times the 27,219 cells of ``msf_isched_credit_rx``, whose
 layout alone peaked at 9.1 GB with three threads (``make pnr-unit
 UNIT=msf_isched_credit_rx``).
@@ -951,17 +951,17 @@ start the compile while the machine has less memory available than the cap.
    * - Netlist
      - Result
      - Measured by
-   * - RTL of commit ded3ff4, every RAM write pin launched on the falling
-       edge, 46 cell types, 9 GB cap
-     - compile 162 s and 7.94 GB peak, simulation 1,590 s and 3.7 GB peak,
+   * - RTL of commit 2f87bd8, with the source share, every RAM write pin
+       launched on the falling edge, 3,918,052 cells, 9 GB cap
+     - compile 168 s and 8.04 GB peak, simulation 1,668 s and 3.7 GB peak,
        pass (128 cells, 0 errors, every control output known from the
-       first cycle after reset)
+       first cycle after reset, out of reset at cycle 12)
      - ``make gate``
 
-The per-pin write launch of the RAM wrappers (see RAM macros) came after
-that netlist. It changes the netlist, because a register file write enable
-now launches on the rising edge unless its instance says otherwise, and
-``make gate`` has not been run on it.
+The per-pin write launch of the RAM wrappers (see RAM macros) and the
+rejoin lead of the OM came after that netlist. The launch changes the
+netlist, because a write enable and some write data now launch on the
+rising edge, and ``make gate`` has not been run on the final RTL.
 
 ``make gate-rtl`` runs the same testbench on the RTL in Verilator, with
 assertions on and every flop at a random value at start
