@@ -832,8 +832,8 @@ outgrows the machine fails instead of starving the jobs beside it.
      - 16 minutes, 4.5 GB peak
      - ``bash dv/gate/synth.sh build/gate/synth`` under ``/usr/bin/time -v``
    * - cells of the fabric, every instance counted
-     - 3,852,461, of which 43,848 flops among the 293,969 cell instances
-       that the check inlines
+     - 3,918,052 (commit 2f87bd8), of which 44,102 flops among the
+       297,408 cell instances that the check inlines
      - ``stat`` at the end of ``dv/gate/synth.sh``
 
 
