@@ -416,6 +416,14 @@ Weaknesses found by reasoning
        credits follow more than 4k slots later, leaves the output without
        standing cells, and it can lose single slots again after a long stall
        as before the lead. This comes from reasoning and was not run.
+   * - Rejoin lead without a review row
+     - The rejoin lead of the OM changes when an output plans its first
+       cell after a return to the plan. Its argument is in the OM unit
+       chapter, and it is checked by ``make unit-om``, the ``om_cons``
+       proof wrapper with its wait bound widened by 4k slots, and the
+       harness runs, but it has no row of its own in the design review
+       table, and no one tried to break it with concrete cases before it
+       was built.
    * - Delay after a stall
      - The first cells after a return with the rejoin lead wait up to 4k
        slots longer (64 cycles at 64 ports), so a cell reaching an output
