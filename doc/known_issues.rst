@@ -422,8 +422,8 @@ Weaknesses found by reasoning
        chapter, and it is checked by ``make unit-om``, the ``om_cons``
        proof wrapper with its wait bound widened by 4k slots, and the
        harness runs, but it has no row of its own in the design review
-       table, and no one tried to break it with concrete cases before it
-       was built.
+       table, and it was not attacked with concrete cases before it was
+       built.
    * - Delay after a stall
      - The first cells after a return with the rejoin lead wait up to 4k
        slots longer (64 cycles at 64 ports), so a cell reaching an output
