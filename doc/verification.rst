@@ -1999,8 +1999,8 @@ The 64-port hold run passes.
      - 0.9474
      - pass
    * - ``harness-egress-r090-l090-64``
-     - 0.9954
-     - 0.9951
+     - 0.9967
+     - 0.9964
      - 0
      - 0.9959
      - no figure; scoreboard and statistics pass
