@@ -108,10 +108,10 @@ Targets missed
    * - CI time
      - ``.ci/run`` builds every unit test and the 16-port harness with
        coverage, runs the mutants, the proofs and the coverage report. It
-       passed on a fresh clone with an empty HOME (commit 9c30789,
-       eight-core machine, ``make -k -j4 JOBS=2``) in 1,503 s for the make
-       step and about 25 minutes in all, with other jobs on the machine for
-       its first part. The time on a two-core machine has not been measured
+       passed on a fresh clone with an empty HOME (commit 0b32714,
+       eight-core machine, ``make -k -j4 JOBS=2``) in 1,648 s for the make
+       step, with other jobs on the machine, so it misses the ten-minute
+       aim. The time on a two-core machine has not been measured
        against the half-hour aim. Coverage adds about 47 percent CPU to the
        harness build and about 1.8 times to its run time.
 

@@ -211,7 +211,7 @@ flow order under the refined hold rule, and that a designated pair of the
 age override is granted. `make model` checks the plane words, the restart
 handshake and the refined hold in Murphi. `make coverage` measured 98.2% of
 the lines and 96.8% of the branches of `rtl/` (`.ci/run` on commit
-3fd2f80), and every cover point is hit or listed with its reason in
+0b32714), and every cover point is hit or listed with its reason in
 dv/coverage/missed.tsv.
 
 ## Status
@@ -223,5 +223,8 @@ unit meeting 480 MHz in synthesis without wires. It is not release 1.0:
 the throughput target is missed on ON-OFF bursts of 10 and 30, two egress
 backpressure runs miss at 64 ports by outputs at the edge of 1%, the
 16-port fabric misses 480 MHz on its unbuffered time base, and nine of the
-units laid out pass `make pnr`. CI_STATUS_LINE
+units laid out pass `make pnr`. `.ci/run`
+passes on commit 0b32714 on a fresh clone with an empty HOME (82 checks
+passed, the 7 known mutant survivors listed), and later commits change
+only documents.
 See doc/known_issues.rst for everything that is not built or not passing.
