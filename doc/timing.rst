@@ -634,11 +634,11 @@ per distinct module below the top.
      - 0
      - ``make synth-unit-msf_isched_phase``
    * - ``msf_fabric_cell_16``
-     - 3,839,063
-     - 554,932
+     - 3,782,699
+     - 527,603
      - 816 x ``fakeram7_256x256``, 448 x ``fakeregfile_128x64``, 727 x ``fakeregfile_32x46``, 176 x ``fakeregfile_64x64``
-     - -8,377.0 (own level of ``msf_fabric_cell``)
-     - 1,208
+     - -8,867.2 (own level of ``msf_fabric_cell``)
+     - 280
      - ``make synth-unit-msf_fabric_cell_16``, through models of its leaves
 
 Every leaf is under the budget of 40,000 cells. The largest is
@@ -678,30 +678,20 @@ Time base of the 16-port fabric
 The 16-port fabric is timed through models of its leaves, by the timing
 step of ``make synth-unit-msf_fabric_cell_16`` or again with ``make
 sta-hier DESIGN=msf_fabric_cell_16``, which gives the same figures on the
-same netlist. The 108 modules below its top lie in five levels. The timing
-step took 12 minutes with one OpenSTA job and 0.4 GB at most, and the
-mapping before it 7 minutes and 3.7 GB. The top level, a wrapper around
-``msf_fabric_cell`` at the 16-port size, has 321.1 ps.
+same netlist. The figures here are for commit 0b32714. The 108 modules
+below its top lie in five levels. The timing step took 12 minutes with one
+OpenSTA job and 0.4 GB at most, and the mapping before it 7 minutes and
+3.7 GB. The top level, a wrapper around ``msf_fabric_cell`` at the 16-port
+size, has 378.3 ps.
 
-The own level of ``msf_fabric_cell`` misses by 8,377.0 ps at 307
-endpoints. 283 of them start at the time base. The Clos core drives each
-bit of ``tb_o`` from one flop to the ``tb_i`` inputs of 57 units (811.6 fF
-on bit 0), and nothing buffers that net before placement. Its slew of
-11.4 ns sets both the arrival and the setup value of every model input
-that it reaches. The other 24 endpoints are OM outputs into the write
-enable of an egress beat RAM, a falling-edge write flop, with 3.9 ps
-negative slack at worst. That is also the worst path of the level with a
-false path through ``tb_o``, measured with OpenSTA on the same models and
-a script outside the repository.
-
-Below its top the 16-port fabric shows the write flop misses of the
-previous section, each ending at a write flop: ``msf_isched_cal`` by
-472.4 ps, ``msf_isched_cred`` by 471.6 ps, ``msf_stats`` by 290.7 ps,
-``msf_isched_req`` by 187.1 ps, ``msf_isched_ctr`` by 171.1 ps and
-``msf_voq_mgr`` by 159.2 ps, each on its own internal paths. The own level
-of ``msf_ingress_sched`` misses by 143.2 ps, from ``rd_cred_o`` of
-``msf_isched_elig`` into the row RAM write flops of ``msf_isched_ctr``.
-The 1,208 failing endpoints count each distinct module once.
+The own level of ``msf_fabric_cell`` misses by 8,867.2 ps at 279
+endpoints, all on the time base. The Clos core drives each bit of ``tb_o``
+from one flop to the ``tb_i`` inputs of the units (58 loads on bit 0),
+and nothing buffers that net before placement, so its slew sets both the
+arrival and the setup value of every model input that it reaches. Every
+other level meets the clock except ``msf_voq_mgr``, which misses by 3.4 ps
+at one endpoint, from ``ew_seq_q`` to the write pins of its ``u_seq``
+table, while the same unit alone at ``CFG_64`` has 43.9 ps.
 
 Note that a unit whose RTL is unchanged need not map to the same netlist
 in two runs of the fabric. Between the runs on commits 31417a1 and
