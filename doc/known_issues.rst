@@ -61,19 +61,16 @@ Targets missed
        same traffic, and the difference is not explained.
    * - Timing of the 16-port fabric, and tie fanout in the Clos core
      - The 16-port fabric, timed whole through models of its leaves on
-       commit 2f87bd8 (``make synth-unit-msf_fabric_cell_16``, and ``make
-       sta-hier DESIGN=msf_fabric_cell_16``), has 3,839,063 cells and misses
-       480 MHz by 8,377.0 ps. In the own level of ``msf_fabric_cell`` 283 of
-       its 307 failing endpoints start at the time base: the Clos core
-       drives each bit of ``tb_o`` from one flop to 57 units, unbuffered
-       before placement (811.6 fF and 11.4 ns slew on bit 0). The units
-       below it showed the falling-edge write misses that the per-pin
-       launch removes in the unit runs (timing chapter, Write launch of the
-       RAM wrappers), and the fabric has not been timed again on the final
-       RTL. Each constant net of the core is driven by one tie cell (one
-       ``TIELO`` to 320 pins, one ``TIEHI`` to 2,856 pins in
-       ``msf_clos_lane_dly``), which the layout flow must repair, and the
-       core has not been laid out.
+       commit 0b32714 (``make synth-unit-msf_fabric_cell_16``, and ``make
+       sta-hier DESIGN=msf_fabric_cell_16``), has 3,782,699 cells and misses
+       480 MHz by 8,867.2 ps. Its 279 failing endpoints in the own level of
+       ``msf_fabric_cell`` all start at the time base: the Clos core drives
+       each bit of ``tb_o`` from one flop to 58 loads, unbuffered before
+       placement. ``msf_voq_mgr`` misses by 3.4 ps at one endpoint inside
+       the fabric (43.9 ps alone at ``CFG_64``). Each constant net of the
+       core is driven by one tie cell (one ``TIELO`` to 320 pins, one
+       ``TIEHI`` to 2,856 pins in ``msf_clos_lane_dly``), which the layout
+       flow must repair, and the core has not been laid out.
    * - Margin of the port scheduler
      - ``msf_ingress_sched`` meets 480 MHz by 3.8 ps as a whole (``make
        synth-unit-msf_ingress_sched``, commit 0b32714), an input to

@@ -183,8 +183,8 @@ models of its leaves. The units changed by the final commits were
 synthesized on them (commit 0b32714), the others on earlier commits with
 the same logic, whose RAM write enables have since moved to the rising
 edge, which only lengthens their setup window. The 16-port fabric, timed whole through models of its
-leaves on commit 2f87bd8, misses by 8,377.0 ps on its time base, which the
-Clos core drives unbuffered to 57 units (doc/known_issues.rst).
+leaves on commit 0b32714, misses by 8,867.2 ps on its time base, which the
+Clos core drives unbuffered to 58 loads (doc/known_issues.rst).
 
 Layout runs unit by unit at `CFG_64` from one config (syn/pnr/config.mk)
 and one SDC (syn/constraints.sdc), which counts every port delay from a
