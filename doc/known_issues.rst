@@ -197,11 +197,9 @@ Not built
        flops carry no reset and take the idle write enable at the first
        falling edge while the fabric is still in reset.
    * - Gate-level test on the PDK models
-     - ``make gate`` passes on a netlist of commit 2f87bd8 (3,918,052
-       cells), with the source share and before the rejoin lead and the
-       per-pin RAM write launch: every control output known from the first
-       cycle after reset, all 128 cells delivered correctly, 0 errors.
-       It has not been run on the final RTL. Icarus runs it on primitives
+     - ``make gate`` passes on a netlist of the final RTL, commit 0b32714
+       (3,899,255 cells): every control output known from the first cycle
+       after reset, all 128 cells delivered correctly, 0 errors. Icarus runs it on primitives
        built from the Liberty functions, which are checked against the PDK
        models cell by cell and on six units, because the full fabric on the
        PDK models needs more memory than the machine has. The compile needs

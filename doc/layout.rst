@@ -15,7 +15,7 @@ and the OM as its row, queue, allocator and control blocks.
 
 The 16-port fabric is covered unit by unit from the same configuration and
 constraints, because a flat layout of it does not fit the 23 GB build
-machine. Its gate-level netlist holds 3,918,052 cells (``make gate``),
+machine. Its gate-level netlist holds 3,899,255 cells (``make gate``),
 over a hundred times the 27,219 cells of ``msf_isched_credit_rx``, whose
 layout alone peaked at 9.1 GB with three threads (``make pnr-unit
 UNIT=msf_isched_credit_rx``).
@@ -832,8 +832,8 @@ outgrows the machine fails instead of starving the jobs beside it.
      - 16 minutes, 4.5 GB peak
      - ``bash dv/gate/synth.sh build/gate/synth`` under ``/usr/bin/time -v``
    * - cells of the fabric, every instance counted
-     - 3,918,052 (commit 2f87bd8), of which 44,102 flops among the
-       297,408 cell instances that the check inlines
+     - 3,899,255 (commit 0b32714), of which 42,590 flops among the
+       298,042 cell instances that the check inlines
      - ``stat`` at the end of ``dv/gate/synth.sh``
 
 
@@ -951,17 +951,15 @@ start the compile while the machine has less memory available than the cap.
    * - Netlist
      - Result
      - Measured by
-   * - RTL of commit 2f87bd8, with the source share, every RAM write pin
-       launched on the falling edge, 3,918,052 cells, 9 GB cap
-     - compile 168 s and 8.04 GB peak, simulation 1,668 s and 3.7 GB peak,
+   * - RTL of commit 0b32714, with the source share, the rejoin lead and
+       the per-pin RAM write launch, 3,899,255 cells, 9 GB cap
+     - compile 160 s and 8.03 GB peak, simulation 1,535 s and 3.7 GB peak,
        pass (128 cells, 0 errors, every control output known from the
        first cycle after reset, out of reset at cycle 12)
      - ``make gate``
 
-The per-pin write launch of the RAM wrappers (see RAM macros) and the
-rejoin lead of the OM came after that netlist. The launch changes the
-netlist, because a write enable and some write data now launch on the
-rising edge, and ``make gate`` has not been run on the final RTL.
+The lean cell check found no mismatch against the PDK models on that
+netlist, with 298,042 cell instances inlined, 42,590 of them flops.
 
 ``make gate-rtl`` runs the same testbench on the RTL in Verilator, with
 assertions on and every flop at a random value at start

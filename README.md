@@ -199,10 +199,9 @@ and `msf_credit_out`. `msf_credit_lane`, `msf_alloc_occ` and
 memory in detailed routing than the machine gives, `msf_voq_mgr` and
 `msf_isched_ctr` miss setup, and nine units have not been laid out with
 these constraints (doc/layout.rst, doc/known_issues.rst). `make gate`
-passes on a netlist of commit 2f87bd8, with the share and before the rejoin
-lead and the per-pin RAM write launch: every control output is known from
-the first cycle after reset, and all 128 cells of its test arrive
-correctly.
+passes on a netlist of the final RTL (commit 0b32714, 3,899,255 cells):
+every control output is known from the first cycle after reset, and all
+128 cells of its test arrive correctly.
 
 `make formal` proves at the proof size that every stage and plane lane is a
 permutation in every slot (unbounded), and, bounded, that cells are
