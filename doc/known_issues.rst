@@ -155,7 +155,8 @@ Not built
        ``msf_isched_launch``, ``msf_alloc_port``, ``msf_egress``,
        ``msf_ingress_rx``, ``msf_clos_xbar_slice`` and ``msf_credit_out``
        pass ``make pnr-unit`` (``msf_credit_out`` routed alone from its
-       global-route database, layout chapter). ``msf_credit_lane`` (setup
+       global-route database, layout chapter, on its RTL before the local
+       phase copy of commit c6a5e29, which adds one flop). ``msf_credit_lane`` (setup
        219.4 ps, hold 20.0 ps after global routing), ``msf_alloc_occ``
        (146.1 ps, 20.1 ps) and ``msf_vomq_bank`` (179.8 ps, 20.2 ps) need
        more memory in detailed routing than layout is given on the build
