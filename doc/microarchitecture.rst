@@ -73,7 +73,11 @@ Units
    * - Clos core
      - ``msf_clos_core``
      - one
-     - time base, IM, CIM and COM crossbars, request and credit lanes
+     - slot counter, IM, CIM and COM crossbars, request and credit lanes
+   * - Time base
+     - ``msf_time_tree``, ``msf_time_base``
+     - one tree, one leaf per unit instance
+     - slot and phase of every unit, through registers of bounded load
    * - VOMQ bank
      - ``msf_vomq_bank``
      - per central point
@@ -147,9 +151,10 @@ slot t + w + k q.
 Logical slots and pipeline offsets
 ----------------------------------
 
-The slot counter in ``msf_clos_core`` drives the time base ``tb_t``
-(slot number and phase) to every unit. The slot that the counter shows is
-the real slot. The logical slot T of a cell is the slot in which it crosses
+Every unit reads the time base ``tb_t`` (slot number and phase) from its
+own leaf of the time base tree (section Time base), which shows the value
+of the slot counter in ``msf_clos_core`` in every cycle. The slot that the
+counter shows is the real slot. The logical slot T of a cell is the slot in which it crosses
 IM and CIM, and every schedule rule above is written in logical slots. Each
 stage runs a fixed number of real slots behind, given by the constants
 below. The slot counter is 10 bits wide and wraps. Because 1,024 is a
@@ -195,6 +200,67 @@ scheduler from a register one cycle later, and the Clos core carries credit
 words in three cycles rather than the four of a request word, so the word
 reaches the port in the phase it was built for and ``LANE_LAT`` holds in
 both directions.
+
+Time base
+---------
+
+Each unit instance that takes the time base (the slot allocator, the VOQ
+manager and ingress scheduler of every port, the VOMQ bank of every central
+point, and the OM and credit scheduler of every OM) has its own leaf
+register, ``msf_time_base``, placed beside it in ``msf_fabric_cell``. The
+leaves are fed by a registered tree, ``msf_time_tree``, in which every
+register drives at most eight others. The root of the tree is a counter
+that advances like the slot counter of the Clos core. Every hop from the
+root to a leaf is a one-cycle path between two flops, so no net of the
+time base spans the fabric, and the unit ports are those of a single
+counter. The OM's leaf also masks the OM's events in phase 1 for the
+statistics.
+
+.. list-table:: Time base tree
+   :header-rows: 1
+
+   * - Build
+     - Leaves
+     - Registers per level, root first
+     - Depth L
+   * - Cell, 64 ports
+     - 209
+     - 1, 4, 27
+     - 3
+   * - Cell, 16 ports
+     - 57
+     - 1, 8
+     - 2
+   * - Proof
+     - 17
+     - 1, 3
+     - 2
+
+The root runs L cycles ahead of the leaves, where L is the number of
+registers below the root on the way to a leaf. A register at depth d (the
+root at depth 0, a leaf at depth L) resets to the count of cycle L - d,
+that is slot (L - d) / 2 and phase (L - d) mod 2. Every leaf therefore
+shows slot 0 and phase 0 in reset, and the count of cycle c in the c-th
+cycle after reset, exactly as the slot counter of the Clos core does. No
+pipeline offset depends on L.
+
+The tree replaces free-running copies that the fabric reset would release
+in one edge. Such a copy, once its release missed the recovery time by a
+few picoseconds, would run a cycle off the others for good, and an upset
+in it would last until the next fabric reset. Its VOMQ bank or port would
+then mix the beats of two cells. In the tree, a register below the root
+that leaves reset a cycle late, or takes an upset, is wrong for one cycle
+and then copies its parent again. After reset that happens while
+``CTRL.ENABLE`` is still clear. The root is a single counter, like the one
+counter of the Clos core.
+
+The tree and its leaves are in the fabric reset domain, and no port or
+output reset may reach them. The slot counter of the Clos core stays as the
+reference. The assertion ``a_time_base_leaves`` at the end of
+``msf_fabric_cell`` compares every leaf with it in every cycle of every
+top-level run, and names the first unit whose leaf differs. It checks the
+wiring and the reset value of every level. It cannot see a late release,
+because a simulation releases every flop in the same cycle.
 
 Cell links
 ----------

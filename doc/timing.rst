@@ -295,7 +295,11 @@ launch per pin group of the RAM wrappers. ``msf_regs``,
 ``msf_credit_sched``, ``msf_clos_core`` and the 16-port fabric were
 synthesized on commit 2f87bd8, and the other designs with ``make synth`` on
 commit 31417a1, whose RTL is the same for them apart from the write launch
-of their RAM wrappers. Cells include the flops of small memories and the
+of their RAM wrappers. ``msf_time_tree`` and ``msf_time_base`` come from
+``make synth-unit-<design>`` on commit af0bd6e. The 16-port fabric row is
+of commit 0b32714, with one slot counter in place of the time base tree,
+and section Time base of the 16-port fabric gives the fabric with the tree.
+Cells include the flops of small memories and the
 buffers that ABC and ``insbuf`` place, and exclude the macros. Slack is the
 worst setup slack over all groups in ps. A failing endpoint is counted once
 per distinct module below the top.
@@ -633,13 +637,28 @@ per distinct module below the top.
      - 1,290.0 (reg2out)
      - 0
      - ``make synth-unit-msf_isched_phase``
+   * - ``msf_time_tree``
+     - 755
+     - 352
+     - none
+     - 1,290.0 (reg2out)
+     - 0
+     - ``make synth-unit-msf_time_tree``
+   * - ``msf_time_base``
+     - 23
+     - 11
+     - none
+     - 1,290.0 (reg2out)
+     - 0
+     - ``make synth-unit-msf_time_base``
    * - ``msf_fabric_cell_16``
      - 3,782,699
      - 527,603
      - 816 x ``fakeram7_256x256``, 448 x ``fakeregfile_128x64``, 727 x ``fakeregfile_32x46``, 176 x ``fakeregfile_64x64``
      - -8,867.2 (own level of ``msf_fabric_cell``)
      - 280
-     - ``make synth-unit-msf_fabric_cell_16``, through models of its leaves
+     - ``make synth-unit-msf_fabric_cell_16``, through models of its
+       leaves, with one slot counter in place of the time base tree
 
 Every leaf is under the budget of 40,000 cells. The largest is
 ``msf_isched_req`` with 29,391 cells, and the ``leaf`` lines of each
@@ -675,23 +694,28 @@ alone and 106.8 ps inside ``msf_om`` through models (commit 2f87bd8).
 Time base of the 16-port fabric
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The 16-port fabric is timed through models of its leaves, by the timing
-step of ``make synth-unit-msf_fabric_cell_16`` or again with ``make
-sta-hier DESIGN=msf_fabric_cell_16``, which gives the same figures on the
-same netlist. The figures here are for commit 0b32714. The 108 modules
-below its top lie in five levels. The timing step took 12 minutes with one
-OpenSTA job and 0.4 GB at most, and the mapping before it 7 minutes and
-3.7 GB. The top level, a wrapper around ``msf_fabric_cell`` at the 16-port
-size, has 378.3 ps.
+The 16-port fabric is timed through models of its leaves, at the slow
+corner, by the timing step of ``make synth-unit-msf_fabric_cell_16``.
+``make sta-hier DESIGN=msf_fabric_cell_16`` times the same netlist again
+and gives the same figures. The mapping needs about 3.7 GB.
 
-The own level of ``msf_fabric_cell`` misses by 8,867.2 ps at 279
-endpoints, all on the time base. The Clos core drives each bit of ``tb_o``
-from one flop to the ``tb_i`` inputs of the units (58 loads on bit 0),
-and nothing buffers that net before placement, so its slew sets both the
-arrival and the setup value of every model input that it reaches. Every
-other level meets the clock except ``msf_voq_mgr``, which misses by 3.4 ps
-at one endpoint, from ``ew_seq_q`` to the write pins of its ``u_seq``
-table, while the same unit alone at ``CFG_64`` has 43.9 ps.
+With one slot counter in the Clos core driving every unit, the own level of
+``msf_fabric_cell`` misses by 8,867.2 ps at 279 endpoints, all on the time
+base. Each bit of ``tb_o`` left one flop for the ``tb_i`` inputs of the
+units (58 loads on bit 0), and nothing buffers that net before placement,
+so its slew set both the arrival and the setup value of every model input
+that it reached. Every other level meets the clock except ``msf_voq_mgr``,
+which misses by 3.4 ps at one endpoint, from ``ew_seq_q`` to the write pins
+of its ``u_seq`` table, while the same unit alone at ``CFG_64`` has
+43.9 ps.
+
+The time base tree (microarchitecture chapter, section Time base) replaces
+that net. Every unit now takes ``tb_i`` from a leaf of its own, and every
+register of the tree drives at most eight others. With the tree (commit
+af0bd6e, 3,785,342 cells) the own level of ``msf_fabric_cell`` meets the
+clock by 170.2 ps, on a path from ``msf_regs`` to ``msf_stats`` and not on
+the time base, and the top level by 378.3 ps. The fabric still misses by
+3.4 ps at one endpoint, the ``msf_voq_mgr`` path given above.
 
 Note that a unit whose RTL is unchanged need not map to the same netlist
 in two runs of the fabric. Between the runs on commits 31417a1 and

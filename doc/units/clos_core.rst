@@ -335,9 +335,9 @@ checks every word at the far end in the same phase two slots later. In the
 64-port build ``make unit-clos_core`` checks 689,900 cell beats, 383,552
 lane slots of the message core and 383,552 lane words of the word core.
 
-The select lookup three cycles ahead leaves the cells that leave the
-16-port fabric unchanged. With seed 1 and ``+dump=FILE``, the dumps of
-``harness-random`` (21,820 cells), ``harness-all-pairs`` (2,048 cells) and
-the uniform throughput pattern over 4,000 slots (94,028 cells) are
-byte-identical to those of the RTL without it. This comparison is not a
-make target.
+The select lookup three cycles ahead changes no cell at the ports. With
+seed 1 and ``+dump=FILE``, the 16-port dumps of ``harness-random`` (21,820
+cells), ``harness-all-pairs`` (2,048 cells) and the uniform throughput
+pattern over 4,000 slots (94,028 cells) are byte-identical to those of the
+same fabric with the selects computed in their own cycle. This comparison
+is not a make target.
