@@ -133,11 +133,11 @@ event of a slot names its VOQ, so each vector is updated through a decoded
 mask and no logic searches a table. The port's plane counters are a RAM
 with one row per OM. Each counter has a small increment in flops, and the
 row of the OM that the snapshot reads is folded in every slot: the row, its
-increments and the events of that cycle are added, written back and handed
-to the snapshot, and the increments of the row are cleared. The values last
-sent and the copies of granted and parked are RAMs with one row per OM,
-read and written once per meeting, and the other tables allow one read and
-one write per cycle: ``msf_isched_table`` for the sweep ages and
+increments and the events of that cycle are added, written back and
+registered as the snapshot, and the increments of the row are cleared. The
+values last sent and the copies of granted and parked are RAMs with one row
+per OM, read and written once per meeting, and the other tables allow one
+read and one write per cycle: ``msf_isched_table`` for the sweep ages and
 ``msf_isched_ecc_table``, with SECDED, for the eligibility state.
 
 .. list-table:: Flops
@@ -303,9 +303,9 @@ in phase 1 reads in phase 1 and writes in phase 0 of the next slot.
        credit word's OM
      - read of the next slot's snapshot row
    * - sent
-     - write of the meeting's values sent; read of the next meeting's row
-       for that write
-     - read of the row three meetings ahead, for the snapshot
+     - write of the meeting's values sent; read of the row two meetings
+       ahead, for the snapshot
+     - read of the next meeting's row, for that write
    * - credits in, copy A
      - metered credits (read, + change)
      - enqueue on the idle credit (read, +1)
@@ -604,22 +604,22 @@ pipeline that starts two slots before it.
    * - Slot, phase
      - Step
    * - X - 3, 1
-     - the row of values last sent for the OM is read, and the counter row
-       of the OM is read for its fold
+     - the counter row of the OM is read for its fold
    * - X - 2, 0
-     - snapshot: the counter row is folded, and the 10 n counters less the
-       values last sent give the pending changes, saturated at 127, and per
-       group four level bits, set when the largest change of its n counters
-       is above 0, 15, 30 and 45; the four counters of the absolute field
-       are kept whole
+     - snapshot: the counter row is folded and registered, and the row of
+       values last sent for the OM is read
    * - X - 2, 1
-     - fields 0 and 1 are picked
+     - the 10 n counters of the snapshot less the values last sent give
+       the pending changes, saturated at 127, and per group four level
+       bits, set when the largest change of its n counters is above 0, 15,
+       30 and 45; the four counters of the absolute field are kept whole
    * - X - 1, 0
-     - fields 2 and 3 are picked (none beside an absolute field), the
-       round-robin pointers and the absolute rotation of the OM move on,
-       and the row of values last sent is read again
+     - fields 0 and 1 are picked
    * - X - 1, 1
-     - word 0 is built, encoded and registered
+     - word 0 is built from fields 0 and 1, encoded and registered; fields
+       2 and 3 are picked (none beside an absolute field), the round-robin
+       pointers and the absolute rotation of the OM move on, and the row of
+       values last sent is read again
    * - X, 0
      - word 1 is built, encoded and registered; the row of values last sent
        is written back
@@ -634,8 +634,13 @@ each value advanced by what the meeting carried, or set to the snapshot for
 the four counters of an absolute field. The saturation is exact for the
 deltas, because a meeting carries at most 60 per counter.
 
-At k = 2 the previous meeting with the same OM writes its row in the cycle
-of the snapshot, after the row was read, so the unit forwards that write.
+The counter block registers the snapshot, because a unit output must
+leave a flop in layout, and the pending changes are formed in the cycle
+after the fold. Fields 2 and 3 are picked while word 0 is built, since
+word 0 carries only fields 0 and 1. Both words therefore keep their
+cycles. At k = 2 the previous meeting with the same OM writes its row in
+the cycle of the snapshot read, which returns the old row, so the unit
+forwards that write.
 
 Word 1 is absolute in every ``resync_interval``-th frame. The frame count
 starts when table initialization ends, so the first whole frame after it

@@ -36,7 +36,8 @@ module msf_isched_ctr
     input  logic [   K_W-1:0]                         rx_om_i,
     output logic [ CFG.n-1:0][NUM_CLS-1:0][CTR_W-1:0] rx_req_o,
     output logic [ CFG.n-1:0][NUM_CLS-1:0]            rx_req_inc_o,
-    // Counters of the snapshot's OM as written in this cycle, phase 0
+    // Counters of the snapshot's OM as folded in phase 0, registered for
+    // phase 1
     input  logic [   K_W-1:0]                         snap_om_i,
     output logic [ CFG.n-1:0][NUM_CLS-1:0][CTR_W-1:0] snap_req_o,
     output logic [ CFG.n-1:0][NUM_CLS-1:0][CTR_W-1:0] snap_ret_o,
@@ -459,10 +460,21 @@ module msf_isched_ctr
     end
   end
 
-  assign snap_req_o  = fold_row.req;
-  assign snap_ret_o  = fold_row.ret;
-  assign snap_iuse_o = fold_row.iuse;
-  assign snap_iret_o = fold_row.iret;
+  // Register the snapshot at the fold
+  ctr_row_t snap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_q <= '0;
+    end else if (fold) begin
+      snap_q <= fold_row;
+    end
+  end
+
+  assign snap_req_o  = snap_q.req;
+  assign snap_ret_o  = snap_q.ret;
+  assign snap_iuse_o = snap_q.iuse;
+  assign snap_iret_o = snap_q.iret;
 
   // Add each event to its increment unless its row is folded in this cycle
   for (genvar o = 0; o < K; o++) begin : g_inc_om

@@ -17,7 +17,8 @@ module msf_isched_req
     input  logic                                           init_i,
     input  logic      [    VI_W:0]                         init_idx_i,
     input  logic      [       7:0]                         resync_interval_i,
-    // Counters of the OM met two slots later, as written in this cycle
+    // Counters of the OM met two slots later, as folded in phase 0 and
+    // registered for phase 1
     output logic      [   K_W-1:0]                         snap_om_o,
     input  logic      [ CFG.n-1:0][NUM_CLS-1:0][CTR_W-1:0] snap_req_i,
     input  logic      [ CFG.n-1:0][NUM_CLS-1:0][CTR_W-1:0] snap_ret_i,
@@ -97,18 +98,18 @@ module msf_isched_req
       .wdata_i(sent_wdata)
   );
 
-  // Read the row for the snapshot in phase 1, and again for the store in
-  // phase 0 of the slot before the meeting
+  // Read the row for the snapshot in phase 0, and again for the store in
+  // phase 1 of the slot before the meeting
   assign sent_re = 1'b1;
-  assign sent_raddr = ph ? K_W'(tb_i.slot) + im_idx + K_W'(SNAP_LEAD + 1)
-                         : K_W'(tb_i.slot) + im_idx + 1'b1;
+  assign sent_raddr = ph ? K_W'(tb_i.slot) + im_idx + 1'b1
+                         : K_W'(tb_i.slot) + im_idx + K_W'(SNAP_LEAD);
 
   // Round-robin pointers and absolute rotation of every OM
   logic          [ CLS_W-1:0] req_ptr_q   [K];
   logic          [       2:0] ret_ptr_q   [K];
   logic          [ ROT_W-1:0] rot_ptr_q   [K];
 
-  // Snapshot in phase 0, two slots before the meeting
+  // Snapshot in phase 0, two slots before the meeting, taken in phase 1
   logic          [   K_W-1:0] meet_om, snap_om_q;
   logic                       frame_start;
   logic          [       7:0] frame_cnt_q;
@@ -128,11 +129,39 @@ module msf_isched_req
   assign meet_abs    = frame_start ? frame_cnt_q == '0 : abs_frame_q;
 
   // At k = 2 the previous meeting with the OM stores its row in the cycle
-  // of the snapshot, after the row was read, so its values are forwarded
+  // of the snapshot read, which returns the old row, so the store is
+  // forwarded
   if (K <= 2) begin : g_sent_fwd
-    assign sent_base = sent_we ? sent_wdata : sent_rdata;
+    logic fwd_q;
+    row_t fwd_row_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fwd_q     <= 1'b0;
+        fwd_row_q <= '0;
+      end else if (!ph) begin
+        fwd_q     <= sent_we && sent_waddr == sent_raddr;
+        fwd_row_q <= sent_wdata;
+      end
+    end
+
+    assign sent_base = fwd_q ? fwd_row_q : sent_rdata;
   end else begin : g_sent_ram
     assign sent_base = sent_rdata;
+  end
+
+  // Keep the phase 0 state of the snapshot for phase 1
+  logic snap_vld_q;
+  logic snap_abs_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_vld_q <= 1'b0;
+      snap_abs_q <= 1'b0;
+    end else if (!ph) begin
+      snap_vld_q <= !init_i;
+      snap_abs_q <= meet_abs;
+    end
   end
 
   always_comb begin
@@ -175,7 +204,8 @@ module msf_isched_req
     end
   end
 
-  // Register the snapshot stage, and move it on a slot later for the words
+  // Register the snapshot stage in phase 1, and move it on a slot later for
+  // word 1 and the store
   logic                       a_vld_q;
   logic                       a_abs_q;
   logic          [   K_W-1:0] a_om_q;
@@ -207,9 +237,9 @@ module msf_isched_req
       l_abs_grp_q  <= '0;
       l_abs_half_q <= 1'b0;
       l_abs_vals_q <= '0;
-    end else if (!ph) begin
-      a_vld_q      <= !init_i;
-      a_abs_q      <= meet_abs;
+    end else if (ph) begin
+      a_vld_q      <= snap_vld_q;
+      a_abs_q      <= snap_abs_q;
       a_om_q       <= meet_om;
       a_pend_q     <= pend;
       a_level_q    <= level;
@@ -296,7 +326,7 @@ module msf_isched_req
     return res;
   endfunction
 
-  // Pick fields 0 and 1 in phase 1, two slots before the meeting
+  // Pick fields 0 and 1 in phase 0 of the slot before the meeting
   pick_t [1:0] early_pick;
   use_t [NG-1:0] early_used;
   logic [CLS_W-1:0] early_rp;
@@ -335,7 +365,7 @@ module msf_isched_req
       b_used_q <= '0;
       b_rp_q   <= '0;
       b_op_q   <= '0;
-    end else if (ph) begin
+    end else if (!ph) begin
       b_vld_q  <= a_vld_q && !init_i;
       b_abs_q  <= a_abs_q;
       b_om_q   <= a_om_q;
@@ -346,7 +376,7 @@ module msf_isched_req
     end
   end
 
-  // Pick fields 2 and 3 in phase 0 of the slot before the meeting, none
+  // Pick fields 2 and 3 in phase 1 of the slot before the meeting, none
   // beside an absolute field
   pick_t [1:0] late_pick;
   use_t [NG-1:0] late_used;
@@ -381,7 +411,7 @@ module msf_isched_req
       c_vld_q  <= 1'b0;
       c_pick_q <= '0;
       c_used_q <= '0;
-    end else if (!ph) begin
+    end else if (ph) begin
       c_vld_q  <= b_vld_q && !init_i;
       c_pick_q <= {late_pick, b_pick_q};
       c_used_q <= late_used;
@@ -396,7 +426,7 @@ module msf_isched_req
         ret_ptr_q[j] <= '0;
         rot_ptr_q[j] <= '0;
       end
-    end else if (!ph && b_vld_q && !init_i) begin
+    end else if (ph && b_vld_q && !init_i) begin
       req_ptr_q[b_om_q] <= late_rp;
       ret_ptr_q[b_om_q] <= late_op;
       if (b_abs_q) begin
@@ -427,7 +457,8 @@ module msf_isched_req
     return fld;
   endfunction
 
-  // Form word 0 in phase 1 before the meeting and word 1 in its phase 0
+  // Form word 0 in phase 1 before the meeting from the early picks, and
+  // word 1 in its phase 0
   req_wbody_t  body0;
   req_wbody_t  body1;
   req_inc_pl_t inc0;
@@ -436,8 +467,8 @@ module msf_isched_req
 
   always_comb begin
     inc0          = '0;
-    inc0.a        = build_field(c_pick_q[0].grp, c_pick_q[0].use_idx, l_pend_q);
-    inc0.b        = build_field(c_pick_q[1].grp, c_pick_q[1].use_idx, l_pend_q);
+    inc0.a        = build_field(b_pick_q[0].grp, b_pick_q[0].use_idx, a_pend_q);
+    inc0.b        = build_field(b_pick_q[1].grp, b_pick_q[1].use_idx, a_pend_q);
     inc1          = '0;
     inc1.a        = build_field(c_pick_q[2].grp, c_pick_q[2].use_idx, l_pend_q);
     inc1.b        = build_field(c_pick_q[3].grp, c_pick_q[3].use_idx, l_pend_q);
@@ -492,21 +523,18 @@ module msf_isched_req
   // Outside meetings, during table initialization, the lane carries the idle
   // word, so that a lane stuck at zero always shows as a code error.
   req_word_t req_q;
-  logic      word1_vld_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_q       <= '0;
-      word1_vld_q <= 1'b0;
+      req_q <= '0;
     end else if (ph) begin
-      word1_vld_q <= c_vld_q && !init_i;
-      if (c_vld_q && !init_i) begin
+      if (b_vld_q && !init_i) begin
         req_q <= {cw0[PLANE_WORD_W-1:PLANE_CHK_W], ~cw0[PLANE_CHK_W-1:0]};
       end else begin
         req_q <= {cw_idle[PLANE_WORD_W-1:PLANE_CHK_W], ~cw_idle[PLANE_CHK_W-1:0]};
       end
     end else begin
-      if (word1_vld_q) begin
+      if (c_vld_q) begin
         req_q <= {cw1[PLANE_WORD_W-1:PLANE_CHK_W], ~cw1[PLANE_CHK_W-1:0]};
       end else begin
         req_q <= {cw_idle[PLANE_WORD_W-1:PLANE_CHK_W], ~cw_idle[PLANE_CHK_W-1:0]};
@@ -517,17 +545,8 @@ module msf_isched_req
   assign req_o = req_q;
 
   // Store the values sent in phase 0 of the meeting, on the row read again
-  // in the slot before it
-  row_t sent_q;
+  // in the cycle before it
   row_t sent_next;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sent_q <= '0;
-    end else if (ph) begin
-      sent_q <= sent_rdata;
-    end
-  end
 
   always_comb begin
     for (int unsigned g = 0; g < NG; g++) begin
@@ -538,7 +557,7 @@ module msf_isched_req
         limit = pend_t'(32'(c_used_q[g]) * DMAX);
         whole = l_abs_q && 32'(l_abs_grp_q) == g + 1 && d / ABS_VALS == 32'(l_abs_half_q);
         take = (l_pend_q[g][d] <= limit) ? l_pend_q[g][d] : limit;
-        sent_next[g][d] = whole ? l_abs_vals_q[d%ABS_VALS] : sent_q[g][d] + ctr_t'(take);
+        sent_next[g][d] = whole ? l_abs_vals_q[d%ABS_VALS] : sent_rdata[g][d] + ctr_t'(take);
       end
     end
   end
@@ -602,7 +621,7 @@ module msf_isched_req
 
   a_reread_same_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !ph && a_vld_q && !init_i |-> sent_raddr == a_om_q)
+                   ph && b_vld_q && !init_i |-> sent_raddr == a_om_q)
   else $error("msf_isched_req: values last sent read again from another row");
 
   a_idle_in_init :
