@@ -60,7 +60,9 @@ Interface
    * - ``deq_i``
      - in
      - ``voq_evt_t``
-     - dequeue request, held for a whole slot, sampled in phase 0
+     - dequeue request, held for a whole slot; the head read is issued from
+       the port in phase 0, and the request is sampled at the end of
+       phase 0
    * - ``deq_o``
      - out
      - ``deq_rsp_t``
@@ -110,7 +112,7 @@ Memories
      - head cell address
      - 256 x 15
      - ``msf_ram_1r1w``
-     - 1 (phase 1)
+     - 1 (phase 0)
      - 2 (phase 0 enqueue into an empty VOQ, phase 1 dequeue)
    * - ``u_link``
      - next cell of each stored cell
@@ -129,6 +131,13 @@ Every table word carries SECDED over its field. A stored cell carries the
 fabric codes: four SECDED words per beat and the header with its two routing
 copies and the metadata code. The word layout of ``u_cell_ram`` is the packed
 struct ``{hdr_t hdr; beat_t b1; beat_t b0}``.
+
+The metadata code carries the sequence number read in the same cycle, so
+it reaches the cell RAM from the rising edge. The two beats and the routing
+copies come from falling-edge flops of the unit, which keeps hold at the
+macro pins met without buffers. The wrapper passes the write data straight
+through (``WDATA_FALL`` = 0), because its launch parameter covers the whole
+word.
 
 The length and sequence tables each have a 256-bit register of entries
 written since reset. An entry that has not been written reads as zero, and
@@ -167,9 +176,9 @@ therefore enough for back-to-back cells in any phase.
    * - Cycle
      - Action
    * - X, phase 0
-     - ``deq_i`` sampled
+     - read head of the VOQ from ``deq_i``, ``deq_i`` sampled
    * - X, phase 1
-     - read length and head of the VOQ
+     - read length of the VOQ, head held in a register
    * - X + 1, phase 0
      - empty check, read the head cell from ``u_cell_ram`` and its link
    * - X + 1, phase 1
@@ -183,6 +192,12 @@ therefore enough for back-to-back cells in any phase.
      - ``deq_o`` first beat with ``sop``, header and status
    * - X + 3, phase 1
      - ``deq_o`` second beat
+
+The head is held in a register, so the cell RAM and link addresses of
+phase 0 come from a flop. The head cell and its link are read on every
+request, whatever the length, so that their enables do not wait for the
+empty check, and the reads of a request that finds the VOQ empty are never
+used.
 
 The beat decoder takes the first beat in phase 1 and the second in phase 0.
 Its input is selected by a flop that runs one cycle ahead of ``tb_i.ph``,
@@ -203,8 +218,11 @@ Each table returns a read one cycle after it is issued and forwards two
 writes to it: the write made in the cycle the data returns, and the write
 made in the cycle the read was issued (a 1R1W RAM returns the old word in
 that case). Every operation writes a table no later than the cycle in which
-the next operation's read on that table returns, so no other bypass is
-needed. The cases that meet on one VOQ are the following.
+the next operation's read on that table returns, with one exception. An
+enqueue into an empty VOQ sets the head in phase 0 of the next slot, one
+cycle after the head read of a dequeue in the same slot has returned, so
+the head register takes that cell's address from the admission instead.
+The cases that meet on one VOQ are the following.
 
 .. list-table::
    :header-rows: 1
@@ -212,16 +230,17 @@ needed. The cases that meet on one VOQ are the following.
    * - Case
      - How it resolves
    * - enqueue into an empty VOQ and dequeue of it in the same slot
-     - the dequeue's length and head reads return in the cycle of the
-       enqueue's table update and take the new length and head from the
-       write port; the cell was written into the buffer one cycle earlier
+     - the dequeue's length read returns in the cycle of the enqueue's
+       table update and takes the new length from the write port; the head
+       register takes the new cell's address at the admission; the cell was
+       written into the buffer one cycle earlier
    * - enqueue behind a single cell and dequeue of that cell in the same slot
      - the dequeue's link read is issued in the cycle of the enqueue's link
        write and takes the new link from the previous-write register
    * - dequeues of one VOQ in consecutive slots
-     - the second dequeue's head read returns one cycle after the first
-       dequeue wrote the head from its link and takes it from the
-       previous-write register
+     - the second dequeue's head read returns in the cycle in which the
+       first dequeue writes the head from its link and takes it from the
+       write port
    * - a cell dequeued, its address reused
      - the address enters the free FIFO in phase 1 of X + 1 and can be
        popped by the enqueue of X + 2 at the earliest, after the cell was

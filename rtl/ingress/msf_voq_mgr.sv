@@ -81,6 +81,10 @@ module msf_voq_mgr
   meta_t                         e_meta;
   hdr_t                          e_hdr;
   cell_word_t                    e_word;
+  route_cw_t                     e_ra_fall_q;
+  route_cw_t                     e_rb_fall_q;
+  beat_t                         e_b1_fall_q;
+  beat_t                         e_b0_fall_q;
   logic                          ew_vld_q;
   voq_t                          ew_voq_q;
   cnt_t                          ew_len_q;
@@ -102,6 +106,10 @@ module msf_voq_mgr
   voq_evt_t                      deq_q;
   cnt_t                          d_len;
   addr_t                         d_head;
+  logic                          head_bypass;
+  addr_t                         head_q;
+  logic                          head_corr_q;
+  logic                          head_uncorr_q;
   logic                          d_err;
   logic                          d_take;
   logic                          d2_vld_q;
@@ -266,7 +274,24 @@ module msf_voq_mgr
       .hdr_o  (e_hdr)
   );
 
-  assign e_word = '{hdr: e_hdr, b1: e1_direct_q ? cell_i.beat : b1_q, b0: b0_q};
+  // Launch the beats and the routing copies on the falling edge
+  // Only the metadata code waits for the sequence read of the same cycle, so
+  // it alone reaches the cell RAM from the rising edge. The other 620 bits
+  // come from flops and the port, and launched on the rising edge they would
+  // miss hold at every macro pin. The cell RAM wrapper passes its write data
+  // straight through, because its launch parameter covers the whole word.
+  always_ff @(negedge clk_i) begin
+    e_ra_fall_q <= e_hdr.ra;
+    e_rb_fall_q <= e_hdr.rb;
+    e_b1_fall_q <= e1_direct_q ? cell_i.beat : b1_q;
+    e_b0_fall_q <= b0_q;
+  end
+
+  assign e_word = '{
+          hdr: '{ra: e_ra_fall_q, rb: e_rb_fall_q, mt: e_hdr.mt},
+          b1: e_b1_fall_q,
+          b0: e_b0_fall_q
+      };
 
   // Carry an admitted cell to the table update
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -355,8 +380,8 @@ module msf_voq_mgr
   );
 
   // ---------------------------------------------------------------------------
-  // Dequeue: sample in phase 0, read the state in phase 1, read the cell in
-  // the next phase 0, update the state in the phase 1 after that
+  // Dequeue: read the head in phase 0 and the length in phase 1, read the
+  // cell in the next phase 0, update the state in the phase 1 after that
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -366,11 +391,30 @@ module msf_voq_mgr
     end
   end
 
+  // Hold the head read of phase 0
+  // An enqueue into an empty VOQ writes its head only in the next phase 0,
+  // after this read has returned, so a dequeue of that VOQ in the same slot
+  // takes the new cell's address from the admission instead. The head then
+  // reaches the cell RAM and the link table from a flop.
+  assign head_bypass = e_admit && e_len == '0 && deq_q.vld && e1_voq == deq_q.voq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q        <= '0;
+      head_corr_q   <= 1'b0;
+      head_uncorr_q <= 1'b0;
+    end else if (ph && deq_q.vld) begin
+      head_q        <= head_bypass ? e_addr : head_rdata;
+      head_corr_q   <= !head_bypass && head_corr;
+      head_uncorr_q <= !head_bypass && head_uncorr;
+    end
+  end
+
   // Find the head cell. After a fatal error every dequeue returns empty,
   // because a damaged list could hand out a cell twice.
   assign d_len  = len_rdata;
-  assign d_head = head_rdata;
-  assign d_err  = len_uncorr || (head_uncorr && d_len != '0);
+  assign d_head = head_q;
+  assign d_err  = len_uncorr || (head_uncorr_q && d_len != '0);
   assign d_take = !ph && deq_q.vld && d_len != '0 && !d_err && !fatal_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -573,8 +617,8 @@ module msf_voq_mgr
   ) u_head (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .re_i    (ph && deq_q.vld),
-      .raddr_i (deq_q.voq),
+      .re_i    (!ph && deq_i.vld),
+      .raddr_i (deq_i.voq),
       .rdata_o (head_rdata),
       .corr_o  (head_corr),
       .uncorr_o(head_uncorr),
@@ -583,6 +627,7 @@ module msf_voq_mgr
       .wdata_i (head_wdata)
   );
 
+  // Read the link on every request, like the cell
   msf_voq_table #(
       .WIDTH     (CELL_AW),
       .DEPTH     (CELLS),
@@ -592,7 +637,7 @@ module msf_voq_mgr
   ) u_link (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .re_i    (d_take),
+      .re_i    (!ph && deq_q.vld),
       .raddr_i (d_head),
       .rdata_o (link_rdata),
       .corr_o  (link_corr),
@@ -605,7 +650,11 @@ module msf_voq_mgr
   // ---------------------------------------------------------------------------
   // Cell buffer: dequeue reads in phase 0, enqueue writes in phase 1
 
-  assign cram_en    = d_take || e_admit;
+  // Read the head cell on every request
+  // The length read returns in the same cycle, so the cell and link enables
+  // do not wait for the empty check. A cell read for a request that finds
+  // the VOQ empty is never used.
+  assign cram_en    = ph ? e_admit : deq_q.vld;
   assign cram_we    = ph;
   assign cram_addr  = ph ? e_addr : d_head;
   assign cram_wdata = e_word;
@@ -653,7 +702,7 @@ module msf_voq_mgr
     end else begin
       corr_flags = {
         len_corr && deq_q.vld,
-        head_corr && deq_q.vld && d_len != '0,
+        head_corr_q && deq_q.vld && d_len != '0,
         dec_corr && d3_take_q,
         (CORR_FLAGS - 3)'(0)
       };
@@ -769,6 +818,11 @@ module msf_voq_mgr
   a_len_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) len_we |-> 32'(len_wdata) <= CELLS)
   else $error("msf_voq_mgr: VOQ length %0d out of range", len_wdata);
+
+  a_head_bypass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   head_bypass |=> d_len == cnt_t'(1) || len_uncorr)
+  else $error("msf_voq_mgr: head taken from an enqueue into a VOQ that was not empty");
 
   a_cram_one_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(d_take && e_admit))
