@@ -54,6 +54,7 @@ Env::Env(VerilatedContext* context, const Options& opts)
   slot_ready_.assign(kPorts, 0);
   model_tokens_.assign(kPorts, 0);
   waiting_for_.assign(kPorts, 0);
+  in_fabric_from_.assign(kPorts, 0);
 
   top_->clk_i = 0;
   top_->rst_ni = 1;
@@ -223,6 +224,7 @@ void Env::sample() {
     if (stored) {
       if (in_fabric_ == 0) last_delivery_ = cycle_;
       in_fabric_++;
+      in_fabric_from_[p]++;
       waiting_for_[cell.dst()]++;
     }
   }
@@ -320,6 +322,7 @@ void Env::egress_cell(int port, const EgressPort& eg) {
   cell.state = State::Delivered;
   cell.out_cycle = eg.first_cycle;
   in_fabric_--;
+  in_fabric_from_[cell.src]--;
   waiting_for_[cell.dst()]--;
   delivered_total++;
   delivered_to[port]++;
@@ -394,6 +397,7 @@ void Env::assert_reset() {
   model.reset();
   epoch++;
   in_fabric_ = 0;
+  in_fabric_from_.assign(kPorts, 0);
   waiting_for_.assign(kPorts, 0);
   model_tokens_.assign(kPorts, 0);
   delivered_total = 0;

@@ -89,6 +89,10 @@ class Env {
   size_t queued_total() const;
   void stall_egress(int port, bool stalled);
 
+  // Cells accepted by the fabric and not yet delivered, in all and per source
+  int64_t in_fabric() const { return in_fabric_; }
+  int64_t in_fabric_from(int src) const { return in_fabric_from_[src]; }
+
   // Egress readiness per port, drawn from a generator of its own
   void set_ready_fractions(const std::vector<double>& fractions, uint64_t seed);
   int64_t ready_cycles(int port) const { return ready_cycles_[port]; }
@@ -152,6 +156,7 @@ class Env {
   bool reset_low_ = false;
   int64_t last_delivery_ = 0;
   int64_t in_fabric_ = 0;
+  std::vector<int64_t> in_fabric_from_;
   std::function<void(int64_t)> generator_;
   std::vector<IngressPort> ingress_;
   std::vector<EgressPort> egress_;

@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <map>
 
+#include "msf_backlog.h"
 #include "tb_traffic.h"
 
 namespace tb {
@@ -873,18 +874,43 @@ bool test_throughput(Env& env, const Args& args) {
   const double load = args.real("load", 0.98);
   const int64_t warm = args.num("warm", 2000);
   const int64_t slots = args.num("slots", 20000);
+  const int64_t every = std::max<int64_t>(1, args.num("every", 2000));
 
   start(env);
   TrafficGen gen(pattern, load, kPorts, kModule, env.rng);
   drive_pattern(env, gen, ~0ULL);
   env.note("pattern %s at load %.2f: %lld warm-up slots, %lld measured", name.c_str(), load,
            static_cast<long long>(warm), static_cast<long long>(slots));
-  env.run_slots(warm);
+
+  // Report the backlog of the fabric and of the model, in all and at the fullest port
+  auto note_backlog = [&](const char* when, int64_t done) {
+    int64_t fabric_port = 0;
+    int model_port = 0;
+    for (int src = 0; src < kPorts; ++src) {
+      fabric_port = std::max(fabric_port, env.in_fabric_from(src));
+      model_port = std::max(model_port, env.model.buffered(src));
+    }
+    env.note("  %s %lld slots, %lld delivered, backlog fabric %lld (port %lld) model %llu (port %d)", when,
+             static_cast<long long>(done), static_cast<long long>(env.delivered_total),
+             static_cast<long long>(env.in_fabric()), static_cast<long long>(fabric_port),
+             static_cast<unsigned long long>(env.model.cells_in_model()), model_port);
+  };
+  for (int64_t done = 0; done < warm;) {
+    const int64_t step = std::min(every, warm - done);
+    env.run_slots(step);
+    done += step;
+    note_backlog("warm-up", done);
+  }
+
+  // Sample both backlogs at the end of every measured slot
   const int64_t begin = env.cycle();
-  for (int64_t done = 0; done < slots; done += 2000) {
-    env.run_slots(std::min<int64_t>(2000, slots - done));
-    env.note("  %lld slots, %lld delivered", static_cast<long long>(done + std::min<int64_t>(2000, slots - done)),
-             static_cast<long long>(env.delivered_total));
+  msf::BacklogTrend model_trend(slots);
+  msf::BacklogTrend fabric_trend(slots);
+  for (int64_t done = 0; done < slots;) {
+    env.run_slots(1);
+    model_trend.add(env.model.cells_in_model());
+    fabric_trend.add(static_cast<uint64_t>(env.in_fabric()));
+    if (++done % every == 0 || done == slots) note_backlog("measured", done);
   }
   const Window window{begin, env.cycle()};
   finish(env, true, 6000);
@@ -894,11 +920,22 @@ bool test_throughput(Env& env, const Args& args) {
   const Rate rate = measure(env, window, [](const CellRec&) { return true; });
   const bool met = rate.lost == 0 && rate.ratio() >= 0.99;
   const bool requirement = pattern != Pattern::Permutation && pattern != Pattern::Transpose;
-  std::printf("RESULT throughput %-12s offered %8lld delivered/offered %.4f drops %6lld voids %6lld | model %.4f drops %6lld | target >= 0.99, no drops: %s%s\n",
+  const bool stationary = model_trend.stationary(rate.offered);
+  env.note("warm-up criterion: model backlog %.1f in the first half of the window, %.1f in the second, change %+.5f of "
+           "the %lld offered cells against at most %.4f: %s",
+           model_trend.mean(0), model_trend.mean(1), model_trend.relative_change(rate.offered),
+           static_cast<long long>(rate.offered), msf::kBacklogTolerance, stationary ? "met" : "NOT MET");
+  env.note("fabric backlog %.1f in the first half of the window, %.1f in the second, change %+.5f of offered",
+           fabric_trend.mean(0), fabric_trend.mean(1), fabric_trend.relative_change(rate.offered));
+  std::printf("RESULT throughput %-12s offered %8lld delivered/offered %.4f drops %6lld voids %6lld | model %.4f drops %6lld | target >= 0.99, no drops: %s%s | warm-up %lld: %s (model backlog %.0f, %.0f, change %+.5f)\n",
               name.c_str(), static_cast<long long>(rate.offered), rate.ratio(), static_cast<long long>(rate.lost),
               static_cast<long long>(env.last_voids), rate.model_ratio(), static_cast<long long>(rate.model_lost),
-              met ? "met" : "MISS", requirement ? "" : " (not a requirement figure)");
+              met ? "met" : "MISS", requirement ? "" : " (not a requirement figure)", static_cast<long long>(warm),
+              stationary ? "stationary" : "NOT STATIONARY", model_trend.mean(0), model_trend.mean(1),
+              model_trend.relative_change(rate.offered));
   if (!met) env.error("throughput target missed on pattern " + name);
+  if (!stationary)
+    env.error("warm-up criterion not met on pattern " + name + ": the model backlog is not stationary over the window");
   return true;
 }
 

@@ -4,6 +4,7 @@
 #include <string>
 #include <vector>
 
+#include "msf_backlog.h"
 #include "msf_ref_model.h"
 
 using msf::RefModel;
@@ -123,6 +124,24 @@ static void check_zero_load() {
   expect(model.cells_in_model() == 0, "nothing left in the model");
 }
 
+static void check_backlog_trend() {
+  // Hold one backlog flat and let another rise by 10 cells a slot
+  msf::BacklogTrend flat(100);
+  msf::BacklogTrend rising(100);
+  msf::BacklogTrend short_window(100);
+  for (int slot = 0; slot < 100; ++slot) {
+    flat.add(500);
+    rising.add(500 + 10 * slot);
+    if (slot < 60) short_window.add(500);
+  }
+  expect(flat.stationary(20000), "a flat backlog meets the warm-up criterion");
+  expect(rising.change() == 500.0, "half means of a linear rise differ by half the rise");
+  expect(!rising.stationary(20000), "a backlog rising by 5% of offered fails the criterion");
+  expect(rising.stationary(600000), "the same rise meets the criterion against 600,000 cells offered");
+  expect(!short_window.stationary(20000), "a window not yet complete fails the criterion");
+  expect(!flat.stationary(0), "a window with nothing offered fails the criterion");
+}
+
 int main() {
   std::printf("model_test: running\n");
   check_receiver();
@@ -130,6 +149,7 @@ int main() {
   check_credit_cap();
   check_classes();
   check_zero_load();
+  check_backlog_trend();
   if (failures) {
     std::printf("FAIL model_test: %d checks failed\n", failures);
     return 1;

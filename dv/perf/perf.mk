@@ -3,7 +3,7 @@
 PERF_BUILD := $(BUILD)/perf
 PERF_CXXFLAGS := -O2 -std=c++17 -Wall -Wextra -pthread
 
-.PHONY: perf perf-rtl
+.PHONY: perf perf-rtl perf-warmup
 
 perf:
 	@mkdir -p $(PERF_BUILD)
@@ -11,6 +11,19 @@ perf:
 	@g++ $(PERF_CXXFLAGS) -Idv/model -o $(PERF_BUILD)/perf_model dv/perf/perf_model.cpp dv/model/msf_ref_model.cpp
 	@$(PERF_BUILD)/perf_model $(PERF_ARGS) | tee $(PERF_BUILD)/results.txt; \
 	  test $${PIPESTATUS[0]} -eq 0
+
+# Reference model backlog on the harness traffic, for the warm-up criterion
+WARMUP_ARGS ?=
+WARMUP_SEEDS ?= 1
+
+perf-warmup:
+	@mkdir -p $(PERF_BUILD)
+	@echo "perf-warmup: building"
+	@g++ $(PERF_CXXFLAGS) -Idv/model -Idv/harness -o $(PERF_BUILD)/ref_backlog dv/perf/ref_backlog.cpp \
+	  dv/model/msf_ref_model.cpp dv/harness/tb_traffic.cpp
+	@( status=0; for seed in $(WARMUP_SEEDS); do \
+	    $(PERF_BUILD)/ref_backlog --seed=$$seed $(WARMUP_ARGS) || status=1; \
+	  done; exit $$status ) | tee $(PERF_BUILD)/warmup.txt; test $${PIPESTATUS[0]} -eq 0
 
 # Throughput runs of the 16-port harness with the allocator and ingress probes bound in
 PERF_RTL_DIR := $(PERF_BUILD)/rtl16
@@ -30,8 +43,10 @@ $(PERF_RTL_BIN): $(HARNESS_DEPS) $(wildcard dv/perf/probe/*)
 
 perf-rtl: $(PERF_RTL_BIN)
 	@status=0; for pattern in $(PERF_RTL_PATTERNS); do \
-	  echo "perf-rtl: $$pattern"; \
-	  ( cd $(PERF_RTL_DIR) && ./obj/msf_harness +test=throughput +pattern=$$pattern \
+	  warm=$(or $(THROUGHPUT_WARM),2000); \
+	  case $$pattern in burst*) warm=$(or $(THROUGHPUT_WARM),$(THROUGHPUT_BURST_WARM));; esac; \
+	  echo "perf-rtl: $$pattern, $$warm warm-up slots"; \
+	  ( cd $(PERF_RTL_DIR) && ./obj/msf_harness +test=throughput +pattern=$$pattern +warm=$$warm \
 	      +slots=$(THROUGHPUT_SLOTS) +seed=$(HARNESS_SEED) +verilator+seed+$(HARNESS_SEED) \
 	      +verilator+rand+reset+2 +enable_delay=$(HARNESS_ENABLE_DELAY) > $$pattern.log 2>&1 ); \
 	  grep -h "^RESULT" $(PERF_RTL_DIR)/$$pattern.log || { echo "perf-rtl: $$pattern gave no result"; status=1; }; \
