@@ -10,8 +10,12 @@ VERILATOR ?= verilator
 UNIT_OPT ?= -O0
 UNIT_O1 ?= credit_sched slot_alloc64
 unit_opt = $(if $(filter $(1),$(UNIT_O1)),-O1,$(UNIT_OPT))
-VFLAGS_COMMON := --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
-                 --build-jobs $(JOBS) --output-groups 0
+VFLAGS_MODEL := --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique --output-groups 0
+VFLAGS_COMMON := $(VFLAGS_MODEL) --build-jobs $(JOBS)
+
+# Compile generated C++ through the calling make's job server when there is
+# one, so that make -jN bounds every compiler process, and with JOBS jobs alone
+SUBMAKE_JOBS := $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
 
 # Share compiled objects between unit, harness and mutant builds
 ifneq ($(shell command -v ccache),)
@@ -96,13 +100,17 @@ $(addprefix unit-,$(UNIT_TESTS)): unit-%: $(COV_VLT)
 	@mkdir -p $(call UNIT_DIR,$*) $(COV_DIR)/dat
 	@rm -f $(COV_DIR)/dat/unit_$*.dat
 	@status=0; start=$$(date +%s); \
-	if $(VERILATOR) --binary $(VFLAGS_COMMON) $(COV_VFLAGS) -Mdir $(call UNIT_DIR,$*) -o sim \
-	  -MAKEFLAGS "OPT_FAST=$(call unit_opt,$*) OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
-	  -f dv/unit/$*/tb.f --top-module tb_$* > $(call UNIT_DIR,$*)/build.log 2>&1; then \
+	if $(VERILATOR) --cc --exe --main $(VFLAGS_MODEL) $(COV_VFLAGS) -Mdir $(call UNIT_DIR,$*) -o sim \
+	  -f dv/unit/$*/tb.f --top-module tb_$* > $(call UNIT_DIR,$*)/build.log 2>&1 && \
+	  echo "unit $*: verilated in $$(( $$(date +%s) - start )) s" && \
+	  $(MAKE) --no-print-directory -C $(call UNIT_DIR,$*) -f Vtb_$*.mk $(SUBMAKE_JOBS) \
+	    OPT_FAST=$(call unit_opt,$*) OPT_SLOW=-O0 OPT_GLOBAL=-O2 sim >> $(call UNIT_DIR,$*)/build.log 2>&1; then \
 	  echo "unit $*: built in $$(( $$(date +%s) - start )) s"; \
 	  echo "unit $*: running"; \
+	  run_start=$$(date +%s); \
 	  ( cd $(call UNIT_DIR,$*) && ./sim +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,unit_$*) 2>&1 \
 	    | tee run.log | tail -20; test $${PIPESTATUS[0]} -eq 0 && grep -q "^PASS" run.log ) || status=1; \
+	  echo "unit $*: ran in $$(( $$(date +%s) - run_start )) s"; \
 	else \
 	  tail -40 $(call UNIT_DIR,$*)/build.log; status=1; \
 	fi; \
@@ -140,7 +148,7 @@ MUTANT_OUT := $(abspath $(BUILD))/mutants
 $(foreach row,$(MUTANT_ROWS),$(eval mutant-$(firstword $(subst :, ,$(row))): $(lastword $(subst :, ,$(row)))))
 
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
-	@MUTANT_RESULTS=$(RESULTS)/mutant bash dv/mutants/run.sh $(MUTANT_OUT) one $*
+	+@MUTANT_RESULTS=$(RESULTS)/mutant bash dv/mutants/run.sh $(MUTANT_OUT) one $*
 
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	@bash dv/mutants/run.sh $(MUTANT_OUT) check ci
@@ -162,10 +170,20 @@ formal:
 	@$(call record,formal,formal,fail); exit 1
 endif
 
-# Everything CI runs. The harness build and elaboration start first because
-# they are the longest single jobs, and the mutants of a unit start as soon as
-# its test passes, ahead of the short harness runs that fill the end.
-ci: $(HARNESS_BIN) elab lint unit-tests mutants test coverage formal
+# Everything CI runs. The harness build starts first because it is the
+# longest single job, and the long harness runs start as soon as it is done.
+# The mutants of a unit start as soon as its test passes, ahead of the short
+# harness runs that fill the end.
+ci: $(HARNESS_BIN) harness-long elab lint unit-tests mutants test coverage formal
+
+# Hold back the checks that need no model build until the coverage
+# exclusions exist, so that the harness and unit builds take the first job
+# slots. Elaboration (about 5 GB) waits for the harness build (about 4 GB
+# while it verilates), so that the two peaks never meet.
+ifneq ($(COV_ON),)
+lint formal $(FORMAL_TARGETS) harness-model: | $(COV_VLT)
+elab: | $(HARNESS_BIN)
+endif
 
 # List the checks that CI must find in build/results, one GROUP/NAME a line.
 # Formal tasks come from FORMAL_TASKS in dv/formal/formal.mk.

@@ -14,7 +14,8 @@ PNR_UNITS ?= msf_isched_launch msf_credit_out msf_egress msf_ingress_rx msf_allo
              msf_om_rows msf_voq_table msf_isched_table msf_isched_req msf_regs msf_credit_lane \
              msf_credit_build msf_vomq_bank msf_om_aq msf_isched_ctr msf_voq_mgr msf_alloc_occ \
              msf_om_alloc msf_om_ctrl msf_clos_xbar_slice msf_stats_acc msf_isched_credit_rx \
-             msf_isched_meter
+             msf_isched_meter msf_credit_apply msf_om_resv msf_om_slice msf_om_word msf_om_head \
+             msf_isched_cred msf_isched_cal msf_isched_hold
 
 .PHONY: synth gate gate-rtl ram-map pnr pnr-unit $(addprefix synth-unit-,$(SYN_DESIGNS))
 

@@ -3,6 +3,9 @@
 FORMAL_RUN := bash dv/formal/run.sh
 FORMAL_SIM_CYCLES ?= 200000
 
+# Under make -jN each wrapper build compiles in the one job slot it holds
+FORMAL_SIM_JOBS ?= $(if $(filter -j%,$(MAKEFLAGS)),1,$(JOBS))
+
 # Proof tasks as name:sby file:task:expected result, longest first
 FORMAL_PROOFS := \
   vomq_cons:dv/formal/vomq_cons/vomq_cons.sby:bmc:pass \
@@ -53,7 +56,7 @@ $(addprefix formal-,$(FORMAL_PROOF_NAMES)):
 	  $(call formal_field,$(FORMAL_ROW),4)
 
 $(addprefix formal-,$(FORMAL_SIM_NAMES)):
-	@JOBS=$(JOBS) $(FORMAL_RUN) sim $(BUILD) $(call formal_field,$(FORMAL_ROW),1) \
+	@JOBS=$(FORMAL_SIM_JOBS) $(FORMAL_RUN) sim $(BUILD) $(call formal_field,$(FORMAL_ROW),1) \
 	  $(call formal_field,$(FORMAL_ROW),2) $(call formal_field,$(FORMAL_ROW),3) \
 	  $(call formal_field,$(FORMAL_ROW),4) $(FORMAL_SIM_CYCLES) \
 	  $(call formal_field,$(FORMAL_ROW),5) \

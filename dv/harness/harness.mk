@@ -38,6 +38,9 @@ HARNESS_VFLAGS := --cc --exe $(HARNESS_MODEL_VFLAGS) $(COV_VFLAGS) $(if $(HARNES
                   -CFLAGS "-std=c++20 -DTB_PORTS=$(HARNESS_PORTS) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness"
 HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# Under make -jN the model compiles on the job server's free slots
+HARNESS_SUBMAKE_JOBS := $(if $(filter -j%,$(MAKEFLAGS)),,-j $(HARNESS_JOBS))
+
 # Egress backpressure runs of make test, listed below with the rest of the sweep
 EGRESS_CI_RUNS := egress-r097-l090 egress-r097-l095 egress-r090-l095 egress-isolation egress-hold
 
@@ -77,7 +80,7 @@ $(HARNESS_BIN): $(HARNESS_DEPS) $(HARNESS_LIB_SV)
 	  $(addprefix $(CURDIR)/,$(HARNESS_CPP) $(HARNESS_LIB_AR)) \
 	  > $(HARNESS_OBJ).log 2>&1 || { tail -40 $(HARNESS_OBJ).log; exit 1; }; \
 	echo "harness: verilated in $$(( $$(date +%s) - start )) s"; \
-	$(MAKE) --no-print-directory -C $(HARNESS_OBJ) -f Vfabric.mk -j $(HARNESS_JOBS) $(HARNESS_OPT) msf_harness \
+	$(MAKE) --no-print-directory -C $(HARNESS_OBJ) -f Vfabric.mk $(HARNESS_SUBMAKE_JOBS) $(HARNESS_OPT) msf_harness \
 	  >> $(HARNESS_OBJ).log 2>&1 || { tail -40 $(HARNESS_OBJ).log; exit 1; }; \
 	echo "harness: built in $$(( $$(date +%s) - start )) s"
 
@@ -118,21 +121,45 @@ harness-%: $(HARNESS_BIN)
 harness-all-pairs-64:
 	@$(MAKE) --no-print-directory harness-all-pairs HARNESS_PORTS=64
 
-# Long runs: test, seed, plusargs, log and coverage name. Every run goes ahead
-# after a failure, and the target records one result for all of them.
-HARNESS_LONG_RUNS := long_random_11 long_random_12 long_random_13 long_backpressure long_random long_reset
-harness_long_run = echo "harness long: $(1), seed $(2) $(3)"; \
-  ( cd $(HARNESS_DIR) && set -o pipefail && \
-    ./$(notdir $(HARNESS_OBJ))/msf_harness +test=$(1) +seed=$(2) +verilator+seed+$(2) +verilator+rand+reset+2 \
-    +enable_delay=$(HARNESS_ENABLE_DELAY) $(3) $(call cov_file,harness_$(4)) $(HARNESS_ARGS) 2>&1 \
-    | tee $(4)$(HARNESS_LOG_SUFFIX).log | grep -E "^(PASS|FAIL)" ) || status=1
+# Long runs, named as their logs and coverage files. Each run is a target of
+# its own, so that make -j runs them side by side, and every run goes ahead
+# after a failure. harness-long records one result for all of them.
+HARNESS_LONG_RUNS := long_random long_random_11 long_random_12 long_random_13 long_backpressure long_reset
+HARNESS_LONG_TARGETS := $(addprefix harness-run-,$(HARNESS_LONG_RUNS))
+long_test_long_random_11 := random
+long_seed_long_random_11 := 11
+long_test_long_random_12 := random
+long_seed_long_random_12 := 12
+long_test_long_random_13 := random
+long_seed_long_random_13 := 13
+long_test_long_backpressure := backpressure
+long_args_long_backpressure := +slots=12000
+long_test_long_random := random
+long_args_long_random := +slots=20000 +load=0.9 +ready=0.97
+long_test_long_reset := reset
+long_seed = $(or $(long_seed_$(1)),$(HARNESS_SEED))
 
-harness-long: $(HARNESS_BIN)
-	@$(if $(COV_ON),mkdir -p $(COV_DIR)/dat;) status=0; \
-	for seed in 11 12 13; do $(call harness_long_run,random,$$seed,,long_random_$$seed); done; \
-	$(call harness_long_run,backpressure,$(HARNESS_SEED),+slots=12000,long_backpressure); \
-	$(call harness_long_run,random,$(HARNESS_SEED),+slots=20000 +load=0.9 +ready=0.97,long_random); \
-	$(call harness_long_run,reset,$(HARNESS_SEED),,long_reset); \
+.PHONY: $(HARNESS_LONG_TARGETS)
+
+# Write the exit status of one run for harness-long to read
+$(HARNESS_LONG_TARGETS): harness-run-%: $(HARNESS_BIN)
+	@echo "harness long: $(long_test_$*), seed $(call long_seed,$*) $(long_args_$*)"
+	@rm -f $(HARNESS_DIR)/$*$(HARNESS_LOG_SUFFIX).status
+	@$(if $(COV_ON),mkdir -p $(COV_DIR)/dat;) status=0; run_start=$$(date +%s); \
+	( cd $(HARNESS_DIR) && set -o pipefail && \
+	  ./$(notdir $(HARNESS_OBJ))/msf_harness +test=$(long_test_$*) +seed=$(call long_seed,$*) \
+	  +verilator+seed+$(call long_seed,$*) +verilator+rand+reset+2 +enable_delay=$(HARNESS_ENABLE_DELAY) \
+	  $(long_args_$*) $(call cov_file,harness_$*) $(HARNESS_ARGS) 2>&1 \
+	  | tee $*$(HARNESS_LOG_SUFFIX).log | grep -E "^(PASS|FAIL)" ) || status=1; \
+	echo "harness long: $* ran in $$(( $$(date +%s) - run_start )) s"; \
+	echo $$status > $(HARNESS_DIR)/$*$(HARNESS_LOG_SUFFIX).status
+
+harness-long: $(HARNESS_LONG_TARGETS)
+	@status=0; for run in $(HARNESS_LONG_RUNS); do \
+	  if [ "$$(cat $(HARNESS_DIR)/$$run$(HARNESS_LOG_SUFFIX).status 2>/dev/null)" != 0 ]; then \
+	    echo "harness long: $$run failed"; status=1; \
+	  fi; \
+	done; \
 	$(call record,harness,long$(HARNESS_LOG_SUFFIX),$(verdict)); \
 	echo "harness long: $(verdict)"; exit $$status
 
@@ -215,19 +242,40 @@ throughput latency isolation:
 # Run the patterns side by side, THROUGHPUT_JOBS at a time
 THROUGHPUT_JOBS ?= 1
 
+# Warm-up of each pattern, long enough that the reference model's backlog is
+# stationary over the window by the specification's criterion. THROUGHPUT_WARM
+# sets one warm-up for every pattern instead.
+THROUGHPUT_WARM ?=
+THROUGHPUT_BURST_WARM := 60000
+throughput_warm = $(or $(THROUGHPUT_WARM),$(if $(filter burst10 burst30,$(1)),$(THROUGHPUT_BURST_WARM),2000))
+THROUGHPUT_TAG := $(if $(THROUGHPUT_WARM),_warm$(THROUGHPUT_WARM))
+
 throughput-%: $(HARNESS_BIN)
-	@echo "throughput: $*"
-	@$(call harness_run,throughput,+pattern=$* +slots=$(THROUGHPUT_SLOTS),throughput_$*) > /dev/null
+	@echo "throughput: $*, $(call throughput_warm,$*) warm-up slots"
+	@$(call harness_run,throughput,+pattern=$* +warm=$(call throughput_warm,$*) +slots=$(THROUGHPUT_SLOTS),throughput_$*$(THROUGHPUT_TAG)) > /dev/null
+
+# Run bursts of 10 for THROUGHPUT_LONG_SLOTS after the warm-up, with the
+# backlog of the fabric and of the model in the log every 2,000 slots
+THROUGHPUT_LONG_SLOTS ?= 200000
+
+.PHONY: throughput-long measure-throughput-long
+throughput-long:
+	@$(MAKE) --no-print-directory measure-throughput-long HARNESS_PORTS=$(MEASURE_PORTS)
+
+measure-throughput-long: $(HARNESS_BIN)
+	@echo "throughput long: burst10, $(call throughput_warm,burst10) warm-up slots, $(THROUGHPUT_LONG_SLOTS) measured"
+	@$(call harness_run,throughput,+pattern=burst10 +warm=$(call throughput_warm,burst10) +slots=$(THROUGHPUT_LONG_SLOTS),throughput_long_burst10) \
+	  | grep --line-buffered -E "backlog|criterion|ERROR|^RESULT|^FAIL|^PASS"
 
 measure-throughput: $(HARNESS_BIN)
-	@rm -f $(HARNESS_DIR)/throughput$(HARNESS_LOG_SUFFIX).txt; status=0; \
+	@rm -f $(HARNESS_DIR)/throughput$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX).txt; status=0; \
 	echo $(HARNESS_PATTERNS) | tr ' ' '\n' | \
 	  xargs -P $(THROUGHPUT_JOBS) -I{} $(MAKE) --no-print-directory -o $(HARNESS_BIN) throughput-{} || status=1; \
 	for pattern in $(HARNESS_PATTERNS); do \
-	  grep -h "^RESULT" $(HARNESS_DIR)/throughput_$$pattern$(HARNESS_LOG_SUFFIX).log >> $(HARNESS_DIR)/throughput$(HARNESS_LOG_SUFFIX).txt || \
-	    echo "RESULT throughput $$pattern: no result (run failed)" >> $(HARNESS_DIR)/throughput$(HARNESS_LOG_SUFFIX).txt; \
+	  grep -h "^RESULT" $(HARNESS_DIR)/throughput_$$pattern$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX).log >> $(HARNESS_DIR)/throughput$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX).txt || \
+	    echo "RESULT throughput $$pattern: no result (run failed)" >> $(HARNESS_DIR)/throughput$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX).txt; \
 	done; \
-	echo "throughput summary:"; cat $(HARNESS_DIR)/throughput$(HARNESS_LOG_SUFFIX).txt; exit $$status
+	echo "throughput summary:"; cat $(HARNESS_DIR)/throughput$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX).txt; exit $$status
 
 measure-latency: $(HARNESS_BIN)
 	@echo "latency: running"

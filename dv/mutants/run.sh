@@ -11,7 +11,7 @@ out=${1:?usage: run.sh <out> ci|all|proofs | list <scope> | one <id> | check <sc
 mode=${2:-ci}
 jobs=${MUTANT_JOBS:-2}
 build_jobs=${MUTANT_BUILD_JOBS:-1}
-limit=${MUTANT_TIMEOUT:-1200}
+limit=${MUTANT_TIMEOUT:-3600}
 
 [ -f "$table" ] || { echo "mutants: $table missing"; exit 1; }
 
@@ -78,10 +78,15 @@ lines[index] = indent + os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
 
-  # Run the test alone, outside any calling make's job server
+  # Run the test without coverage, since a mutant run needs only a verdict.
+  # Keep the calling make's job server, if any, and drop its other flags and
+  # variables.
   local start=$SECONDS
-  (cd "$work/src" && unset MAKEFLAGS MFLAGS MAKELEVEL &&
-    timeout "$limit" make --no-print-directory BUILD="$work/build" JOBS="$build_jobs" "$test") \
+  local jobserver
+  jobserver=$(echo " ${MAKEFLAGS:-}" | grep -oE -- ' -j[0-9]* --jobserver-auth=[^ ]+' || true)
+  (cd "$work/src" && unset MFLAGS MAKELEVEL MAKEOVERRIDES && export MAKEFLAGS="$jobserver" &&
+    timeout "$limit" make --no-print-directory BUILD="$work/build" JOBS="$build_jobs" \
+      COVERAGE=0 "$test") \
     > "$work/log" 2>&1
   local status=$?
 

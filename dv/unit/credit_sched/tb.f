@@ -1,3 +1,6 @@
+// Keep procedural loops rolled, since the testbench tasks are inlined at
+// every call and unrolled loops make the C++ about three times larger
+--unroll-count 1
 -f rtl/common.f
 -f rtl/output.f
 dv/unit/credit_sched/tb.vlt

@@ -1,3 +1,5 @@
+// Keep procedural loops rolled, which makes the C++ about a quarter smaller
+--unroll-count 1
 -f rtl/common.f
 -f rtl/output.f
 dv/unit/om/tb.vlt
