@@ -7,9 +7,11 @@ queues, errors and resets in mid-operation, and the budgets. A second
 reading of the plan added cases R1 to R5. Rows B1 to B5 come from the
 review of the credit pacing by the egress, before its RTL changed, and
 rows S1 to S12 from the review of the source share of the credit
-schedulers, before its RTL was written. Each row gives the failing case,
-its severity, the fix now in the design or the reason for none, and the test
-or run that covers it. A covering entry marked *planned* names a test that
+schedulers, before its RTL was written. Rows F1 to F6 come from the review
+of the release 2 plan, before its specification, and rows T1 to T6 from the
+review of the time base revision. Each row gives the failing case, its
+severity, the fix now in the design or the reason for none, and the test or
+run that covers it. A covering entry marked *planned* names a test that
 is written down in the test plan but not yet run, and the known-issues list
 carries it.
 
@@ -516,3 +518,194 @@ yet, and the known-issues list carries it.
      - Both are stated in the register table and the chapter.
      - ``make unit-credit_sched`` (share changed from 8 to 0, 1 and 8 under
        random traffic, every credit accounted for); ``make unit-regs``
+
+Review of the release 2 plan
+----------------------------
+
+The release 2 plan (port health, per-port and per-output reset, cancelled
+requests) was reviewed before its specification was written, for faults at
+resets, mode changes and errors with traffic in flight. The plane and
+output Murphi models then checked the fixes. No RTL exists, so every test
+named here is *planned*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - An output reset cleared the OM's plane counters for the output while
+       the ports kept theirs, so the next absolute ``REQ`` made phantom
+       requests, credits beyond the real cells were refused at the ports
+       and stayed outstanding, and the output stopped issuing for good.
+     - critical
+     - Plane state per source is in the fabric domain and never cleared by
+       an output reset. The reset is asserted only after the flush has
+       brought the outstanding count to zero. A double-bit error in one
+       source's plane state at an OM restarts that source port.
+     - ``make model`` (``plane_output_reset``, and ``plane_output_clear``,
+       which fails as expected with the plane state cleared); output reset
+       under full load and a double-bit error in a credit scheduler row
+       (*planned*)
+   * - F2
+     - Requests could not be withdrawn: ports that discarded uncredited
+       cells for a disabled output left their requests, and on re-enable the
+       output spent its cap on ports with nothing to send. A fatal port held
+       disabled kept ``RUN`` and collected every OM's cap.
+     - critical
+     - Cancelled-request counter per (source, output, class) on the plane,
+       pending = requested - cancelled - granted; a port that is not
+       enabled or draining sends ``STOP``; a grant that finds no uncredited
+       cell is returned at once and counted in requested again (model
+       finding), and the range checks bound the pending count (model
+       finding).
+     - ``make model`` (``plane_bound_wrap``; ``plane_phantom``,
+       ``plane_cancel_cross`` and ``plane_pending_wrap`` fail as expected
+       with each rule off); disable, flush and re-enable of a loaded output
+       with 16 sources, and a port held disabled (*planned*)
+   * - F3
+     - A port reset asserted with a grant in flight left no void, so the
+       allocator counted one more than the VOMQ bank and another port's
+       flow overtook its predecessor. A second restart hung because the
+       epoch flop was reset with the port.
+     - critical
+     - Reset only after ``STOP``, 13 slots of no report and the last launch
+       (after step 3). A fabric-domain launch guard turns a grant to a port
+       in reset into a void. The epoch flop is outside the port reset. A
+       port starts a new restart only after ``RUN`` from every OM (model
+       finding).
+     - ``make model`` (``plane_reset_order``, ``plane_reset_void``,
+       ``plane_restart_twice``; ``plane_reset_grant_lost``,
+       ``plane_epoch_reset`` and ``plane_restart_early`` fail as expected);
+       per-port reset under full load and two restarts back to back
+       (*planned*)
+   * - F4
+     - A flush after a fatal link error walked a damaged list: cells lost
+       uncounted, counted twice, or a loop that never ended.
+     - major
+     - A fatal port's lists are never walked. It restarts at once, the
+       reset rebuilds the free list, the stranded cells are counted once as
+       the buffer size less a protected free count, and the OMs' open
+       counts give its credits back at ``CLEAR``.
+     - ``make model`` (``plane_fatal_restart``; ``plane_fatal_leak`` fails
+       as expected without the open counts); double-bit errors in link,
+       head, tail and length entries under traffic (*planned*)
+   * - F5
+     - An auto-flushed output off the plan with a full egress FIFO was never
+       read again, so its flush and reset never ended, and the reset then
+       cleared the FIFO's cells uncounted.
+     - major
+     - A flushing output's cells are read and discarded without
+       ``eg_rdy_i``, in planned slots on the plan and in spare bank cycles
+       off it. The flush ends when the queue is empty and outstanding is
+       zero. FIFO cells are counted before the clear.
+     - ``make model`` (``output_reset``; ``output_flush_stall`` and
+       ``output_fifo_clear`` fail as expected); egress held not ready until
+       the watchdog flushes (*planned*)
+   * - F6
+     - Dropping ``m_axis_tvalid`` between the beats of a cell at a disable
+       or reset withdraws an offered beat.
+     - major
+     - ``tvalid`` and ``tready`` fall only after a started cell has
+       finished; an output reset waits while a beat is on offer, so a sink
+       that stalls in mid-cell holds its output disabled (model finding).
+     - ``make model`` (``output_beat_cut`` fails as expected); disable and
+       reset in the cycle after each first beat with AXI4-Stream protocol
+       assertions (*planned*)
+
+Time base per unit
+------------------
+
+The revision that gives every unit its own time base was reviewed before
+its RTL changed. The plan under review kept one free-running counter beside
+every unit, all released by the synchronized reset edge. Rows T1 to T3 led
+to the registered tree that the microarchitecture chapter describes. The
+review found no fault at the slot counter wrap, in a gate-level run from an
+unknown state, or at a port or output reset of release 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Counters released by one reset edge move the fanout instead of
+       removing it. The synchronized reset must meet recovery and removal
+       in one cycle at 627 reset pins of the copies at 16 ports and 2,299
+       at 64 ports, across the same span as the old slot counter net.
+     - major
+     - The counter is carried to the units through a registered tree of
+       equal depth L, at most 8 loads per register (L = 2 at 16 ports and
+       3 at 64 ports). Every hop is a one-cycle path between flops, and the
+       root counter runs L cycles ahead.
+     - ``make synth-unit-msf_fabric_cell_16`` and ``make sta-hier
+       DESIGN=msf_fabric_cell_16`` time every hop. The reset of the whole
+       fabric is not timed, because the fabric is not laid out whole.
+   * - T2
+     - A copy whose reset release misses recovery by a few picoseconds
+       starts one cycle late and keeps the inverse phase for good. Its
+       port or VOMQ bank then mixes the beats of two cells under one
+       header and delivers them without an error mark.
+     - critical
+     - The tree. A register below the root that leaves reset a cycle late
+       holds its reset value for one more cycle and copies its parent from
+       then on, so each level can add one wrong cycle, at most L cycles
+       after reset, while ``CTRL.ENABLE`` is still clear. The root is one
+       counter, whose release against the select lookups of the Clos core
+       is the same condition as before the revision.
+     - The copy assertion of ``msf_fabric_cell`` in every top-level run. A
+       patched copy of the 16-port RTL with the leaf of one VOMQ bank
+       released a cycle late fails it in the first cycle after reset only,
+       and the slot check of ``msf_occ_check`` for that bank in the one
+       slot after it. A gate-level run with delays is not run.
+   * - T3
+     - An upset in one copy lasts until the next fabric reset, because no
+       port or output reset touches it. A copy beside a VOMQ bank that runs
+       one slot ahead serves every cell to the neighbouring OM.
+     - critical
+     - The tree. An upset in a register below the root lasts one cycle,
+       because every such register reloads from its parent, but the unit
+       can misroute the cells of that cycle, as with an upset in any of
+       its own control flops. The root counter is a single point, as the
+       one counter was before. No check in the product is added.
+     - Not covered. An injection into one leaf in mid-traffic is not
+       written, and the known-issues list carries it.
+   * - T4
+     - A unit whose time base today lags the counter by a cycle would run
+       one cycle early on a copy reset to zero, and an assertion of copy
+       against counter could not see it.
+     - major
+     - None needed. Every unit took the counter of the Clos core directly,
+       and every register of the tree resets to the value that its depth
+       implies, so each leaf shows that counter exactly from the first
+       cycle after reset.
+     - The copy assertion in every top-level run; ``harness-random`` with
+       ``+dump`` on three seeds gives the same cells in the same cycles as
+       before the revision.
+   * - T5
+     - One copy per unit instance still feeds several layout blocks in a
+       unit, for example the eight slices of the slot allocator at 64
+       ports, inside its two-cycle loop.
+     - major
+     - None in this revision. A leaf can only drive the unit's ``tb_i``,
+       because the unit ports stay as they are. The net inside a unit is
+       timed with the unit, from a port with 30 percent of the period
+       taken as input delay.
+     - ``make synth-unit-msf_slot_alloc`` and the other unit rows of the
+       timing chapter. The allocator is not laid out whole, and the
+       known-issues list carries the open net.
+   * - T6
+     - The copy assertion cannot fail in any run the project has, since
+       every copy is the same logic on one zero-delay reset.
+     - minor
+     - The assertion stays as a check of the wiring and of the reset value
+       of every level. Rows T1 to T3 are covered by the tree itself.
+     - The patched copy with a late leaf (row T2)

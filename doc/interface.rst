@@ -219,8 +219,8 @@ set ``CTRL.ENABLE``, and the outputs issue no credits. You can write every
 register during this time, and a write to ``CTRL.ENABLE`` takes effect when
 ``STATUS.INIT_DONE`` sets.
 
-Release 1 has a single reset domain. Per-port reset under traffic is
-specified in the known-issues list as not built.
+Release 1 has a single reset domain. Per-port reset under traffic is not
+built (:doc:`known_issues`).
 
 Registers
 ---------

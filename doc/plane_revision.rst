@@ -1,10 +1,10 @@
 Revised plane, hold-down and schedule
 =====================================
 
-Three parts of the fabric were revised after its first build at 64 ports:
-the IM rotation, the hold-down rule and the request and credit plane. The
-slot-level performance model chose each revision (the performance model
-chapter gives the runs), and the design review table lists what was found
+The IM rotation, the hold-down rule and the request and credit plane differ
+from the first plan, because at 64 ports the plan's forms slowed some
+admissible patterns. The slot-level performance model chose each revised
+form (:doc:`perf_model`), and the design review table lists the faults found
 against them (rows P1 to P11). The RTL implements the IM rotation, the
 refined hold-down with its count report and allocator rule, lanes in
 ``msf_clos_core`` that carry one word per cycle, and both ends of the vector
@@ -585,7 +585,10 @@ answers ``RUN`` with epoch 0.
    since its last launch so that its cells have left the VOMQs, the port
    returns every credit and idle credit it holds through ``RET`` and
    ``IRET``. It then waits for one full absolute rotation to every OM, so
-   that every OM has applied the returns.
+   that every OM has applied the returns. A grant or park that arrives
+   during that wait, such as one in word 1 of the meeting whose word 0
+   brought ``STOPPED``, is returned at once, because the port has no cell
+   left to credit.
 #. The port toggles ``epoch``, restarts all its counters and sequence
    numbers at zero and sends ``CLEAR``. Each OM takes the first good word
    with ``CLEAR`` and the new epoch (the exception of the epoch check

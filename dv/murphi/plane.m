@@ -10,6 +10,8 @@ const
   START: 6;           -- counters start two steps before the wrap
   IUSE_START: 6;      -- idle used
   PARK_START: (IUSE_START + START) % MODV;  -- no idle credit is held at the start
+  CAN_START: 3;       -- cancelled
+  GRANT_START: (START + MODV - CAN_START) % MODV;  -- requested less cancelled less granted is 0
   DMAX: 1;            -- largest delta of an increment field
   QMAX: 2;            -- cells waiting at one port
   CELL_BUDGET: 2;     -- cells enqueued at port 0
@@ -23,16 +25,30 @@ const
   LANE_CAP: 2;        -- words in flight per lane, one meeting
   RESYNC: 2;          -- at least one absolute meeting in this many
   DISCARD_ERROR: 1;   -- 1: a discarded change with no word lost is an error
-  PORT_RESET: 0;      -- 1: port 0 may restart once through the handshake
+  PORT_RESET: 0;      -- restarts of port 0 through the handshake, 0 to 2
   CLEAR_EPOCH: 1;     -- 0: the OM discards a CLEAR word of the toggled epoch
   CLEAR_RECLAIM: 1;   -- 0: the OM keeps the restarted port's open counts outstanding
+  FATAL: 0;           -- 1: the restart drops the port's cells without returning their credits
+  CANCEL: 1;          -- 0: a flush drops uncredited cells without cancelling their requests
+  EXCESS_REREQUEST: 1;  -- 0: a grant with no uncredited cell is only returned, not also requested
+  CAN_BOUND: 1;       -- 0: a cancelled value may be sent ahead of the requested value sent
+  PENDING_CHECK: 1;   -- 0: REQ is checked against GRANT and CAN against REQ, which grow apart
+  OUT_DISABLE: 0;     -- 1: output 0 may be disabled, reset and enabled once
+  OUT_RESET_PLANE: 0; -- 1: the output reset clears the OM's plane state for the output
+  ALLOC: 0;           -- 1: launches follow allocator grants through a VOMQ
+  BANK_DEPTH: 2;      -- VOMQ entries per output, cells and voids
+  RESET_ORDER: 1;     -- 0: the port reset may be asserted with a grant still in flight
+  RESET_VOID: 1;      -- 0: a grant reaching a port in reset is lost with the port's launch stage
+  EPOCH_KEPT: 1;      -- 0: the port reset clears the epoch flop before the toggle
+  RESTART_AFTER_RUN: 1;  -- 0: a port may stop again before the OM has answered RUN
 
   -- port groups as the OM copies them, 0 is none
   G_REQ: 1;           -- G_REQ + class
   G_RET: 1 + NCLS;    -- G_RET + class
   G_IUSE: 1 + 2 * NCLS;
   G_IRET: 2 + 2 * NCLS;
-  NPG: 2 + 2 * NCLS;
+  G_CAN: 3 + 2 * NCLS;  -- G_CAN + class
+  NPG: 2 + 3 * NCLS;
 
   -- OM groups as the port copies them
   G_GRANT: 1;         -- G_GRANT + class
@@ -57,8 +73,9 @@ type
   link_t: 0..2;
   epoch_t: 0..1;
   lane_idx_t: 0..LANE_CAP-1;
-  phase_t: enum { P_RUN, P_STOP, P_DRAIN, P_CLEAR };
-  discard_t: enum { D_REQ, D_RET, D_IUSE, D_IRET, D_GRANT, D_PARK };
+  phase_t: enum { P_RUN, P_STOP, P_DRAIN, P_RESET, P_CLEAR };
+  discard_t: enum { D_REQ, D_RET, D_IUSE, D_IRET, D_CAN, D_GRANT, D_PARK };
+  out_mode_t: enum { O_ON, O_OFF, O_RESET };
 
   -- One lane word: two increment fields, or one absolute field in field 0
   word_t: record
@@ -127,9 +144,18 @@ var
   in_central: array [src_t] of array [out_t] of 0..CAP;
   in_om: array [src_t] of array [out_t] of 0..CAP;
   left_behind: array [src_t] of array [out_t] of 0..CAP;   -- check only, credits orphaned at CLEAR
+  stranded: array [src_t] of array [out_t] of 0..CAP;      -- check only, credits of cells a fatal restart dropped
+  out_mode: array [out_t] of out_mode_t;
+  rpt: array [src_t] of array [out_t] of 0..CAP;           -- launchable cells as the allocator last saw them
+  inflight: array [src_t] of array [out_t] of 0..BANK_DEPTH;  -- grants on their way to the launch stage
+  alloc_q: array [out_t] of 0..BANK_DEPTH;                 -- VOMQ occupancy counted by the allocator
+  bank_q: array [out_t] of 0..BANK_DEPTH;                  -- cells and voids in the VOMQ
   flushes_left: 0..FLUSH_BUDGET;
   losses_left: 0..LOSS_BUDGET;
-  resets_left: 0..1;
+  resets_left: 0..2;
+  out_disables_left: 0..1;
+  excess_returned: boolean;     -- a grant found no uncredited cell
+  reset_void: boolean;          -- a grant reached the port in reset
   discarded: boolean;
   epoch_discards: boolean;
   lost_drain_return: boolean;   -- an absolute word of returns lost during the rotation wait
@@ -164,9 +190,43 @@ begin
   return diff(diff(om[s].ctr[G_PARK][d], om[s].seen[G_IUSE][d]), om[s].seen[G_IRET][d]);
 end;
 
+-- Requested less cancelled less granted, above MODV / 2 when a grant crossed a cancel
 function pending(s: src_t; c: cls_t; d: out_t): ctr_t;
 begin
-  return diff(om[s].seen[G_REQ + c][d], om[s].ctr[G_GRANT + c][d]);
+  return diff(diff(om[s].seen[G_REQ + c][d], om[s].seen[G_CAN + c][d]), om[s].ctr[G_GRANT + c][d]);
+end;
+
+-- A pending count in its range: below half the modulus, or a crossing of at most CAP grants
+function pending_ok(p: ctr_t): boolean;
+begin
+  return p < MODV / 2 | p >= MODV - CAP;
+end;
+
+function waiting(s: src_t; c: cls_t; d: out_t): boolean;
+begin
+  return pending(s, c, d) > 0 & pending(s, c, d) < MODV / 2;
+end;
+
+-- Report of launchable cells, none from a port that is not running
+function report_value(s: src_t; d: out_t): 0..CAP;
+var n: 0..255;
+begin
+  n := 0;
+  if port[s].phase = P_RUN then
+    for c: cls_t do
+      n := n + port[s].granted_cells[c][d] + port[s].idle_cells[c][d];
+    endfor;
+  endif;
+  if n > CAP then
+    return CAP;
+  endif;
+  return n;
+end;
+
+-- The allocator holds a report of no cells and no grant is left in flight, so the port has made its last launch
+function last_launch_made(s: src_t): boolean;
+begin
+  return forall d: out_t do rpt[s][d] = 0 & inflight[s][d] = 0 endforall;
 end;
 
 function port_cells(s: src_t): 0..255;
@@ -191,6 +251,26 @@ begin
   return n;
 end;
 
+function inflight_total(d: out_t): 0..255;
+var n: 0..255;
+begin
+  n := 0;
+  for s: src_t do
+    n := n + inflight[s][d];
+  endfor;
+  return n;
+end;
+
+function central_cells(d: out_t): 0..255;
+var n: 0..255;
+begin
+  n := 0;
+  for s: src_t do
+    n := n + in_central[s][d];
+  endfor;
+  return n;
+end;
+
 -- Credits the port owns but the OM no longer has in step, while the epochs differ
 function orphaned(s: src_t; d: out_t): 0..255;
 var n: 0..255;
@@ -209,7 +289,7 @@ end;
 function source_credits(s: src_t; d: out_t): 0..255;
 var n: 0..255;
 begin
-  n := in_om[s][d] + in_central[s][d];
+  n := in_om[s][d] + in_central[s][d] + stranded[s][d];
   for c: cls_t do
     n := n + port[s].granted_cells[c][d] + port[s].idle_cells[c][d];
   endfor;
@@ -268,6 +348,7 @@ begin
     case D_RET: error "OM: returned change beyond outstanding";
     case D_IUSE: error "OM: idle credit used but not held";
     case D_IRET: error "OM: idle credit returned but not held";
+    case D_CAN: error "OM: cancelled count above requested";
     case D_GRANT: error "port: granted credits beyond requested";
     case D_PARK: error "port: more than one idle credit held";
     endswitch;
@@ -280,7 +361,7 @@ function port_link(s: src_t): link_t;
 begin
   switch port[s].phase
   case P_RUN: return L_RUN;
-  case P_STOP, P_DRAIN: return L_STOP;
+  case P_STOP, P_DRAIN, P_RESET: return L_STOP;
   else return L_CLEAR;
   endswitch;
 end;
@@ -304,15 +385,15 @@ begin
     endif;
 
     -- Credits that the port left behind, which no counter of either end records any more
-    n := orphaned(s, d);
-    if CLEAR_RECLAIM = 1 then
-      left_behind[s][d] := n;
-      if in_om[s][d] > 0 then
-        residue_waited := true;
-      endif;
-    elsif n > 0 & lost_drain_return then
+    n := orphaned(s, d) + stranded[s][d];
+    stranded[s][d] := 0;
+    left_behind[s][d] := n;
+    if in_om[s][d] > 0 then
+      residue_waited := true;
+    endif;
+    if CLEAR_RECLAIM = 0 & n > 0 & lost_drain_return then
       error "OM: restarted port leaves the credits of a lost absolute return outstanding";
-    elsif n > 0 then
+    elsif CLEAR_RECLAIM = 0 & n > 0 then
       error "OM: restarted port leaves credits outstanding";
     endif;
   endfor;
@@ -333,7 +414,8 @@ begin
   om[s].rr_grant := 0;
   om[s].epoch := new_epoch;
   om[s].state := L_CLEAR;
-  om[s].residue := CLEAR_RECLAIM = 1;
+  -- CLEARED waits for the port's queued cells in any case, and only CLEAR_RECLAIM frees the residue
+  om[s].residue := true;
   undefine frozen[s];
 end;
 
@@ -365,7 +447,12 @@ begin
 
   if g >= G_REQ & g < G_REQ + NCLS then
     c := g - G_REQ;
-    if diff(new_val, om[s].ctr[G_GRANT + c][d]) > MODV / 2 then
+    if PENDING_CHECK = 1 then
+      if !pending_ok(diff(diff(new_val, om[s].seen[G_CAN + c][d]), om[s].ctr[G_GRANT + c][d])) then
+        discard(D_REQ);
+        return;
+      endif;
+    elsif diff(new_val, om[s].ctr[G_GRANT + c][d]) > MODV / 2 then
       discard(D_REQ);
       return;
     endif;
@@ -382,6 +469,17 @@ begin
   elsif g = G_IUSE then
     if change > om_idle(s, d) then
       discard(D_IUSE);
+      return;
+    endif;
+  elsif g >= G_CAN then
+    c := g - G_CAN;
+    if PENDING_CHECK = 1 then
+      if !pending_ok(diff(diff(om[s].seen[G_REQ + c][d], new_val), om[s].ctr[G_GRANT + c][d])) then
+        discard(D_CAN);
+        return;
+      endif;
+    elsif diff(om[s].seen[G_REQ + c][d], new_val) > MODV / 2 then
+      discard(D_CAN);
       return;
     endif;
   else
@@ -508,8 +606,12 @@ begin
     endif;
     port[s].seen[g][d] := new_val;
   else
+    -- Requested less granted grows with every cancel, so the cap bounds a grant
     c := g - G_GRANT;
-    if change > diff(port[s].ctr[G_REQ + c][d], port[s].seen[g][d]) then
+    if PENDING_CHECK = 1 & change > CAP then
+      discard(D_GRANT);
+      return;
+    elsif PENDING_CHECK = 0 & change > diff(port[s].ctr[G_REQ + c][d], port[s].seen[g][d]) then
       discard(D_GRANT);
       return;
     endif;
@@ -519,13 +621,26 @@ begin
     take := min(change, port[s].uncredited[c][d]);
     port[s].uncredited[c][d] := port[s].uncredited[c][d] - take;
     port[s].granted_cells[c][d] := port[s].granted_cells[c][d] + take;
-    port_count(s, G_RET + c, d, change - take);
+    if change > take then
+      excess_returned := true;
+      port_count(s, G_RET + c, d, change - take);
+
+      -- Count the request again, because its cancel already took it off the pending count
+      if EXCESS_REREQUEST = 1 then
+        port_count(s, G_REQ + c, d, change - take);
+      endif;
+    endif;
   endif;
 end;
 
 -- Port takes one credit word
 procedure port_receive(s: src_t; w: word_t);
 begin
+  -- Drop a word that reaches the port's plane logic in reset
+  if port[s].phase = P_RESET then
+    return;
+  endif;
+
   -- Check the epoch
   if w.epoch != port[s].epoch then
     if port[s].phase != P_RUN then
@@ -569,9 +684,30 @@ begin
   endif;
 end;
 
+-- Change of a cancelled counter that may be sent: never so far that the requested value sent, less
+-- the cancelled value sent, less the grants seen, falls below zero
+function can_delta(s: src_t; g: pg_t; d: out_t): ctr_t;
+var v: ctr_t;
+var room: ctr_t;
+begin
+  v := diff(port[s].ctr[g][d], port[s].sent[g][d]);
+  if CAN_BOUND = 1 then
+    room := diff(diff(port[s].sent[G_REQ + g - G_CAN][d], port[s].seen[G_GRANT + g - G_CAN][d]),
+                 port[s].sent[g][d]);
+    if room > MODV / 2 then
+      room := 0;
+    endif;
+    v := min(v, room);
+  endif;
+  return v;
+end;
+
 -- Pending change of a port group
 function port_pending(s: src_t; g: pg_t): boolean;
 begin
+  if g >= G_CAN then
+    return exists d: out_t do can_delta(s, g, d) > 0 endexists;
+  endif;
   return exists d: out_t do port[s].ctr[g][d] != port[s].sent[g][d] endexists;
 end;
 
@@ -610,7 +746,18 @@ begin
   return 0;
 end;
 
--- Fill one increment field from the pending changes
+-- Lowest pending CAN class, 0 if none
+function next_can(s: src_t): grp_t;
+begin
+  for c: cls_t do
+    if port_pending(s, G_CAN + c) then
+      return G_CAN + c;
+    endif;
+  endfor;
+  return 0;
+end;
+
+-- Fill one increment field from the pending changes, cancels last
 procedure port_field(s: src_t; var w: word_t; f: field_idx_t; last: boolean);
 var g: grp_t;
 var v: ctr_t;
@@ -624,6 +771,9 @@ begin
     g := next_req(s);
     if g = 0 then g := next_ret(s); endif;
   endif;
+  if g = 0 then
+    g := next_can(s);
+  endif;
 
   w.grp[f] := g;
   if g = 0 then
@@ -632,7 +782,11 @@ begin
   endif;
 
   for d: out_t do
-    v := min(diff(port[s].ctr[g][d], port[s].sent[g][d]), DMAX);
+    if g >= G_CAN then
+      v := min(can_delta(s, g, d), DMAX);
+    else
+      v := min(diff(port[s].ctr[g][d], port[s].sent[g][d]), DMAX);
+    endif;
     w.val[f][d] := v;
     port[s].sent[g][d] := add(port[s].sent[g][d], v);
   endfor;
@@ -727,13 +881,17 @@ begin
     w.absolute := true;
     w.grp[0] := g;
     for d: out_t do
-      w.val[0][d] := port[s].ctr[g][d];
-      port[s].sent[g][d] := port[s].ctr[g][d];
+      if g >= G_CAN then
+          w.val[0][d] := add(port[s].sent[g][d], can_delta(s, g, d));
+      else
+        w.val[0][d] := port[s].ctr[g][d];
+      endif;
+      port[s].sent[g][d] := w.val[0][d];
     endfor;
     undefine w.grp[1];
     undefine w.val[1];
     if port[s].phase = P_DRAIN then
-      port[s].rotated[g] := true;
+      port[s].rotated[g] := forall d: out_t do port[s].sent[g][d] = port[s].ctr[g][d] endforall;
     endif;
     port[s].abs_ptr := g % NPG + 1;
     port[s].since_abs := 0;
@@ -804,8 +962,17 @@ begin
   port[s].abs_ptr := 1;
   port[s].rr_req := 0;
   port[s].rr_ret := 0;
-  port[s].epoch := 1 - port[s].epoch;
-  port[s].phase := P_CLEAR;
+  for d: out_t do
+    rpt[s][d] := 0;
+  endfor;
+
+  -- The epoch flop is outside the port reset, unless EPOCH_KEPT is 0
+  if EPOCH_KEPT = 1 then
+    port[s].epoch := 1 - port[s].epoch;
+  else
+    port[s].epoch := 1;
+  endif;
+  port[s].phase := P_RESET;
   undefine port[s].rotated;
 end;
 
@@ -826,6 +993,8 @@ begin
       for d: out_t do
         if g = G_IUSE then
           port[s].ctr[g][d] := IUSE_START;
+        elsif g >= G_CAN then
+          port[s].ctr[g][d] := CAN_START;
         else
           port[s].ctr[g][d] := START;
         endif;
@@ -838,7 +1007,7 @@ begin
         if g = G_PARK then
           om[s].ctr[g][d] := PARK_START;
         else
-          om[s].ctr[g][d] := START;
+          om[s].ctr[g][d] := GRANT_START;
         endif;
         om[s].sent[g][d] := om[s].ctr[g][d];
         port[s].seen[g][d] := om[s].ctr[g][d];
@@ -848,7 +1017,7 @@ begin
     port[s].abs_ptr := 1;
     port[s].rr_req := 0;
     port[s].rr_ret := 0;
-    undefine port[s].rotated;
+      undefine port[s].rotated;
     if s = 0 then
       port[s].cells_left := CELL_BUDGET;
       port[s].holds_left := HOLD_BUDGET;
@@ -864,6 +1033,9 @@ begin
       om[s].open[d] := 0;
       in_central[s][d] := 0;
       in_om[s][d] := 0;
+      stranded[s][d] := 0;
+      rpt[s][d] := 0;
+      inflight[s][d] := 0;
     endfor;
     undefine left_behind[s];
     om[s].since_abs := 0;
@@ -879,10 +1051,16 @@ begin
   endfor;
   for d: out_t do
     outstanding[d] := 0;
+    out_mode[d] := O_ON;
+    alloc_q[d] := 0;
+    bank_q[d] := 0;
   endfor;
   flushes_left := FLUSH_BUDGET;
   losses_left := LOSS_BUDGET;
   resets_left := PORT_RESET;
+  out_disables_left := OUT_DISABLE;
+  excess_returned := false;
+  reset_void := false;
   discarded := false;
   epoch_discards := false;
   lost_drain_return := false;
@@ -895,7 +1073,7 @@ ruleset s: src_t do
   -- Port: traffic
   ruleset c: cls_t; d: out_t do
     rule "enqueue"
-      port[s].phase = P_RUN & port[s].cells_left > 0 & port_cells(s) < QMAX
+      port[s].phase = P_RUN & port[s].cells_left > 0 & port_cells(s) < QMAX & out_mode[d] = O_ON
     ==>
     begin
       port[s].cells_left := port[s].cells_left - 1;
@@ -909,7 +1087,7 @@ ruleset s: src_t do
     end;
 
     rule "launch on granted credit"
-      port[s].phase = P_RUN & port[s].granted_cells[c][d] > 0
+      ALLOC = 0 & port[s].phase = P_RUN & port[s].granted_cells[c][d] > 0
     ==>
     begin
       port[s].granted_cells[c][d] := port[s].granted_cells[c][d] - 1;
@@ -917,11 +1095,39 @@ ruleset s: src_t do
     end;
 
     rule "launch on idle credit"
-      port[s].phase = P_RUN & port[s].idle_cells[c][d] > 0
+      ALLOC = 0 & port[s].phase = P_RUN & port[s].idle_cells[c][d] > 0
     ==>
     begin
       port[s].idle_cells[c][d] := port[s].idle_cells[c][d] - 1;
       in_central[s][d] := in_central[s][d] + 1;
+    end;
+
+    -- A grant in flight reaches the launch stage, which picks a credited cell of the class or launches a void
+    rule "grant reaches the launch stage"
+      ALLOC = 1 & inflight[s][d] > 0
+    ==>
+    begin
+      inflight[s][d] := inflight[s][d] - 1;
+      if port[s].phase = P_RESET then
+        if RESET_ORDER = 1 then
+          error "grant reached a port in reset after its last launch";
+        endif;
+        reset_void := true;
+        if RESET_VOID = 1 then
+          bank_q[d] := bank_q[d] + 1;
+        endif;
+      elsif (port[s].phase = P_RUN | port[s].phase = P_STOP)
+            & port[s].granted_cells[c][d] + port[s].idle_cells[c][d] > 0 then
+        if port[s].granted_cells[c][d] > 0 then
+          port[s].granted_cells[c][d] := port[s].granted_cells[c][d] - 1;
+        else
+          port[s].idle_cells[c][d] := port[s].idle_cells[c][d] - 1;
+        endif;
+        in_central[s][d] := in_central[s][d] + 1;
+        bank_q[d] := bank_q[d] + 1;
+      else
+        bank_q[d] := bank_q[d] + 1;
+      endif;
     end;
 
     rule "credit-hold return and re-request"
@@ -943,10 +1149,24 @@ ruleset s: src_t do
     ==>
     begin
       flushes_left := flushes_left - 1;
+      if CANCEL = 1 then
+        port_count(s, G_CAN + c, d, port[s].uncredited[c][d]);
+      endif;
       port[s].uncredited[c][d] := 0;
       port_count(s, G_RET + c, d, port[s].granted_cells[c][d] + port[s].idle_cells[c][d]);
       port[s].granted_cells[c][d] := 0;
       port[s].idle_cells[c][d] := 0;
+    end;
+
+    -- Credited cells of a disabled output still go out, because nothing after the VOMQs may stall
+    rule "port discards the uncredited cells of a disabled output"
+      port[s].phase = P_RUN & out_mode[d] != O_ON & port[s].uncredited[c][d] > 0
+    ==>
+    begin
+      if CANCEL = 1 then
+        port_count(s, G_CAN + c, d, port[s].uncredited[c][d]);
+      endif;
+      port[s].uncredited[c][d] := 0;
     end;
   endruleset;
 
@@ -960,26 +1180,58 @@ ruleset s: src_t do
 
     -- The OM's stop lets no further cell launch, so the central stage only empties
     rule "cell reaches the OM"
-      in_central[s][d] > 0
+      ALLOC = 0 & in_central[s][d] > 0
     ==>
     begin
+      in_central[s][d] := in_central[s][d] - 1;
+      in_om[s][d] := in_om[s][d] + 1;
+    end;
+
+    -- Allocator: report, grant and VOMQ service
+    rule "port reports its launchable cells"
+      ALLOC = 1 & port[s].phase != P_RESET & rpt[s][d] != report_value(s, d)
+    ==>
+    begin
+      rpt[s][d] := report_value(s, d);
+    end;
+
+    rule "allocator grants"
+      ALLOC = 1 & rpt[s][d] > inflight[s][d] & alloc_q[d] < BANK_DEPTH
+    ==>
+    begin
+      inflight[s][d] := inflight[s][d] + 1;
+      alloc_q[d] := alloc_q[d] + 1;
+    end;
+
+    rule "VOMQ serves a cell"
+      ALLOC = 1 & in_central[s][d] > 0
+    ==>
+    begin
+      if alloc_q[d] = 0 then
+        error "allocator and VOMQ bank disagree on occupancy";
+      endif;
+      alloc_q[d] := alloc_q[d] - 1;
+      bank_q[d] := bank_q[d] - 1;
       in_central[s][d] := in_central[s][d] - 1;
       in_om[s][d] := in_om[s][d] + 1;
     end;
   endruleset;
 
   -- Port: restart handshake
+  -- A CLEARED word still on the lane would reach a port that has stopped again
   rule "port stops"
     resets_left > 0 & s = 0 & port[s].phase = P_RUN
+    & (RESTART_AFTER_RUN = 0 | port[s].om_state = L_RUN)
   ==>
   begin
-    resets_left := 0;
+    resets_left := resets_left - 1;
     port[s].phase := P_STOP;
   end;
 
   rule "port drops its cells and returns its credits"
     port[s].phase = P_STOP & port[s].om_state = L_STOP
     & forall d: out_t do in_central[s][d] = 0 endforall
+    & (RESET_ORDER = 0 | last_launch_made(s))
   ==>
   begin
     port[s].phase := P_DRAIN;
@@ -988,19 +1240,29 @@ ruleset s: src_t do
     endfor;
     for d: out_t do
       for c: cls_t do
-        port_count(s, G_RET + c, d, port[s].granted_cells[c][d] + port[s].idle_cells[c][d]);
+        if FATAL = 1 then
+          stranded[s][d] := stranded[s][d] + port[s].granted_cells[c][d] + port[s].idle_cells[c][d];
+        else
+          port_count(s, G_RET + c, d, port[s].granted_cells[c][d] + port[s].idle_cells[c][d]);
+          if CANCEL = 1 then
+            port_count(s, G_CAN + c, d, port[s].uncredited[c][d]);
+          endif;
+        endif;
         port[s].uncredited[c][d] := 0;
         port[s].granted_cells[c][d] := 0;
         port[s].idle_cells[c][d] := 0;
       endfor;
-      port_count(s, G_IRET, d, port_idle(s, d));
+      if FATAL = 0 then
+        port_count(s, G_IRET, d, port_idle(s, d));
+      endif;
     endfor;
   end;
 
   -- A group already in step at the OM is as good as rotated, since its absolute changes nothing.
   -- The rotation outlasts any word in flight, so no credit word is left on the lane.
-  rule "port toggles its epoch"
+  rule "port reset asserted"
     port[s].phase = P_DRAIN & crd_lane[s].count = 0
+    & (RESET_ORDER = 0 | last_launch_made(s))
     & forall g: pg_t do
         port[s].rotated[g]
         | forall d: out_t do
@@ -1012,16 +1274,27 @@ ruleset s: src_t do
     port_restart(s);
   end;
 
+  -- The free list is rebuilt before the port leaves its reset
+  rule "port reset released"
+    port[s].phase = P_RESET
+  ==>
+  begin
+    port[s].phase := P_CLEAR;
+  end;
+
   rule "port runs again"
     port[s].phase = P_CLEAR & port[s].om_state = L_CLEAR
   ==>
   begin
+    if exists d: out_t do in_central[s][d] + in_om[s][d] > 0 endexists then
+      error "port: runs again with cells of the closed epoch in flight";
+    endif;
     port[s].phase := P_RUN;
   end;
 
   -- Port: request lane
   rule "port sends an increment meeting"
-    req_lane[s].count = 0 & port[s].since_abs < RESYNC - 1
+    port[s].phase != P_RESET & req_lane[s].count = 0 & port[s].since_abs < RESYNC - 1
     & (port_has_pending(s) | port_news(s))
   ==>
   begin
@@ -1029,7 +1302,7 @@ ruleset s: src_t do
   end;
 
   rule "port sends a meeting with an absolute word"
-    req_lane[s].count = 0 & (port_behind(s) | port_news(s))
+    port[s].phase != P_RESET & req_lane[s].count = 0 & (port_behind(s) | port_news(s))
   ==>
   begin
     port_meeting(s, true);
@@ -1061,8 +1334,7 @@ ruleset s: src_t do
   -- OM: credit scheduler
   ruleset c: cls_t; d: out_t do
     rule "OM grants a credit"
-      om[s].state = L_RUN & pending(s, c, d) > 0 & pending(s, c, d) <= MODV / 2
-      & outstanding[d] < CAP
+      om[s].state = L_RUN & out_mode[d] = O_ON & waiting(s, c, d) & outstanding[d] < CAP
     ==>
     begin
       om[s].ctr[G_GRANT + c][d] := add(om[s].ctr[G_GRANT + c][d], 1);
@@ -1073,9 +1345,9 @@ ruleset s: src_t do
 
   ruleset d: out_t do
     rule "OM parks an idle credit"
-      om[s].state = L_RUN & om[s].parks_left > 0 & outstanding[d] < CAP
+      om[s].state = L_RUN & out_mode[d] = O_ON & om[s].parks_left > 0 & outstanding[d] < CAP
       & om_idle(s, d) = 0 & parked_total(d) < IDLE_LIMIT
-      & forall t: src_t do forall c: cls_t do pending(t, c, d) = 0 endforall endforall
+      & forall t: src_t do forall c: cls_t do !waiting(t, c, d) endforall endforall
     ==>
     begin
       om[s].parks_left := om[s].parks_left - 1;
@@ -1137,6 +1409,59 @@ ruleset s: src_t; d: out_t do
   end;
 endruleset;
 
+-- VOMQ: a void is served like a cell and discarded at the OM
+ruleset d: out_t do
+  rule "VOMQ serves a void"
+    ALLOC = 1 & bank_q[d] > central_cells(d)
+  ==>
+  begin
+    if alloc_q[d] = 0 then
+      error "allocator and VOMQ bank disagree on occupancy";
+    endif;
+    alloc_q[d] := alloc_q[d] - 1;
+    bank_q[d] := bank_q[d] - 1;
+  end;
+endruleset;
+
+-- Output disable, reset and enable
+ruleset d: out_t do
+  rule "output disabled"
+    d = 0 & out_disables_left > 0 & out_mode[d] = O_ON
+  ==>
+  begin
+    out_disables_left := 0;
+    out_mode[d] := O_OFF;
+  end;
+
+  -- The flush has ended: no queued cell and nothing outstanding
+  rule "output reset asserted"
+    out_mode[d] = O_OFF & outstanding[d] = 0 & central_cells(d) = 0
+    & forall s: src_t do in_om[s][d] = 0 endforall
+  ==>
+  begin
+    out_mode[d] := O_RESET;
+    if OUT_RESET_PLANE = 1 then
+      for s: src_t do
+        for g: cg_t do
+          om[s].ctr[g][d] := 0;
+          om[s].sent[g][d] := 0;
+        endfor;
+        for g: pg_t do
+          om[s].seen[g][d] := 0;
+        endfor;
+        om[s].open[d] := 0;
+      endfor;
+    endif;
+  end;
+
+  rule "output reset released and enabled"
+    out_mode[d] = O_RESET
+  ==>
+  begin
+    out_mode[d] := O_ON;
+  end;
+endruleset;
+
 -- OM: free the open counts of a restarted port once its queued cells have left
 ruleset s: src_t do
   rule "OM frees the residue and answers CLEARED"
@@ -1162,7 +1487,9 @@ ruleset s: src_t do
 endruleset;
 
 rule "quiet"
-  forall d: out_t do outstanding[d] <= IDLE_LIMIT endforall
+  forall d: out_t do
+    outstanding[d] <= IDLE_LIMIT & out_mode[d] = O_ON & alloc_q[d] = 0 & bank_q[d] = 0
+  endforall
   & forall s: src_t do
       forall d: out_t do in_om[s][d] = 0 endforall
       &
@@ -1179,6 +1506,29 @@ invariant "credit conservation"
 invariant "open count per source"
   forall s: src_t do forall d: out_t do source_credits(s, d) = om[s].open[d] endforall endforall;
 
+-- Both ends agree on every counter of (source, output, class) and are running
+function in_step(s: src_t; c: cls_t; d: out_t): boolean;
+begin
+  return port[s].epoch = om[s].epoch & port[s].phase = P_RUN & om[s].state = L_RUN & !om[s].residue
+         & om[s].seen[G_REQ + c][d] = port[s].ctr[G_REQ + c][d]
+         & om[s].seen[G_CAN + c][d] = port[s].ctr[G_CAN + c][d]
+         & port[s].seen[G_GRANT + c][d] = om[s].ctr[G_GRANT + c][d];
+end;
+
+invariant "no phantom request"
+  forall s: src_t do forall c: cls_t do forall d: out_t do
+    !in_step(s, c, d) | !(pending(s, c, d) < MODV / 2 & pending(s, c, d) > port[s].uncredited[c][d])
+  endforall endforall endforall;
+
+invariant "no request lost"
+  forall s: src_t do forall c: cls_t do forall d: out_t do
+    !in_step(s, c, d)
+    | (pending(s, c, d) < MODV / 2 & pending(s, c, d) >= port[s].uncredited[c][d])
+  endforall endforall endforall;
+
+invariant "every grant lands in the VOMQ bank"
+  forall d: out_t do alloc_q[d] = bank_q[d] + inflight_total(d) endforall;
+
 invariant "port holds at most one idle credit"
   forall s: src_t do forall d: out_t do
     port[s].epoch != om[s].epoch | port_idle(s, d) <= 1
@@ -1188,7 +1538,9 @@ invariant "OM sees at most one idle credit per port"
   forall s: src_t do forall d: out_t do om_idle(s, d) <= 1 endforall endforall;
 
 liveness "every restart completes, every cell drains and the credits come home"
-  forall d: out_t do outstanding[d] <= IDLE_LIMIT endforall
+  forall d: out_t do
+    outstanding[d] <= IDLE_LIMIT & out_mode[d] = O_ON & alloc_q[d] = 0 & bank_q[d] = 0
+  endforall
   & forall s: src_t do
       forall d: out_t do in_om[s][d] = 0 endforall
       &
@@ -1204,12 +1556,14 @@ cover "both outputs hold credits"
   NOUT = 1 | forall d: out_t do outstanding[d] > 0 endforall;
 
 cover "cell rides an idle credit"
-  exists s: src_t do exists c: cls_t do exists d: out_t do
+  PARK_BUDGET = 0
+  | exists s: src_t do exists c: cls_t do exists d: out_t do
     port[s].idle_cells[c][d] > 0
   endexists endexists endexists;
 
 cover "idle credit returned"
-  exists s: src_t do exists d: out_t do
+  PARK_BUDGET = 0
+  | exists s: src_t do exists d: out_t do
     port[s].epoch = 0 & port[s].ctr[G_IRET][d] != START
   endexists endexists;
 
@@ -1260,3 +1614,18 @@ cover "restart frees a residue"
 
 cover "absolute return lost during the rotation wait"
   LOSS_DRAIN = 0 | lost_drain_return;
+
+cover "grant finds no uncredited cell"
+  CANCEL = 0 | (FLUSH_BUDGET = 0 & OUT_DISABLE = 0) | excess_returned;
+
+cover "grant reaches a port in reset"
+  ALLOC = 0 | PORT_RESET = 0 | RESET_ORDER = 1 | reset_void;
+
+cover "output reset"
+  OUT_DISABLE = 0 | out_mode[0] = O_RESET;
+
+cover "void in the VOMQ"
+  ALLOC = 0 | exists d: out_t do bank_q[d] > central_cells(d) endexists;
+
+cover "cell launched after STOP"
+  ALLOC = 0 | PORT_RESET = 0 | (port[0].phase = P_STOP & in_central[0][0] > 0);

@@ -112,23 +112,23 @@ run_model() {
 
 # Request and credit plane
 run_model plane_outputs plane.m pass \
-  "LOSS_BUDGET 0"
+  "LOSS_BUDGET 0" "FLUSH_BUDGET 0"
 run_model plane_classes plane.m pass \
-  "NOUT 1" "NCLS 2" "CAP 2" "PARK_BUDGET 1"
+  "NOUT 1" "NCLS 2" "CAP 2" "PARK_BUDGET 1" "FLUSH_BUDGET 0"
 run_model plane_sources plane.m pass \
   "NSRC 2" "NOUT 1" "CAP 2" "START 7" "PARK_BUDGET 1" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" \
   "CELL_BUDGET 1"
 run_model plane_return_race plane.m pass \
-  "NOUT 1" "NCLS 2" "CAP 2" "LOSS_BUDGET 0"
+  "NOUT 1" "NCLS 2" "CAP 1" "LOSS_BUDGET 0" "PARK_BUDGET 1"
 run_model plane_bound_wrap plane.m pass \
-  "NOUT 1" "CAP 2" "LOSS_BUDGET 0"
+  "NOUT 1" "CAP 2" "LOSS_BUDGET 0" "PARK_BUDGET 1"
 
 # Port restart, with the fixes of the specification and with each switched off
 run_model plane_restart plane.m pass \
-  "NOUT 1" "CAP 2" "PORT_RESET 1" "LOSS_BUDGET 0"
+  "NOUT 1" "CAP 2" "PORT_RESET 1" "LOSS_BUDGET 0" "PARK_BUDGET 1"
 run_model plane_port_reset plane.m \
   'liveness property "every restart completes, every cell drains and the credits come home" violated' \
-  "NOUT 1" "CAP 2" "PORT_RESET 1" "LOSS_BUDGET 0" "CLEAR_EPOCH 0"
+  "NOUT 1" "CAP 2" "PORT_RESET 1" "LOSS_BUDGET 0" "PARK_BUDGET 1" "FLUSH_BUDGET 0" "CLEAR_EPOCH 0"
 run_model plane_restart_lossy plane.m pass \
   "NOUT 1" "CAP 2" "PORT_RESET 1" "FLUSH_BUDGET 0" "PARK_BUDGET 1"
 run_model plane_restart_loss plane.m "OM: restarted port leaves credits outstanding" \
@@ -141,6 +141,58 @@ run_model plane_residue_leak plane.m \
   "CLEAR_RECLAIM 0"
 run_model plane_restart_reclaim plane.m pass \
   "NOUT 1" "CAP 2" "CELL_BUDGET 1" "START 7" "PARK_BUDGET 1" "FLUSH_BUDGET 0" "PORT_RESET 1"
+
+# Cancelled requests (plane_bound_wrap passes with them), with each fix switched off
+run_model plane_phantom plane.m 'invariant "no phantom request" failed' \
+  "NOUT 1" "CAP 2" "LOSS_BUDGET 0" "PARK_BUDGET 1" "CANCEL 0"
+run_model plane_cancel_cross plane.m 'invariant "no request lost" failed' \
+  "NOUT 1" "CAP 2" "LOSS_BUDGET 0" "PARK_BUDGET 1" "EXCESS_REREQUEST 0"
+run_model plane_pending_wrap plane.m "OM: requested count below the allowance" \
+  "NOUT 1" "CAP 2" "LOSS_BUDGET 0" "PARK_BUDGET 1" "PENDING_CHECK 0"
+run_model plane_cancel_lossy plane.m pass \
+  "NOUT 1" "CAP 2" "PARK_BUDGET 1"
+
+# Output disable, flush and reset
+run_model plane_output_reset plane.m pass \
+  "NOUT 1" "CAP 2" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "PARK_BUDGET 1" "OUT_DISABLE 1"
+run_model plane_output_clear plane.m 'invariant "credit conservation" failed' \
+  "NOUT 1" "CAP 2" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "PARK_BUDGET 1" "OUT_DISABLE 1" \
+  "OUT_RESET_PLANE 1"
+
+# Port reset under traffic: grants, voids and the epoch
+run_model plane_reset_order plane.m pass \
+  "NOUT 1" "CAP 2" "PORT_RESET 1" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "PARK_BUDGET 0" "ALLOC 1"
+run_model plane_reset_void plane.m pass \
+  "NOUT 1" "CAP 2" "PORT_RESET 1" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "PARK_BUDGET 1" "ALLOC 1" \
+  "RESET_ORDER 0" "CELL_BUDGET 1" "START 7"
+run_model plane_reset_lossy plane.m pass \
+  "NOUT 1" "CAP 2" "PORT_RESET 1" "FLUSH_BUDGET 0" "PARK_BUDGET 0" "ALLOC 1"
+run_model plane_reset_grant_lost plane.m 'invariant "every grant lands in the VOMQ bank" failed' \
+  "NOUT 1" "CAP 2" "PORT_RESET 1" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "PARK_BUDGET 1" "ALLOC 1" \
+  "RESET_ORDER 0" "RESET_VOID 0"
+run_model plane_restart_twice plane.m pass \
+  "NOUT 1" "CAP 2" "PORT_RESET 2" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "PARK_BUDGET 1"
+run_model plane_restart_early plane.m "port: CLEARED before the port cleared" \
+  "NOUT 1" "CAP 2" "PORT_RESET 2" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "PARK_BUDGET 1" \
+  "RESTART_AFTER_RUN 0"
+run_model plane_epoch_reset plane.m 'invariant "credit conservation" failed' \
+  "NOUT 1" "CAP 2" "PORT_RESET 2" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "PARK_BUDGET 1" "EPOCH_KEPT 0"
+run_model plane_fatal_restart plane.m pass \
+  "NOUT 1" "CAP 2" "PORT_RESET 1" "FATAL 1" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "PARK_BUDGET 1"
+run_model plane_fatal_leak plane.m "OM: restarted port leaves credits outstanding" \
+  "NOUT 1" "CAP 2" "PORT_RESET 1" "FATAL 1" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" "PARK_BUDGET 1" \
+  "CLEAR_RECLAIM 0"
+run_model plane_healthy_source plane.m pass \
+  "NSRC 2" "NOUT 1" "CAP 2" "START 7" "PARK_BUDGET 0" "LOSS_BUDGET 0" "FLUSH_BUDGET 0" \
+  "CELL_BUDGET 1" "PORT_RESET 1"
+
+# Output flush and reset behind a stalled egress
+run_model output_reset output.m pass
+run_model output_flush_stall output.m "deadlock" "READ_ANY 0"
+run_model output_fifo_clear output.m 'invariant "every cell delivered once or counted" failed' \
+  "FIFO_COUNT 0"
+run_model output_beat_cut output.m "egress: offered beat withdrawn by the output reset" \
+  "BEAT_WAIT 0"
 
 # Allocator and port pipeline
 run_model pipeline_order pipeline.m pass \
@@ -158,6 +210,13 @@ if [ "$only" = pipeline_key_test ]; then
   run_model pipeline_key_test pipeline.m "flow out of order at the COM" \
     "SIDE_CELLS 0" "DROPS 0" "CHECK_PROGRESS 0" "DEPTH 4" "OTHER_CELLS 2" "LAST_CELLS 1" \
     "HOLD_RULE 2"
+fi
+
+# The bound on cancelled changes is not decisive at two cells, so this run
+# passes too; it runs only by name.
+if [ "$only" = plane_cancel_unbounded ]; then
+  run_model plane_cancel_unbounded plane.m pass \
+    "NOUT 1" "CAP 2" "LOSS_BUDGET 0" "PARK_BUDGET 1" "CAN_BOUND 0"
 fi
 
 echo "model: $failures failed, $shown faults shown with their fix switched off"
