@@ -9,16 +9,18 @@ lists the units that ``make synth`` puts under the leaf budget of 40,000
 cells. A unit above the budget is laid out through its leaf modules: the
 ingress scheduler as ``msf_isched_*``, the slot allocator as
 ``msf_alloc_port`` and ``msf_alloc_occ``, the credit scheduler as
-``msf_credit_lane``, ``msf_credit_build`` and ``msf_credit_out``, the
-statistics as ``msf_stats_acc``, the crossbar as ``msf_clos_xbar_slice``,
-and the OM as its row, queue, allocator and control blocks.
+``msf_credit_lane``, ``msf_credit_apply``, ``msf_credit_build`` and
+``msf_credit_out``, the statistics as ``msf_stats_acc``, the crossbar as
+``msf_clos_xbar_slice``, and the OM as its row, queue, reservation,
+allocator and control blocks and the slice, word and header blocks of its
+data path. The logic that a parent keeps at its own level, and the select
+lookup and lane delays of the Clos core, are not laid out on their own.
 
 The 16-port fabric is covered unit by unit from the same configuration and
 constraints, because a flat layout of it does not fit the 23 GB build
 machine. Its gate-level netlist holds 3,899,255 cells (``make gate``),
-over a hundred times the 27,219 cells of ``msf_isched_credit_rx``, whose
-layout alone peaked at 9.1 GB with three threads (``make pnr-unit
-UNIT=msf_isched_credit_rx``).
+more than a hundred times the largest unit, and the detailed router of a
+unit of 23,000 nets already takes several gigabytes (see Memory).
 
 Running the flow
 ----------------
@@ -530,29 +532,45 @@ its own change of the pipeline on both sides.
    * - ``msf_isched_meter``
      - ``add_o`` 1 of 1, ``add_val_o`` 11 of 11, ``add_voq_o`` 8 of 8
      - the drain pick of the same cycle
+   * - ``msf_om_resv``
+     - ``busy_o`` 64 of 64
+     - not analysed
+   * - ``msf_om_slice``
+     - ``raw_o`` 288 of 288
+     - not analysed
+   * - ``msf_om_word``
+     - ``corr_o`` 8 of 8, ``uncorr_o`` 8 of 8
+     - not analysed
+   * - ``msf_isched_cred``
+     - ``corr_o`` 1 of 1, ``rd_cred_o`` 11 of 11, ``uncorr_o`` 1 of 1
+     - not analysed
+   * - ``msf_isched_cal``
+     - ``corr_o`` 1 of 1, ``rel_vld_o`` 1 of 1, ``uncorr_o`` 1 of 1
+     - not analysed
+   * - ``msf_isched_hold``
+     - ``adm_o`` 256 of 256, ``pick_cal_o`` 1 of 1
+     - not analysed
 
 The other units of ``PNR_UNITS`` (``msf_isched_launch``,
 ``msf_ingress_rx``, ``msf_alloc_port``, ``msf_isched_req``,
-``msf_vomq_bank``, ``msf_voq_mgr``, ``msf_clos_xbar_slice`` and
-``msf_stats_acc``) drive every output from a flop.
+``msf_vomq_bank``, ``msf_voq_mgr``, ``msf_clos_xbar_slice``,
+``msf_stats_acc``, ``msf_credit_apply`` and ``msf_om_head``) drive every
+output from a flop.
 
 Results
 -------
 
-The table gives the best run of every unit of ``PNR_UNITS`` on the present
-RTL and constraints, with two threads. Cells after synthesis are those of
-the flow's own synthesis, which keeps arrays under 1,024 bits as flops, so
-the count can be far above the block figure of :doc:`timing`. A figure
-after global routing is the worst over both corners from the flow's
-global-route metrics, and is given where the run stopped before sign-off.
-Every figure was measured by ``make pnr-unit UNIT=<unit> NUM_CORES=2``
-unless the list of misses says otherwise. ``msf_credit_out`` ran that
-target to global routing, and its detailed routing, final stages,
-sign-off timing and check then ran alone from its global-route database
-with the same flow steps and scripts, because its router needs the whole
-memory budget.
+The table gives the best run of every unit of ``PNR_UNITS``, each made by
+``make pnr-unit UNIT=<unit> NUM_CORES=2`` on the RTL of the commit in the
+last column. The RTL of each unit laid out, with every module, package and
+RAM wrapper it uses, is the same in that commit as in commit 1ad76eb.
+Cells after synthesis are those of the flow's own synthesis, which keeps
+arrays under 1,024 bits as flops, so the count can be far above the block
+figure of :doc:`timing`. A figure after global routing is the worst over
+both corners from the flow's global-route metrics, and is given for a run
+that did not reach sign-off.
 
-.. list-table:: Layout results at 2,083 ps
+.. list-table:: Layout results at 2,083 ps (``make pnr-unit``)
    :header-rows: 1
 
    * - Unit
@@ -563,6 +581,7 @@ memory budget.
      - Unrouted nets
      - Router violations
      - Result
+     - RTL
    * - ``msf_isched_table``
      - 212
      - 322.0, 340.0
@@ -571,6 +590,7 @@ memory budget.
      - 0 of 900
      - 0
      - pass
+     - 0b3ac8b
    * - ``msf_om_rows``
      - 252
      - 110.6, 243.8
@@ -579,6 +599,7 @@ memory budget.
      - 0 of 463
      - 0
      - pass
+     - 0b3ac8b
    * - ``msf_voq_table``
      - 322
      - 82.5, 231.7
@@ -587,6 +608,7 @@ memory budget.
      - 0 of 693
      - 0
      - pass
+     - 0b3ac8b
    * - ``msf_isched_launch``
      - 1,831
      - 917.0, 1,188.5
@@ -595,6 +617,7 @@ memory budget.
      - 0 of 4,840
      - 0
      - pass
+     - 0b3ac8b
    * - ``msf_alloc_port``
      - 3,760
      - 136.1, 839.9
@@ -603,6 +626,7 @@ memory budget.
      - 0 of 4,699
      - 0
      - pass
+     - 0b3ac8b
    * - ``msf_egress``
      - 4,863
      - 271.2, 311.4
@@ -611,6 +635,7 @@ memory budget.
      - 0 of 6,710
      - 0
      - pass
+     - 0b3ac8b
    * - ``msf_ingress_rx``
      - 5,318
      - 689.8, 1,063.1
@@ -619,14 +644,16 @@ memory budget.
      - 0 of 7,778
      - 0
      - pass
-   * - ``msf_vomq_bank``
-     - 11,694
-     - 179.8 after global routing
-     - 20.2 after global routing
-     - 0, 0 after global routing
-     - not finished
-     - 1,623 at 60 percent of the first pass
-     - stopped in detailed routing at 8.3 GB (see below)
+     - 0b3ac8b
+   * - ``msf_regs``
+     - 9,414
+     - 382.9, 942.4
+     - 41.3, 15.7
+     - 0, 0
+     - 0 of 15,632
+     - 0
+     - pass
+     - 1ad76eb
    * - ``msf_clos_xbar_slice``
      - 12,064
      - 700.4, 1,037.0
@@ -635,78 +662,43 @@ memory budget.
      - 0 of 14,294
      - 0
      - pass
+     - 0b3ac8b
    * - ``msf_alloc_occ``
      - 15,341
      - 146.1 after global routing
      - 20.1 after global routing
      - 0, 0 after global routing
      - not finished
-     - 0 at 20 percent of the first pass
-     - stopped in detailed routing, over the memory budget
-   * - ``msf_voq_mgr``
-     - 22,369
-     - -236.7 after global routing, 65 endpoints
-     - 20.5 after global routing
-     - -4,131.3, 0 after global routing
      - not finished
-     - not finished
-     - fail, setup (see below)
+     - fail, memory in detailed routing
+     - 0b3ac8b
    * - ``msf_credit_lane``
      - 22,888
      - 219.4 after global routing
      - 20.0 after global routing
      - 0, 0 after global routing
      - not finished
-     - 0 at 20 percent of the first pass
-     - stopped in detailed routing over the memory budget
-   * - ``msf_credit_out``
-     - 28,503
-     - 174.0, 504.8
-     - 45.0, 16.1
+     - not finished
+     - fail, memory in detailed routing
+     - 0b3ac8b
+   * - ``msf_om_aq``
+     - 23,869
+     - 321.3, 576.5
+     - 56.6, 18.5
      - 0, 0
-     - 0 of 31,395
-     - 0
-     - pass
-   * - ``msf_isched_meter``
-     - 36,101
-     -
-     -
-     -
-     -
-     -
-     - not run with these constraints
+     - 0 of 22,688
+     - 0 in the report, no count in the log
+     - fail, router log check
+     - 1ad76eb
    * - ``msf_isched_ctr``
      - 36,282
      - -141.3 during repair in clock tree synthesis, 349 endpoints
      - not timed
-     - setup -23,283 during repair
+     - -23,283 setup during repair
      - not finished
      - not finished
-     - fail, setup at the snapshot outputs (see below)
-   * - ``msf_regs``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with these constraints
-   * - ``msf_stats_acc``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with these constraints
-   * - ``msf_credit_build``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run with these constraints
+     - fail, setup at the snapshot outputs
+     - 0b3ac8b
    * - ``msf_om_alloc``
      -
      -
@@ -714,15 +706,26 @@ memory budget.
      -
      -
      -
-     - not run with these constraints
-   * - ``msf_om_aq``
+     - not run on this RTL
+     -
+   * - ``msf_stats_acc``
      -
      -
      -
      -
      -
      -
-     - not run with these constraints
+     - not run on this RTL
+     -
+   * - ``msf_credit_build``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run on this RTL
+     -
    * - ``msf_isched_credit_rx``
      -
      -
@@ -730,15 +733,17 @@ memory budget.
      -
      -
      -
-     - not run with these constraints
-   * - ``msf_isched_req``
+     - not run on this RTL
+     -
+   * - ``msf_credit_out``
      -
      -
      -
      -
      -
      -
-     - not run with these constraints
+     - not run on this RTL
+     -
    * - ``msf_om_ctrl``
      -
      -
@@ -746,7 +751,44 @@ memory budget.
      -
      -
      -
-     - not run with these constraints
+     - not run on this RTL
+     -
+   * - ``msf_isched_req``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run on this RTL
+     -
+   * - ``msf_vomq_bank``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run on this RTL
+     -
+   * - ``msf_voq_mgr``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run on this RTL
+     -
+   * - ``msf_isched_meter``
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run on this RTL
+     -
 
 Misses
 ~~~~~~
@@ -754,46 +796,86 @@ Misses
 Each unit that does not pass is listed once, with the reason and its best
 figure.
 
-* ``msf_credit_lane`` routes globally without overflow and meets setup by
-  219.4 ps and hold by 20.0 ps after global routing. Its 38,897 nets need
-  more memory in detailed routing than the budget (see Memory).
 * ``msf_alloc_occ`` meets setup by 146.1 ps and hold by 20.1 ps after
-  global routing. Its 25,368 nets had taken 7.5 GB at a fifth of the
-  first pass of detailed routing, more than was left beside a second run.
-* ``msf_voq_mgr`` misses setup by 236.7 ps after global routing, at 65
-  endpoints. The head pointer read in phase 1 reaches the cell RAM address
-  and the link table read address in phase 0 through the table's check
-  decoder and write forwarding and across the 12 cell RAM macros. The link
-  read also feeds that forwarding, on a path that the phase 1 write and
-  the phase 0 read never take together but that the timer sees. Seven
-  bits of the cell RAM's falling-edge write data also miss.
-* ``msf_isched_ctr`` misses setup at its snapshot outputs
-  (``snap_req_o``, ``snap_ret_o``), by 192.7 ps before and 141.3 ps during
-  repair in clock tree synthesis. They are the row RAM read with the
-  increments added, through logic to the port (see Registered outputs).
-* ``msf_vomq_bank`` meets setup by 179.8 ps and hold by 20.2 ps after
-  global routing, and its detailed routing had 1,623 violations open at
-  60 percent of the first pass at 8.3 GB. That run used the RTL before the
-  per-pin write launch, which leaves this unit's netlist unchanged.
-* ``msf_isched_meter`` has 36,101 cells after the flow's synthesis, more
-  than detailed routing fits in the budget, and has not been laid out with
-  these constraints.
-* ``msf_regs``, ``msf_isched_req``, ``msf_om_aq``, ``msf_credit_build``,
-  ``msf_om_alloc``, ``msf_om_ctrl``, ``msf_stats_acc`` and
-  ``msf_isched_credit_rx`` have not been laid out with these constraints.
+  global routing, with 25,368 nets. Its 5,068 ports set a 130 um die, and
+  its detailed router had taken 7.5 GB at a fifth of the first pass, more
+  than a run beside a second one may take (see Memory).
+* ``msf_credit_lane`` meets setup by 219.4 ps and hold by 20.0 ps after
+  global routing, without overflow, with 38,897 nets. Its 6,593 ports set
+  a 176 um die, and its detailed router had taken 9.8 GB at a fifth of the
+  first pass.
+* ``msf_isched_ctr`` misses setup at its snapshot outputs (``snap_req_o``,
+  ``snap_ret_o``) by 141.3 ps during repair in clock tree synthesis. They
+  are the row RAM read with the increments added, through logic to the
+  port (see Registered outputs).
+* ``msf_voq_mgr`` has not been laid out since its cell RAM write data moved
+  to the rising edge. Before that it missed setup by 236.7 ps after global
+  routing, at 65 endpoints, from the head pointer read in phase 1 through
+  the table's check decoder and write forwarding to the cell RAM address
+  and the link table read address in phase 0.
+* ``msf_vomq_bank`` has not been laid out since the write launch of the RAM
+  wrappers was set per pin group. Before that it met setup by 179.8 ps and
+  hold by 20.2 ps after global routing, and its detailed routing had 1,623
+  violations open at 60 percent of the first pass, at 8.3 GB.
+* ``msf_isched_meter`` has not been laid out on this RTL.
+* ``msf_om_aq`` meets setup and hold at both corners with every net
+  routed, and the router's report lists no violation, but the check fails
+  because ``5_2_route.log`` gives no violation count line for it to read.
+  The last line of the router's progress there reports 0 violations.
+* ``msf_credit_out`` has not been laid out since its share registers took
+  a local phase copy.
+* ``msf_stats_acc``, ``msf_credit_build``, ``msf_om_alloc``,
+  ``msf_om_ctrl``, ``msf_isched_req``, ``msf_isched_credit_rx``,
+  ``msf_credit_apply``, ``msf_om_resv``, ``msf_om_slice``, ``msf_om_word``,
+  ``msf_om_head``, ``msf_isched_cred``, ``msf_isched_cal`` and
+  ``msf_isched_hold`` have not been laid out on this RTL.
 
 Memory
 ~~~~~~
 
-The detailed router takes most of the memory of a run, and its peak grows
-with the number of nets, by about 0.25 MB per net on top of about 1.2 GB.
-``msf_egress`` peaked at 3.1 GB for 6,710 nets and ``msf_credit_out`` at
-8.8 GB for 31,395 nets, and an earlier run of ``msf_isched_credit_rx``
-with three threads at 9.1 GB for 31,151 nets. ``msf_credit_lane`` had
-reached 9.8 GB at a fifth of its first pass with 38,897 nets. Layout
-is given 10 GB of the shared build machine in all, so a unit of more than
-about 27,000 nets is routed alone or not at all, and its row in Results
-then gives the figures after global routing.
+The detailed router takes most of the memory of a run. It routes the core
+in tiles of seven global-routing cells, in four interleaved sets, and
+keeps every routed tile of a set until the whole set is done. Its memory
+therefore climbs steeply through the first quarter of the first pass and
+slowly after it, and it grows with the area and wiring of the core rather
+than with the threads.
+
+.. list-table:: Memory of the detailed router in its first pass (GB)
+   :header-rows: 1
+
+   * - Unit
+     - Nets
+     - Start
+     - 10 percent
+     - 20 percent
+     - 50 percent
+     - 80 percent
+     - Peak of the run
+   * - ``msf_regs``
+     - 16,159
+     - 0.71
+     - 1.50
+     - 2.42
+     - 2.97
+     - 3.53
+     - 4.16
+   * - ``msf_om_aq``
+     - 22,918
+     - 0.99
+     - 2.69
+     - 4.63
+     - 5.70
+     - 6.49
+     - 7.33
+
+The nets are those of global routing, and the figures are the router's
+own report in ``5_2_route.log`` (``make pnr-unit``). ``msf_alloc_occ`` had
+reached 7.5 GB and ``msf_credit_lane`` 9.8 GB at a fifth of the first
+pass. Two runs at a time may each take 9 GB of virtual memory (``ulimit
+-v``), so these two units must be routed alone, with up to 15 GB. The
+resident memory of a run counts against the whole machine, and a run can
+be stopped by the kernel when the jobs beside it take the rest, even below
+its own cap.
 
 Gate-level check
 ----------------
@@ -966,21 +1048,19 @@ assertions on and every flop at a random value at start
 (``+verilator+rand+reset+2``, seed set by ``GATE_RTL_SEED``). It writes
 ``build/results/gate/fabric_16_rtl``. Verilator has no unknown value, so
 there the check of known outputs cannot fail, and the run shows only that
-the reset sequence and the traffic check work from random state. Seeds 1,
-2 and 3 passed on an earlier RTL, each with 128 cells delivered and no
-assertion failed (``make gate-rtl GATE_RTL_SEED=1`` and so on), and have
-not been run again.
+the reset sequence and the traffic check work from random state. It has
+not been run on this RTL.
 
 What was not run
 ----------------
 
 * ``make pnr`` over the whole of ``PNR_UNITS`` in one go. The units were
-  laid out one at a time, and the rows of Results without a figure were
-  not run on the present RTL and constraints.
-* Detailed routing of the units whose router needs more memory than
-  layout may take on the shared machine (see Memory).
-* A flat layout of the 16-port fabric, and a layout of the units over the
-  leaf budget.
+  laid out one at a time, and the rows of Results marked as not run have
+  no layout on this RTL.
+* Detailed routing of the units whose router needs more memory than a run
+  beside a second one may take (see Memory).
+* A flat layout of the 16-port fabric, a layout of the units over the leaf
+  budget, and a layout of the logic that a parent keeps at its own level.
 * The gate-level test on the PDK cell models themselves, which need more
   memory than the machine has. They are compared with the lean primitives
   cell by cell and on six units only (see Gate-level check).

@@ -683,10 +683,8 @@ clears, ``freed``, ``stop``, the pace report, the cap, limit, weights and
 share) and keeps its own budgets, arbiter pointers, turn, owed counts,
 tokens, outstanding count and share counts. In every cycle it checks the
 grant, its class and source, the idle credit and its source, the
-outstanding count and all P share counts. The cases before the share's
-own run with ``share_i`` at 0 and give exactly the grants, words and
-figures they gave before the share existed. The share's cases run with a
-share of 8:
+outstanding count and all P share counts. The cases above run with
+``share_i`` at 0, and the share's own cases with a share of 8:
 
 * a source at the share waits behind sources under it of its own class and
   of another weighted class, and is then served (work conservation), and
@@ -717,58 +715,13 @@ cycle of a clear and a clamp.
 Timing
 ------
 
-The scheduler meets 480 MHz as a whole. ``make
-synth-unit-msf_credit_sched`` synthesizes it at ``CFG_64`` with the
-hierarchy kept at its leaves and the stores as ``fakeregfile_32x46``
-macros, and times it at 2,083 ps at the slow corner. It gives 687,584
-cells with 85,439 flops and a worst slack of +163.7 ps, from ``tb_i`` into
-the return sum of ``msf_credit_out``. Register to register the worst slack
-is +519.1 ps, and every path from ``req_i`` has at least +460.7 ps. The
-figures come from synthesis without wires and with ideal clocks.
-
-These figures were measured before the source share was added. The share
-adds to each ``msf_credit_out`` the P share counts, a second arbiter per
-class and the class choice in phase 0, and it registers the returns and
-the take report before they reach the counts, so it adds no logic behind
-the return sum. Its phase-0 registers take a local copy of the phase,
-because every flop enabled by ``tb_i.ph`` loads the start of the return
-sum path. Synthesized the same way on the same day, the whole scheduler
-gives 704,832 cells, 101,655 flops and +172.2 ps before the share, and
-798,663 cells, 107,447 flops and +163.8 ps with it, both on the path from
-``tb_i`` into the return sum. The 8.4 ps come from the register that each
-return lane now also drives. Register to register the worst slack fell
-from +578.2 ps to +501.8 ps inside ``msf_credit_build``, which the share
-does not change, so that difference is the spread of the flat synthesis.
-``make synth-unit-msf_credit_out`` gives the table below. The class choice
-now comes from flops, which takes ``weight_i`` off the path to the grant
-outputs that was the unit's worst before.
-
-.. list-table:: ``msf_credit_out`` at 2,083 ps, slow corner, ``make synth-unit-msf_credit_out``
-   :header-rows: 1
-
-   * - RTL
-     - Cells
-     - Flops
-     - Worst slack (ps)
-     - Worst path
-   * - before the share
-     - 13,269
-     - 1,252
-     - +89.0 (in2out)
-     - ``weight_i[23]`` to ``grant_src_o[2]``
-   * - with the share
-     - 24,704
-     - 1,976
-     - +192.1 (in2out)
-     - ``cap_i[2]`` to ``park_o``
-
-With the share, the worst slack into a flop is +482.5 ps and register to
-register +838.6 ps, against +342.9 ps and +828.6 ps before.
-
-Three choices keep the scheduler's own level and the lane's store flags
-off the long paths. None of them moves a word, a credit or a write-back,
-and the error and correction counts are reported one cycle later than
-they would be without the lane register.
+``make synth-unit-msf_credit_sched`` synthesizes the scheduler at
+``CFG_64`` with the hierarchy kept at its leaves and the stores as
+``fakeregfile_32x46`` macros, and ``make synth-unit-<leaf>`` each leaf.
+The figures are in :doc:`../timing`. Four choices keep the scheduler's own
+level and the lane's store flags off the long paths. None of them moves a
+word, a credit or a write-back, and the error and correction counts are
+reported one cycle later than they would be without the lane register.
 
 * The checked lanes are registered before the routing to the port lanes,
   which follows the register, and the error and correction counts
@@ -778,47 +731,14 @@ they would be without the lane register.
   into one flop, and its buffers to a 960-bit mask at the store output
   took about 750 ps ahead of field A.
 * The top-up reads the request row without a mask.
+* The share's phase-0 registers take a local copy of the phase, because
+  every flop enabled by ``tb_i.ph`` loads the start of the return sum path.
+  The share registers the returns and the take report before they reach
+  the counts, so it adds no logic behind the return sum, and its class
+  choice comes from flops, which keeps ``weight_i`` off the grant outputs.
 
-Each leaf is also synthesized alone, with the stores as black boxes and
-30 percent of the cycle on every port.
-
-.. list-table:: Leaves at 2,083 ps, slow corner
-   :header-rows: 1
-
-   * - Module
-     - Cells
-     - Flops
-     - Worst slack (ps)
-     - Measured by
-   * - ``msf_credit_lane``
-     - 18,424
-     - 2,649
-     - +158.7
-     - ``make synth-block BLOCK=msf_credit_lane``
-   * - ``msf_credit_build``
-     - 23,294
-     - 1,292
-     - +423.9
-     - ``make synth-block BLOCK=msf_credit_build``
-   * - ``msf_credit_apply``
-     - 27,245
-     - 2,704
-     - +274.1 (+748.8 register to register)
-     - ``make synth-block BLOCK=msf_credit_apply``
-   * - ``msf_credit_out``
-     - 24,704
-     - 1,976
-     - +192.1
-     - ``make synth-unit-msf_credit_out``
-
-These figures were measured before ``crd_o`` was registered, when the
-worst path of the lane ran from the word build through the encoder to
-``crd_o``. Every path from an input of the lane to a flop has at least
-+641.9 ps. No input of the lane reaches a store pin without a flop (see
-the timing chapter for the query). The build row was measured before the last change to the lane and
-the applies, which left the module as it was, and the output row with the
-source share.
-``CFG_16`` was not synthesized.
+No input of the lane reaches a store pin without a flop (see the timing
+chapter for the query). ``CFG_16`` was not synthesized.
 
 Known limits
 ------------
@@ -833,8 +753,7 @@ Known limits
   the share, which the bound of 8 P grants of its class covers. The port
   restart, which would also clear a source's counts, is not built.
 * With class 0 strict and the class bound, the share gains little on
-  bursts of 30 in the performance model (0.9613 to 0.9647 against 0.9824
-  to 0.9841 in the reference model).
+  bursts of 30 in the performance model (:doc:`../perf_model`).
 
 * The returned bound is the output's outstanding count, not the open count
   O(s,d) of the revised plane chapter, because the OM status does not name

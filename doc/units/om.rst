@@ -528,9 +528,8 @@ Measured results
 ----------------
 
 All figures come from ``make unit-om``, which builds ``tb_om`` at
-``CFG_64`` and runs it with the fixed seeds of the test, here on the RTL
-with the 24-cell egress queue and the rejoin lead.
-The testbench file list turns C++ optimization off, because the generated
+``CFG_64`` and runs it with the fixed seeds of the test. The testbench file
+list turns C++ optimization off, because the generated
 model is large and the run is short. The hostile phase is about three
 quarters of the simulated slots.
 
@@ -619,16 +618,17 @@ planned slot, and the cells credited after the return would wait behind
 them. A port that stalls for longer than its egress queue can cover (about
 20 slots) therefore costs its output about one credit loop beyond the
 stall. Ready patterns of long on and off periods, such as 100 slots on and
-100 off, run well below their egress rate for that reason (known issues).
+100 off, run well below their egress rate for that reason
+(:doc:`../known_issues`).
 
 An output that returns to the plan restarts its credit loop empty. Behind
 a port that is always ready, its credits and its planned reads then both
 run at one per slot, so the cells queued at the OM stay at the number the
 loop left there and grow only when a planned read finds no cell, by one
 cell for good. Without a margin, every slot in which the loop brings no
-cell in time (a hold-down, a grant or a VOMQ wait that runs long) is lost
-to the output, and such single misses went on for thousands of slots after
-a long stall.
+cell in time (a hold-down, a grant or a VOMQ wait that runs long) would be
+lost to the output, and such single misses would go on for thousands of
+slots after a long stall.
 
 The first cell planned after such a return is therefore planned 4 k slots
 late (section Planned slot), which keeps that many cells standing in the
@@ -636,17 +636,13 @@ queue while the output stays backlogged, at the cost of 4 k slots of extra
 delay for the first cells after a stall. Only a return after a stall (8
 slots in a row without ``rdy``) takes the lead. A port that is merely slow
 keeps its slack in the egress queue, and the lead would push its paced
-queue past its room, so that the output left the plan again and again
-(``harness-egress-r090-l095`` fell to 0.9722 of the egress rate at its
-worst output with a lead at every return).
+queue past its room, so that the output would leave the plan again and
+again.
 
-With the lead, ``make harness-egress-hold`` at 16 ports misses no slot of
-the held output later than 88 slots after the release, on seeds 1, 2 and 3,
-and every window of 200 slots from slot 400 on holds 200 cells.
-``make harness-egress-r090-l095`` gives 0.9996 of the egress rate, worst
-output 0.9972. The lead is lost when a cell credited before the stall arrives first and the new
-credits come more than 4 k slots after it. The 32-slot lead of ``CFG_64``
-has not been run at 64 ports.
+The lead is lost when a cell credited before the stall arrives first and
+the new credits come more than 4 k slots after it. The runs that measure
+the figures below are in :doc:`../verification`, section Egress
+backpressure.
 
 .. list-table:: Egress backpressure figures
    :header-rows: 1
