@@ -9,9 +9,10 @@ through the hold-down rule of *Split Buffering in Clos-Network Switches*
 credits protect the output buffers. The core targets 480 MHz on ASAP7 with a
 two-cycle slot, and each port moves one 64-byte cell per slot.
 
-Status: the cell build ahead of release 1.0. Release 1.0 also needs every
-unit through `make pnr` and the 16-port fabric at 480 MHz, which are not yet
-met (doc/known_issues.rst). Its misses are marked under Measured results.
+The present build is the cell build. It does not yet have every unit
+through `make pnr` or the 16-port fabric at 480 MHz, which release 1.0
+needs, and the misses are marked under Measured results and listed in
+doc/known_issues.rst.
 
 ```
             IM (k)        CIM (m)     VOMQ bank (m x k)     COM (m)       OM (k)
@@ -70,8 +71,8 @@ doc/timing.rst and doc/layout.rst.
 - Clos core with the IM rotation (s + t + (f xor i)), every stage a
   permutation in every slot.
 - Slot allocator with exact VOMQ occupancy, class 0 strict and classes 1 to
-  3 weighted, shortest VOMQ first, and an age override that bounds every
-  wait.
+  3 weighted, shortest VOMQ first, and an age override that bounds the wait
+  of a ready pair while its VOMQs are not full.
 - Hold-down per flow at the ingress, refined so that a lone flow can follow
   into a short VOMQ.
 - End-to-end credits, at most 128 per output, with idle credits, on a
@@ -91,36 +92,36 @@ doc/timing.rst and doc/layout.rst.
 ## Measured results
 
 Throughput is delivered over offered cells in 20,000 slots after warm-up at
-0.98 load, on seed 1, beside the C++ reference model on the same traffic.
-The bursts are warmed for 60,000 slots and the other patterns for 2,000,
-and every run checks that the reference model's backlog is stationary over
-its window (doc/verification.rst, section Warm-up of the throughput runs).
-At 2,000 warm-up slots, as measured before, whose windows fail that
-check, bursts of 10 gave 0.9878 and 0.9869 and bursts of 30 gave 0.9491 and
-0.9687 at 64 and 16 ports.
-
-| Figure | Target | 64 ports | Reference, 64 ports | 16 ports | Measured by |
-|---|---|---|---|---|---|
-| zero-load latency | at most 80 cycles | 48 to 62 cycles | | 47 to 54 cycles | `make latency` |
-| zero-load latency after a quiet period | at most 80 cycles | 48 to 62 cycles | | 48 to 54 cycles | `make latency` |
-| isolation, background mean delay | within 10%, no loss | ratio 1.001, no loss | | ratio 1.001, no loss | `make isolation` |
-| uniform | within 1%, no drops | 1.0002, no drops | 0.9998 | 1.0001, no drops | `make throughput` |
-| diagonal 0.6 | within 1%, no drops | 1.0005, no drops | 1.0000 | 1.0003, no drops | `make throughput` |
-| hot spot | within 1%, no drops | 1.0006, no drops | 1.0000 | 0.9992, no drops | `make throughput` |
-| flows into one OM | within 1%, no drops | 1.0002, no drops | 1.0000 | 0.9999, no drops | `make throughput` |
-| ON-OFF bursts of 10 | within 1%, no drops | 0.9980, no drops | 0.9985 | 1.0016, no drops | `make throughput` |
-| ON-OFF bursts of 30 | within 1%, no drops | 0.9594, 51,056 drops, miss | 0.9929, 9,876 drops | 0.9712, 9,025 drops, miss | `make throughput` |
-| permutation of review finding D1 | reported | 0.8579, 158,554 drops | 1.0000 | 0.9993, no drops | `make throughput` |
-| transpose | reported | 0.4980, 620,118 drops | 1.0000 | 0.8880, 27,159 drops | `make throughput` |
-
-Under egress backpressure each port's `tready` is drawn at random for each
-cycle on a fraction r of cycles, with uniform load L on every input. The
-16-port runs other than the held port were measured on the RTL before the
-rejoin lead.
+0.98 load, on seed 1. The bursts are warmed for 60,000 slots and the other
+patterns for 2,000, and every run checks that the reference model's backlog
+is stationary over its window. doc/verification.rst gives the method, the
+reference model's figures beside the fabric's, and the patterns that are
+not requirement figures. The throughput runs used the RTL before the time
+base tree and the registered outputs of the VOQ manager and the counter
+store, changes that leave every delivered cell and its cycle as they were
+on the runs compared there. A miss is marked, and its
+figure and reason are in doc/known_issues.rst.
 
 | Figure | Target | 64 ports | 16 ports | Measured by |
 |---|---|---|---|---|
-| r in {0.90, 0.97, 0.99, 1.0}, L in {0.8, 0.9, 0.95}, L at most r - 0.02 (10 runs) | no drops, every output within 1% | no drops, two runs with single outputs outside 1% (1.0148 and 0.9897), miss | met | `make harness-egress-sweep` |
+| zero-load latency | at most 80 cycles | 48 to 62 cycles | 47 to 54 cycles | `make latency` |
+| zero-load latency after a quiet period | at most 80 cycles | 48 to 62 cycles | 48 to 54 cycles | `make latency` |
+| isolation, background mean delay | within 10%, no loss | ratio 1.001, no loss | ratio 1.001, no loss | `make isolation` |
+| uniform | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
+| diagonal 0.6 | within 1%, no drops | 1.0005, no drops | 1.0003, no drops | `make throughput` |
+| hot spot | within 1%, no drops | 1.0006, no drops | 0.9992, no drops | `make throughput` |
+| flows into one OM | within 1%, no drops | 1.0002, no drops | 0.9999, no drops | `make throughput` |
+| ON-OFF bursts of 10 | within 1%, no drops | 0.9980, no drops | 1.0016, no drops | `make throughput` |
+| ON-OFF bursts of 30 | within 1%, no drops | miss | miss | `make throughput` |
+
+Under egress backpressure each port's `tready` is drawn at random for each
+cycle on a fraction r of cycles, with uniform load L on every input. At 16
+ports the runs other than the held port used the RTL before the rejoin
+lead, which changes only outputs that rejoin their plan after a stall.
+
+| Figure | Target | 64 ports | 16 ports | Measured by |
+|---|---|---|---|---|
+| r in {0.90, 0.97, 0.99, 1.0}, L in {0.8, 0.9, 0.95}, L at most r - 0.02 | no drops, every output within 1% | no drops, two runs miss at single outputs | met | `make harness-egress-sweep` |
 | r 0.90, L 0.95 | every output within 1% of its egress rate | 0.9992, worst output 0.9955 | 0.9996, worst 0.9972 | `make harness-egress-r090-l095` |
 | every fourth port at r 0.90, L 0.95 | other outputs as without slow ports | 1.0000 of the run without slow ports, worst output 0.9996 | 1.0000, worst 0.9998 | `make harness-egress-isolation` |
 | one port held for 1,000 slots | no loss, back at its rate within 400 slots | no loss, back from slot 163 | no loss, back from slot 74 to 103 (seeds 1 to 10) | `make harness-egress-hold` |
@@ -133,13 +134,18 @@ Verification and implementation:
 | line and branch coverage of `rtl/` | at least 90% | 98.2% and 96.8% | `make coverage` |
 | cover points | hit or listed | 36 of 46 hit, 10 listed in `dv/coverage/missed.tsv` | `make coverage` |
 | mutants | every one killed, proved equivalent, or at most two waived | 23 killed, 5 equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
-| proofs at k = n = m = 2 | permutations, conservation, order | permutations unbounded, conservation and order bounded at 24 to 44 cycles | `make formal` |
-| CI | every check passes, about 25 minutes on 8 cores | 82 checks pass, 7 mutants listed as known; make step 2,176 s on 8 cores and 5,950 s on 2, shared with other jobs, miss | `.ci/run` |
+| proofs at k = n = m = 2 | permutations, conservation, order | permutations unbounded, conservation and order bounded (doc/verification.rst) | `make formal` |
+| CI | every check passes, about 25 minutes on 8 cores | checks pass, run time miss | `.ci/run` |
 | leaf size | under 40,000 cells | every leaf, largest 29,391 cells | `make synth` |
-| synthesis timing | 480 MHz at the slow corner | every unit meets it, the least margin 1.9 ps (`msf_ingress_sched`) | `make synth` |
-| 16-port fabric timing | 480 MHz at the slow corner | the time base meets it; misses by 3.4 ps at one `msf_voq_mgr` endpoint, on the VOQ manager before its retiming, miss | `make synth-unit-msf_fabric_cell_16` |
-| layout | routed, no DRC, no negative slack at WC and BC | 9 of 31 units pass on the present RTL, miss | `make pnr` |
-| gate-level test from X | control outputs known after reset, cells correct | pass, 128 cells correct on a netlist of 3,899,255 cells | `make gate` |
+| synthesis timing | 480 MHz at the slow corner | every unit meets it (doc/timing.rst) | `make synth` |
+| 16-port fabric timing | 480 MHz at the slow corner | miss at one endpoint | `make synth-unit-msf_fabric_cell_16` |
+| layout | routed, no DRC, no negative slack at WC and BC | 9 of 31 units pass, miss | `make pnr` |
+| gate-level test from X | control outputs known after reset, cells correct | pass | `make gate` |
+
+The CI run, the gate-level test and the synthesis of `msf_voq_mgr` and of
+`msf_ingress_sched`, whose leaf `msf_isched_req` is the largest, used the
+RTL before the time base tree and the registered outputs of the VOQ manager
+and the counter store, and have not been repeated on the present RTL.
 
 Layout runs unit by unit at `CFG_64` from one config (syn/pnr/config.mk)
 and one SDC (syn/constraints.sdc). The 16-port fabric is covered by the
