@@ -26,12 +26,14 @@ Egress runs at load 0.95       Single outputs at 1.0148 (r 0.97) and 0.9897
                                harness-egress-sweep HARNESS_PORTS=64``).
 16-port fabric timing          The time base tree meets 480 MHz, but the
                                fabric misses by 3.4 ps at one ``msf_voq_mgr``
-                               endpoint (``make synth-unit-msf_fabric_cell_16``),
-                               timed with the VOQ manager before its retiming.
+                               endpoint (``make synth-unit-msf_fabric_cell_16``).
+                               It was timed with the VOQ manager before its
+                               cell RAM pins were driven from registers, and
+                               has not been timed again since.
 Layout                         Nine units pass ``make pnr-unit`` on the
                                present RTL (:doc:`layout`). ``msf_voq_mgr``
-                               misses setup by 171.4 ps after global routing
-                               (was 236.7), ``msf_isched_ctr`` with its
+                               misses setup by 171.4 ps after global routing,
+                               ``msf_isched_ctr`` with its
                                registered snapshot was not laid out, two
                                units run out of memory in detailed routing,
                                ``msf_om_aq`` routes clean but its router log
@@ -42,9 +44,11 @@ Layout                         Nine units pass ``make pnr-unit`` on the
                                ``msf_alloc_occ`` and ``msf_credit_lane`` are
                                not made.
 CI run time                    The make step of ``.ci/run`` took 2,176 s on
-                               eight cores and 5,950 s on two, both shared
-                               with other jobs, over the 25 minutes asked
-                               and close to the 120-minute limit on two.
+                               eight cores beside other jobs, over the 25
+                               minutes asked, on the RTL before the time base
+                               tree. On two cores it took 5,950 s on an
+                               earlier RTL, inside the 120-minute limit but
+                               close to it.
 =============================  =============================================
 
 Not built
@@ -97,10 +101,12 @@ Hold return tests              Returns past the wrap are estimated. Two tests
                                meant to return credits fire no return.
 Lone flow without override     ``make unit-slot_alloc`` fails without it, but
                                ``harness-lone-flow`` is not shown to.
-Allocator wait bound proof     Proved to the designated grant (76 cycles). The
-                               118-cycle task was undecided in 13 minutes.
-Bounded VOMQ and OM proofs     30, 44 and 24 cycles. Unbounded engines were
-                               undecided.
+Allocator wait bound proof     Proved only to the designated grant. The task
+                               of the whole bound was undecided
+                               (:doc:`verification`, section Formal proofs).
+Bounded VOMQ and OM proofs     Bounded only (:doc:`verification`, section
+                               Formal proofs), because the unbounded engines
+                               were undecided.
 Hold rule in the proofs        Modelled in the wrapper, because
                                ``msf_isched_elig`` needs k of 4 or more. The
                                held-flow steps are zero there, and the key
@@ -132,8 +138,8 @@ Sink stalled mid-cell          In the release 2 rules, a sink that holds
 Silent OM at a restart         A restart needs every lane of its port, so an
                                OM that stays silent holds it until ``rst_ni``.
 Release 2 model cuts           Each release 2 model run checks one feature,
-                               and six earlier runs lost a flush or an idle
-                               credit to stay within five minutes.
+                               and six of the runs leave out a flush or an
+                               idle credit to stay within five minutes.
 Rejoin only with empty queue   A port ready 100 slots on and 100 off would run
                                at about 0.6 of its egress rate (model only).
 Rejoin lead                    Adds up to 4k slots after a stall, can be lost,
@@ -142,9 +148,12 @@ Return bound                   A faulty port can return other sources' credits
                                (review row P5).
 Share counts                   A cell lost after the OM leaves its source's
                                count high. No run uses a share of 1.
-Credit delays                  A metered credit can wait 258 slots, a budget
-                               holds 15, and at k of 4 an allowance can be a
-                               snapshot old. The loop is 54 slots, not 49.
+Credit delays                  A credit change can wait for every VOQ of its
+                               port before it reaches the pick, a field
+                               carries only part of a large count, the
+                               budget top-up lengthens the loop, and at k of
+                               4 an allowance can be a snapshot old
+                               (:doc:`plane_revision`).
 Allocator wait bounds          Full VOMQs lie outside them, the per-flow
                                bound is argued only, and ``HOLD_DEPTH``, the
                                lone-flow limits and the age tick are fixed.
@@ -167,22 +176,25 @@ Unit outputs through logic     Some leave no flop (``make pnr-outputs``),
                                among them ``rx_req_o``, ``rx_req_inc_o`` and
                                ``inc_o`` of ``msf_isched_ctr``,
                                because a flop would move a hand-over.
-Synthesis margins              ``msf_ingress_sched`` 3.8 ps and ``msf_om``
-                               32.4 ps, without wires. Leaf models can be
+Synthesis margins              ``msf_ingress_sched`` and ``msf_om`` meet the
+                               clock by the least margins (:doc:`timing`),
+                               taken without wires. Leaf models can be
                                optimistic, and mapping varies between runs.
 Clos core ties                 One tie cell drives 2,856 pins, which layout
                                must repair.
 64-port burst backlog          Over 80,000 slots of bursts of 10 its gap to
-                               the reference backlog still widens (8,000 to
-                               15,000 cells); boundedness is not shown.
+                               the reference backlog still widens
+                               (:doc:`verification`), so boundedness is not
+                               shown.
 Warm-up on other seeds         After 60,000 slots about half the 16-port
                                burst windows still fail the warm-up check
                                (``make perf-warmup``), because the backlog
                                wanders on a longer time scale.
-Permutation and transpose      0.8579 and 0.4980 at 64 ports (``make
-                               throughput``), not requirement figures.
-Diagonal in the model          0.9758 with drops (``make perf``), not
-                               explained.
+Permutation and transpose      Both lose cells at 64 ports (``make
+                               throughput``, :doc:`verification`). They are
+                               not requirement figures.
+Diagonal in the model          Drops in the slot-level model (``make perf``,
+                               :doc:`perf_model`), not explained.
 Gate-level cell models         ``make gate`` uses primitives from the Liberty
                                functions, not the PDK models.
 =============================  =============================================
