@@ -176,9 +176,9 @@ Unit outputs through logic     Some leave no flop (``make pnr-outputs``),
                                among them ``rx_req_o``, ``rx_req_inc_o`` and
                                ``inc_o`` of ``msf_isched_ctr``,
                                because a flop would move a hand-over.
-Synthesis margins              ``msf_ingress_sched`` and ``msf_om`` meet the
-                               clock by the least margins (:doc:`timing`),
-                               taken without wires. Leaf models can be
+Synthesis margins              Several designs meet the clock by a few tens
+                               of picoseconds or less (:doc:`timing`), taken
+                               without wires. Leaf models can be
                                optimistic, and mapping varies between runs.
 Clos core ties                 One tie cell drives 2,856 pins, which layout
                                must repair.

@@ -50,13 +50,11 @@ per distinct module. The scripts are ``syn/synth.sh`` and ``syn/sta.sh``,
 which stop with an error when a tool, a library or a report section is
 missing.
 
-``make synth -j2`` with ``STA_JOBS=1`` took 41 minutes on a shared
-machine, in a run where the timing step of the Clos core stopped early.
 ``make synth-unit-msf_clos_core`` alone takes 10 minutes with
 ``STA_JOBS=2`` and 1.1 GB. No run needs more than 3.7 GB (the mapping of
-the 16-port fabric), and two jobs together took at most 5.1 GB. Run it under
-``ulimit -v`` on a shared machine, so that a run which outgrows its share
-stops instead of starving other jobs.
+the 16-port fabric), and two jobs together take at most 5.1 GB. When other
+jobs share the machine, run it under ``ulimit -v``, so that a run which
+outgrows its share stops instead of starving them.
 
 .. list-table:: Settings
    :header-rows: 1
@@ -122,7 +120,7 @@ counted.
 
 The leaf budget of 40,000 cells applies to every module on its own,
 without the leaves below it. A flat synthesis of the 16-port fabric does
-not finish on this machine, which is why the hierarchy is kept.
+not finish on the 23 GB build machine, which is why the hierarchy is kept.
 
 ``msf_isched_table`` runs with two read ports, its use in
 ``msf_isched_ctr``. ``msf_clos_sel_lookup`` runs with the rotation
@@ -139,11 +137,16 @@ smaller array becomes flops, which the cell counts include. The macros are
 characterized at the typical corner only, so a path to or from a macro is
 less pessimistic than a logic path. Macro area is not in the figures.
 
-The wrappers launch the write pins of a macro from flops on the falling
-edge of the clock (``WRITE_FALL``), so that the write pins change half a
-cycle away from the macro clock edge in layout. The logic that computes
-the write data and enables therefore has half a period, 1,041.5 ps less
-the clock uncertainty, from the rising edge that launches it.
+The wrappers launch each pin group of a macro on its own edge (layout
+chapter, section RAM macros). The write enable leaves a rising-edge flop,
+and so does the write data wherever it comes through logic: the calendar
+and credit tables of the port scheduler, its copy and sent-values RAMs, the
+counter block's row RAM, the VOQ cell and head RAMs and the statistics RAM.
+Write data that comes straight from a flop leaves a falling-edge flop
+(``WRITE_FALL``) for its hold margin at the macro, and the logic in front of
+such a flop has half a period, 1,041.5 ps less the clock uncertainty.
+Rising-edge write data from logic relies on hold repair in layout where its
+shortest path is short.
 
 In ``make synth-block`` every wrapper becomes a black box with a cell of
 its own size in a generated Liberty file, 218 ps from clock to read data
@@ -198,7 +201,7 @@ Timing through leaf models
 
 A design of more than 1,000,000 cells is timed through models of the
 modules below it, because a flat OpenSTA run of the Clos core does not
-finish within the memory of this machine. This applies to
+finish within the 23 GB of the build machine. This applies to
 ``msf_clos_core`` and to the 16-port fabric. The method is in
 ``syn/sta_hier.py``, ``syn/sta_level.tcl`` and ``syn/sta.tcl``.
 
@@ -274,7 +277,10 @@ a flat run:
      - 1.2
      - 106.8
 
-For ``msf_voq_mgr`` and ``msf_ingress_sched`` the models give slightly
+The three netlists are of an earlier RTL, on which every write pin of the
+RAM wrappers left a falling-edge flop, so the table compares the methods
+and not the present designs. For ``msf_voq_mgr`` and ``msf_ingress_sched``
+the models give slightly
 less slack than the flat run, because a setup value or an arc of a model
 is the worst over the module's registers, inputs and edges. For ``msf_om``
 they give 105.6 ps more. Its flat worst path leaves ``msf_om_ctrl``
@@ -287,19 +293,19 @@ you should read a small margin from models as unconfirmed.
 Results
 -------
 
-The rows of ``msf_voq_mgr``, ``msf_ingress_sched`` and its blocks
-(``msf_isched_*``), ``msf_stats``, ``msf_egress``, ``msf_om`` and
-``msf_credit_out`` come from ``make synth-unit-<design>`` on commit
-0b32714, the RTL with the source share, the rejoin lead and the write
-launch per pin group of the RAM wrappers. ``msf_regs``,
-``msf_credit_sched``, ``msf_clos_core`` and the 16-port fabric were
-synthesized on commit 2f87bd8, and the other designs with ``make synth`` on
-commit 31417a1, whose RTL is the same for them apart from the write launch
-of their RAM wrappers. ``msf_time_tree`` and ``msf_time_base`` come from
-``make synth-unit-<design>`` on commit af0bd6e. The 16-port fabric row is
-of commit 0b32714, with one slot counter in place of the time base tree,
-and section Time base of the 16-port fabric gives the fabric with the tree.
-Cells include the flops of small memories and the
+Not every row is of the present RTL. ``msf_stats``, ``msf_egress``,
+``msf_om``, ``msf_credit_out``, ``msf_time_tree``, ``msf_time_base`` and the
+blocks of the port scheduler other than ``msf_isched_ctr`` and
+``msf_isched_req`` were synthesized on RTL that is the present one for
+them. ``msf_voq_mgr``, ``msf_ingress_sched``, ``msf_isched_ctr`` and
+``msf_isched_req`` were synthesized before the VOQ manager's cell RAM pins
+were driven from registers and the counter store's snapshot outputs were
+registered, and have not been synthesized again since. ``msf_regs``,
+``msf_credit_sched`` and ``msf_clos_core`` were synthesized with every RAM
+write pin launched on the falling edge, and the other designs with an
+earlier write launch, which is the only difference from the present RTL
+for them. The 16-port fabric row is described in section Time base of the
+16-port fabric. Cells include the flops of small memories and the
 buffers that ABC and ``insbuf`` place, and exclude the macros. Slack is the
 worst setup slack over all groups in ps. A failing endpoint is counted once
 per distinct module below the top.
@@ -652,13 +658,13 @@ per distinct module below the top.
      - 0
      - ``make synth-unit-msf_time_base``
    * - ``msf_fabric_cell_16``
-     - 3,782,699
-     - 527,603
+     - 3,785,342
+     - not recorded
      - 816 x ``fakeram7_256x256``, 448 x ``fakeregfile_128x64``, 727 x ``fakeregfile_32x46``, 176 x ``fakeregfile_64x64``
-     - -8,867.2 (own level of ``msf_fabric_cell``)
-     - 280
+     - miss at the level of ``msf_voq_mgr`` (:doc:`known_issues`)
+     - 1
      - ``make synth-unit-msf_fabric_cell_16``, through models of its
-       leaves, with one slot counter in place of the time base tree
+       leaves
 
 Every leaf is under the budget of 40,000 cells. The largest is
 ``msf_isched_req`` with 29,391 cells, and the ``leaf`` lines of each
@@ -666,59 +672,27 @@ summary give the rest. ``msf_clos_lane_dly`` is small at its defaults and
 ``msf_clos_sel_lookup`` with its rotation table, and both are timed at
 their full size inside ``msf_clos_core``.
 
-Misses
-------
-
-Write launch of the RAM wrappers
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-With every write pin of the wrappers launched from a falling-edge flop
-(commit 2f87bd8), eleven designs missed the clock by 160.5 to 672.0 ps,
-and every failing endpoint was a write flop whose logic needs more than
-half the period. With a false path to those flops each design met the
-clock by 58.9 ps or more. The wrappers now launch each pin group on its
-own edge (layout chapter, section RAM macros). The write enable leaves a
-rising-edge flop, and so does the write data wherever it comes through
-logic: the calendar and credit tables of the port scheduler, its copy and
-sent-values RAMs, the counter block's row RAM, the VOQ cell and head RAMs
-and the statistics RAM. Each of those designs meets the clock on commit
-0b32714 (table above). Write data that comes straight from a flop keeps
-the falling-edge launch for its hold margin at the macro, so rising-edge
-data from logic relies on hold repair in layout where its shortest path
-is short.
-
-``msf_om`` meets the clock by 32.4 ps (``make synth-unit-msf_om``). The
-four lane picks of the allocation chain in ``msf_om_alloc`` have 168.7 ps
-alone and 106.8 ps inside ``msf_om`` through models (commit 2f87bd8).
-
 Time base of the 16-port fabric
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+-------------------------------
 
 The 16-port fabric is timed through models of its leaves, at the slow
 corner, by the timing step of ``make synth-unit-msf_fabric_cell_16``.
 ``make sta-hier DESIGN=msf_fabric_cell_16`` times the same netlist again
 and gives the same figures. The mapping needs about 3.7 GB.
 
-With one slot counter in the Clos core driving every unit, the own level of
-``msf_fabric_cell`` misses by 8,867.2 ps at 279 endpoints, all on the time
-base. Each bit of ``tb_o`` left one flop for the ``tb_i`` inputs of the
-units (58 loads on bit 0), and nothing buffers that net before placement,
-so its slew set both the arrival and the setup value of every model input
-that it reached. Every other level meets the clock except ``msf_voq_mgr``,
-which misses by 3.4 ps at one endpoint, from ``ew_seq_q`` to the write pins
-of its ``u_seq`` table, while the same unit alone at ``CFG_64`` has
-43.9 ps.
-
-The time base tree (microarchitecture chapter, section Time base) replaces
-that net. Every unit now takes ``tb_i`` from a leaf of its own, and every
-register of the tree drives at most eight others. With the tree (commit
-af0bd6e, 3,785,342 cells) the own level of ``msf_fabric_cell`` meets the
-clock by 170.2 ps, on a path from ``msf_regs`` to ``msf_stats`` and not on
-the time base, and the top level by 378.3 ps. The fabric still misses by
-3.4 ps at one endpoint, the ``msf_voq_mgr`` path given above.
+Every unit takes ``tb_i`` from a leaf of its own in the time base tree
+(microarchitecture chapter, section Time base), and every register of the
+tree drives at most eight others, because nothing buffers a net before
+placement. The own level of ``msf_fabric_cell`` meets the clock by
+170.2 ps, on a path from ``msf_regs`` to ``msf_stats``, and the top level by
+378.3 ps. Every other level meets the clock except ``msf_voq_mgr``, which
+misses at one endpoint, from ``ew_seq_q`` to the write pins of its ``u_seq``
+table (:doc:`known_issues`), while the same unit alone at ``CFG_64`` meets
+it (table above). The fabric was timed with the VOQ manager and the counter
+store before their outputs were registered, and the flop count of that run
+was not recorded.
 
 Note that a unit whose RTL is unchanged need not map to the same netlist
-in two runs of the fabric. Between the runs on commits 31417a1 and
-2f87bd8, ``msf_isched_ctr`` went from 8,851 to 8,951 cells, and the own
-level of ``msf_ingress_sched`` from 78.2 ps to 143.2 ps of negative slack.
-The cause was not investigated.
+in two runs of the fabric. In two such runs the own level of
+``msf_ingress_sched`` differed by 65 ps of slack, and the cause was not
+investigated.
