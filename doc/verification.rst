@@ -941,8 +941,9 @@ The table gives the sweep on the 16-port fabric with the default tests
 and plusargs on seeds 101 to 130 (``make harness-sweep SEEDS="101 ...
 130"``). It holds 229 of the 240 runs, because the tests after
 ``backpressure`` were not run on seeds 121 and 122, nor ``backpressure`` on
-seed 121. The sweep ran on the RTL before the credits paced by the egress,
-the source share and the rejoin lead, and has not been repeated since.
+seed 121. The sweep used the RTL before the credits paced by the egress,
+the source share and the rejoin lead, and has not been run on the present
+RTL.
 
 .. list-table:: ``make harness-sweep`` on the 16-port fabric, seeds 101 to 130
    :header-rows: 1
@@ -1388,40 +1389,21 @@ ports).
 Warm-up of the throughput runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A window that opens while the queues are still filling understates every
-switch, the ideal one included. Every throughput run therefore checks that
-its warm-up has ended: the reference model's total backlog (ingress buffers
-and output queues) is sampled at the end of every slot of the measured
-window, and the means of the two halves of the window must differ by at
-most 0.1% of the cells offered in the window. That bounds the bias of a
-steadily growing backlog at 0.2%, a fifth of the 1% target. The harness
-prints both half means, the change and the verdict on a ``warm-up
-criterion`` line and at the end of the ``RESULT`` line, and a run that does
-not meet the criterion fails with ``warm-up criterion not met``. The
-performance model chapter, section Warm-up of the throughput runs, gives
-the method and its figures.
-
-``make perf-warmup`` runs the harness traffic through the reference model
-alone over 16 seeds. Every pattern other than the bursts meets the
-criterion on every seed from 2,000 warm-up slots. The bursts need 60,000
-slots on seed 1 at both sizes, and at that warm-up they meet it on 7 and 9
-of 16 seeds at 16 ports and on 15 and 10 of 16 seeds at 64 ports, because
-at 0.98 load the burst backlog wanders on a time scale longer than half a
-window. ``make throughput`` therefore warms the bursts for 60,000 slots and
-the other patterns for 2,000.
-
-At 2,000 warm-up slots, the figures of the last release, bursts of 10 gave
-0.9878 at 64 ports (reference 0.9914) and 0.9869 at 16 ports (reference
-0.9890), and bursts of 30 gave 0.9491 with 27,867 drops (reference 0.9789
-with 829) and 0.9687 with 1,297 drops (reference 0.9827 with 31). Those
-windows fail the criterion (the 16-port burst runs change by 0.0055 and
-0.0080 of offered between halves).
+Every throughput run checks that its warm-up has ended, by the criterion
+of the performance model chapter, section Warm-up of the throughput runs:
+the reference model's total backlog must be stationary over the measured
+window to 0.1% of the cells offered in it. The harness prints both half
+means, the change and the verdict on a ``warm-up criterion`` line and at
+the end of the ``RESULT`` line, and a run that does not meet the criterion
+fails with ``warm-up criterion not met``. ``make perf-warmup`` runs the
+harness traffic through the reference model alone and chose the warm-ups
+of ``make throughput``, 60,000 slots for the bursts and 2,000 for the other
+patterns (same chapter, section Choosing the warm-up).
 
 The long runs show whether a port backlog stays bounded. ``make
 throughput-long MEASURE_PORTS=16`` (bursts of 10, 60,000 warm-up slots,
-200,000 measured slots) delivered 0.9998 of offered with 121 drops, against
-0.9998 with 48 drops in the reference model, so it fails on the drops. Over
-the window the fabric held 7,441 to 9,873 cells in its ports (mean 8,536,
+200,000 measured slots) fails on its drops (:doc:`known_issues`). Over the
+window the fabric held 7,441 to 9,873 cells in its ports (mean 8,536,
 largest port 943) and the reference 4,768 to 7,477 (mean 5,969, largest
 port 776). Both moved together with a steady gap of about 2,500 cells, so
 the 16-port backlog is bounded. At 64 ports the longest run is the
@@ -1471,13 +1453,6 @@ transpose and the permutation are not figures of the requirements. The
      - 0.9985
      - 1.0016, no drops (met)
      - 1.0014
-     - ``make throughput``
-   * - ON-OFF burst 30
-     - 0.99, no drops
-     - 0.9594, 51,056 drops (miss)
-     - 0.9929, 9,876 drops
-     - 0.9712, 9,025 drops (miss)
-     - 0.9867, 4,086 drops
      - ``make throughput``
    * - unbalanced 0.6
      - 0.99, no drops
@@ -1546,7 +1521,9 @@ deliveries and offers inside the same window, so a backlog that grows during
 the window lowers them even for the reference model, as the bursty patterns
 show.
 
-The misses are listed with their reasons in :doc:`known_issues`.
+ON-OFF bursts of 30 miss the target at both sizes, and the reference model
+drops cells on them too. :doc:`known_issues` gives both figures and the
+reason.
 
 Egress backpressure
 -------------------
@@ -1804,13 +1781,11 @@ for seeds 4 to 10). The held output is back at its rate from slot 74 to 103
 after the release, and every window of 200 slots from slot 400 on delivers
 200 cells, as the model does.
 
-At 64 ports two runs fail by single outputs at the edge of the 1% bound at
-load 0.95, without drops. In ``harness-egress-r097-l095-64`` five outputs
-lie outside it, the worst at 1.0148 of its offered cells, because the
-window counts a backlog that drains inside it, and in
-``harness-egress-r099-l095-64`` output 26 delivers 0.9897. The whole fabric
-delivers 1.0004 and 0.9998 of its offered cells. The 64-port hold run
-passes.
+At 64 ports two runs at load 0.95 miss the 1% bound at single outputs,
+without drops (:doc:`known_issues`). In ``harness-egress-r097-l095-64``
+five outputs lie outside it, because the window counts a backlog that
+drains inside it, and in ``harness-egress-r099-l095-64`` it is output 26.
+The 64-port hold run passes.
 
 .. list-table:: Egress-rate runs, 64-port fabric (``make harness-egress-sweep HARNESS_PORTS=64``)
    :header-rows: 1
@@ -1840,7 +1815,7 @@ passes.
      - 1.0000
      - pass
    * - ``harness-egress-r097-l095-64``
-     - 1.0004 (1.0148)
+     - 1.0004 (miss)
      - 0.9798
      - 0
      - 0.9996
@@ -1858,7 +1833,7 @@ passes.
      - 1.0000
      - pass
    * - ``harness-egress-r099-l095-64``
-     - 0.9998 (0.9897)
+     - 0.9998 (miss)
      - 0.9594
      - 0
      - 0.9999
@@ -2824,14 +2799,10 @@ fabric needs about 5 GB and the harness verilation about 4 GB. A mutant
 builds its test without coverage, because only its verdict is read. The
 credit scheduler and output module testbenches are verilated with
 ``--unroll-count 1``, which cuts the credit scheduler model from 171 MB of
-C++ to 53 MB. On a fresh clone with an
-empty ``HOME`` on eight cores it passed 82 checks, with the 7 listed mutant
-survivors, in a make step of 2,176 s, on a machine that was running layout
-and simulation jobs beside it. That is over the 25 minutes asked for eight
-cores. On two cores (``taskset -c 0,1``, with the same CI scripts and an
-earlier RTL of this release) it passed the same 82 checks in a make step of
-5,950 s, also beside other jobs, inside the 120 minutes but not well inside
-them.
+C++ to 53 MB. On a fresh clone with an empty ``HOME`` CI passes 82 checks
+with the 7 listed mutant survivors, on eight cores on the RTL before the
+time base tree, and on two cores (``taskset -c 0,1``) on an earlier RTL.
+Its run time misses the 25 minutes asked (:doc:`known_issues`).
 
 The top level also carries ``a_time_base_leaves``, which compares every
 leaf of the time base tree with the Clos core's counter in every cycle. It
