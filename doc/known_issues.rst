@@ -32,13 +32,15 @@ Egress runs at load 0.95       Single outputs at 1.0148 (r 0.97) and 0.9897
                                has not been timed again since.
 Layout                         Nine units pass ``make pnr-unit`` on the
                                present RTL (:doc:`layout`). ``msf_voq_mgr``
-                               misses setup by 171.4 ps after global routing,
-                               ``msf_isched_ctr`` with its
-                               registered snapshot was not laid out, two
-                               units run out of memory in detailed routing,
-                               ``msf_om_aq`` routes clean but its router log
-                               lacks the violation count line that
-                               ``syn/pnr/check.py`` reads, and the rest,
+                               misses setup by 171.4 ps after global routing.
+                               ``msf_isched_ctr`` (39,476 cells) meets setup
+                               after global routing with 2.4 ps to spare, but
+                               its detailed routing ran out of a 12 GB limit
+                               at 70% of the first pass. Two more units run
+                               out of memory in detailed routing,
+                               ``msf_om_aq`` was not rerun since
+                               ``syn/pnr/check.py`` learned to read its
+                               router log, and the rest,
                                ``msf_credit_out`` among them, were not run on
                                this RTL. The boundary cuts of
                                ``msf_alloc_occ`` and ``msf_credit_lane`` are
