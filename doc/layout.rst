@@ -66,6 +66,14 @@ negative slack over the violating endpoints. The checker fails when a
 report is missing, when a section it needs is absent, or when a line of the
 sign-off report does not parse.
 
+The router's final count is read from the last count that
+``5_2_route.log`` gives. That is either a ``Number of violations`` line
+(``DRT-0199``), which the router prints after each pass, or, in a log that
+has none, the progress line at 100 percent of the last pass
+(``Completing 100% with 0 violations``). When the last count in the log is
+a progress line below 100 percent, or the log holds no count at all, the
+check fails.
+
 Flow settings
 -------------
 
@@ -563,7 +571,9 @@ Results
 The table gives the best run of every unit of ``PNR_UNITS``, each made by
 ``make pnr-unit UNIT=<unit> NUM_CORES=2`` on the RTL of the commit in the
 last column. The RTL of each unit laid out, with every module, package and
-RAM wrapper it uses, is the same in that commit as in commit 1ad76eb.
+RAM wrapper it uses, is the same in that commit as in commit 8995099,
+except for ``msf_isched_ctr``, whose RTL has changed since its run. A unit
+whose run was stopped after the flow's synthesis has its cell count only.
 Cells after synthesis are those of the flow's own synthesis, which keeps
 arrays under 1,024 bits as flops, so the count can be far above the block
 figure of :doc:`timing`. A figure after global routing is the worst over
@@ -590,7 +600,7 @@ that did not reach sign-off.
      - 0 of 900
      - 0
      - pass
-     - 0b3ac8b
+     - 8995099
    * - ``msf_om_rows``
      - 252
      - 110.6, 243.8
@@ -688,7 +698,7 @@ that did not reach sign-off.
      - 0, 0
      - 0 of 22,688
      - 0 in the report, no count in the log
-     - fail, router log check
+     - fail, router log check, not checked again
      - 1ad76eb
    * - ``msf_isched_ctr``
      - 36,282
@@ -709,14 +719,14 @@ that did not reach sign-off.
      - not run on this RTL
      -
    * - ``msf_stats_acc``
+     - 18,926
      -
      -
      -
      -
      -
-     -
-     - not run on this RTL
-     -
+     - not laid out, stopped after synthesis
+     - 8995099
    * - ``msf_credit_build``
      -
      -
@@ -727,23 +737,23 @@ that did not reach sign-off.
      - not run on this RTL
      -
    * - ``msf_isched_credit_rx``
+     - 28,080
      -
      -
      -
      -
      -
-     -
-     - not run on this RTL
-     -
+     - not laid out, stopped after synthesis
+     - 8995099
    * - ``msf_credit_out``
+     - 28,348
      -
      -
      -
      -
      -
-     -
-     - not run on this RTL
-     -
+     - not laid out, stopped after synthesis
+     - 8995099
    * - ``msf_om_ctrl``
      -
      -
@@ -807,7 +817,8 @@ figure.
 * ``msf_isched_ctr`` misses setup at its snapshot outputs (``snap_req_o``,
   ``snap_ret_o``) by 141.3 ps during repair in clock tree synthesis. They
   are the row RAM read with the increments added, through logic to the
-  port (see Registered outputs).
+  port (see Registered outputs). That run is not on this RTL, which has
+  changed since.
 * ``msf_voq_mgr`` has not been laid out since its cell RAM write data moved
   to the rising edge. Before that it missed setup by 236.7 ps after global
   routing, at 65 endpoints, from the head pointer read in phase 1 through
@@ -819,13 +830,19 @@ figure.
   violations open at 60 percent of the first pass, at 8.3 GB.
 * ``msf_isched_meter`` has not been laid out on this RTL.
 * ``msf_om_aq`` meets setup and hold at both corners with every net
-  routed, and the router's report lists no violation, but the check fails
-  because ``5_2_route.log`` gives no violation count line for it to read.
-  The last line of the router's progress there reports 0 violations.
-* ``msf_credit_out`` has not been laid out since its share registers took
-  a local phase copy.
-* ``msf_stats_acc``, ``msf_credit_build``, ``msf_om_alloc``,
-  ``msf_om_ctrl``, ``msf_isched_req``, ``msf_isched_credit_rx``,
+  routed, and the router's report lists no violation, but its check failed
+  because ``5_2_route.log`` gave no ``Number of violations`` line. The
+  checker now also reads the progress line at 100 percent, but the reports
+  of that run were not kept, so it has not been checked again. A new layout
+  was stopped after synthesis (23,869 cells), because its router peaked at
+  7.33 GB before (see Memory) and the run had 5 GB.
+* ``msf_credit_out`` (28,348 cells), ``msf_isched_credit_rx`` (28,080) and
+  ``msf_stats_acc`` (18,926) were stopped after the flow's synthesis and
+  have not been laid out on this RTL. Each is about twice the size of
+  ``msf_regs``, whose router peaked at 4.16 GB with 9,414 cells, so each
+  is expected to need more than the 5 GB that the run had.
+* ``msf_credit_build``, ``msf_om_alloc``,
+  ``msf_om_ctrl``, ``msf_isched_req``,
   ``msf_credit_apply``, ``msf_om_resv``, ``msf_om_slice``, ``msf_om_word``,
   ``msf_om_head``, ``msf_isched_cred``, ``msf_isched_cal`` and
   ``msf_isched_hold`` have not been laid out on this RTL.

@@ -14,6 +14,7 @@ LINES = {
                          rf"hold_violations (\d+)"),
     "nets": re.compile(r"nets (\d+) unrouted (\d+)"),
 }
+ROUTER = re.compile(r"Number of violations = (\d+)|Completing (\d+)% with (\d+) violations")
 
 
 def main():
@@ -53,14 +54,19 @@ def main():
         if int(unrouted):
             problems.append(f"{unrouted} nets unrouted")
 
-    # Count the router's violations
+    # Take the router's count from its last report
+    # Some runs print no DRT-0199 count line, and there the progress line at
+    # 100 percent of the last pass carries the final count. A last progress
+    # line below 100 percent gives no final count.
     violations = re.findall(r"^\s*violation type:", drc_report.read_text(), re.M)
-    counts = re.findall(r"Number of violations = (\d+)", route_log.read_text())
-    if not counts:
-        problems.append(f"{route_log.name} gives no violation count")
+    reports = ROUTER.findall(route_log.read_text())
+    total, percent, progress = reports[-1] if reports else ("", "", "")
+    count = total or (progress if percent == "100" else "")
+    if not count:
+        problems.append(f"{route_log.name} gives no final violation count")
     else:
-        print(f"check: router ends with {counts[-1]} violations, report lists {len(violations)}")
-        if int(counts[-1]) or violations:
+        print(f"check: router ends with {count} violations, report lists {len(violations)}")
+        if int(count) or violations:
             problems.append("router DRC violations remain")
 
     for problem in problems:
