@@ -838,7 +838,7 @@ figure.
   7.33 GB before (see Memory) and the run had 5 GB.
 * ``msf_credit_out`` (28,348 cells), ``msf_isched_credit_rx`` (28,080) and
   ``msf_stats_acc`` (18,926) were stopped after the flow's synthesis and
-  have not been laid out on this RTL. Each is about twice the size of
+  have not been laid out on this RTL. Each has at least twice the cells of
   ``msf_regs``, whose router peaked at 4.16 GB with 9,414 cells, so each
   is expected to need more than the 5 GB that the run had.
 * ``msf_credit_build``, ``msf_om_alloc``,
