@@ -219,8 +219,9 @@ set ``CTRL.ENABLE``, and the outputs issue no credits. You can write every
 register during this time, and a write to ``CTRL.ENABLE`` takes effect when
 ``STATUS.INIT_DONE`` sets.
 
-Release 1 has a single reset domain. Per-port reset under traffic is not
-built (:doc:`known_issues`).
+The cell build of this release has this single reset domain. The port and
+output resets of release 2 are specified in section :ref:`interface-resets`
+and are not built (:doc:`known_issues`).
 
 Registers
 ---------
@@ -414,6 +415,33 @@ Port enables beyond P read zero and are ignored.
      - ``CONG_DROP``
      - events 4, 5
 
+The three interrupt registers act on every status bit alike.
+
+.. list-table:: Interrupt registers
+   :header-rows: 1
+
+   * - Register
+     - Read
+     - Write of 1 to a bit
+     - Write of 0 to a bit
+   * - ``INT_STATUS``
+     - status bits
+     - clears the bit
+     - no change
+   * - ``INT_ENABLE``
+     - enable bits
+     - enables the bit onto ``irq_o``
+     - disables it
+   * - ``INT_TEST``
+     - zero
+     - sets the status bit at the end of the write cycle
+     - no change
+
+An event sets its status bit two cycles after the cycle in which it occurs,
+whether or not the bit is enabled, and the bit stays set until it is
+cleared. ``irq_o`` is high while some bit is set in both ``INT_STATUS`` and
+``INT_ENABLE``.
+
 Error events are all events of the interrupt table except 1 to 5. The first
 one since the last clear is captured in ``ERR_FIRST``. When several meet in
 one cycle, the lowest event number, then the lowest index, is captured.
@@ -522,3 +550,748 @@ the central point r k + p for events 24 to 26, and the OM number for events
 
 The register header ``sw/msf_regs.h`` gives these addresses and fields for
 software.
+
+.. _interface-release2:
+
+Release 2: port health
+----------------------
+
+Release 2 adds port health: enable, drain, flush and reset of each ingress
+port and each output, four watchdogs, error logs per event class and their
+interrupts. None of it is in the cell build of this release. In that build
+``rst_ni`` is the only reset, the addresses 0x0100 to 0x02FC are unmapped
+and complete with ``pslverr_o``, and the ports and registers behave as the
+sections above describe. The unit that sequences port health is specified
+in :doc:`units/port_health`.
+
+Release 2 keeps every port and register of release 1 and changes three of
+its rules:
+
+* A port's bit of ``PORT_EN_IN`` or ``PORT_EN_OUT`` becomes a command
+  (section :ref:`interface-release2-registers`). Clearing it starts a
+  drain, and ``tready`` or ``tvalid`` falls only at a cell boundary, where
+  release 1 lowers ``tready`` one cycle after the bit clears.
+* When an output leaves enabled, its accepted cells that hold no credit are
+  discarded at their ingress ports and counted as ``DIS_DROP``. Release 1
+  delivers every accepted cell of a disabled output (section Ordering rules
+  where requests meet).
+* ``INT_STATUS``, ``INT_ENABLE`` and ``INT_TEST`` gain bits 9 to 14, and
+  the statistics gain events 13, 14, 15 and 23.
+
+The rule behind every section below is that a command, a watchdog or a
+fault may delay or drop traffic, and every dropped cell is counted with a
+reason, but no cell goes to the wrong port, is delivered twice or overtakes
+a cell of its own flow, and no output that is not itself out of service
+stops.
+
+.. _interface-resets:
+
+Resets
+~~~~~~
+
+There is one clock and three kinds of reset domain: the fabric
+(``rst_ni``), each ingress port and each output. You request a port or
+output reset with the ``RESET`` command, and leaving the disabled state
+passes through the reset as well. ``msf_port_health`` first takes the port
+or output out of service, then asserts its reset and brings it back.
+``rst_ni`` asserts every domain. The table lists what each reset clears and
+what it keeps.
+
+.. list-table:: What each reset clears and keeps
+   :header-rows: 1
+
+   * - State
+     - Fabric reset
+     - Port reset (port p)
+     - Output reset (output q)
+   * - time base copies
+     - restarts all copies together
+     - keeps
+     - keeps
+   * - receiver framing, half-received cell
+     - clears
+     - clears (the reset waits for a cell boundary)
+     - keeps
+   * - ingress buffer, link and free lists, VOQ state, sequence numbers per
+       VOQ
+     - clears
+     - clears; the free pool restarts at zero and the tables are cleared
+       for 2,048 cycles as after ``rst_ni``
+     - keeps
+   * - credited, uncredited and discard counts per VOQ, hold-down state,
+       count report
+     - clears
+     - clears
+     - keeps
+   * - plane counters, values last sent and copies at port p
+     - clears
+     - clears (step 4 of the restart)
+     - keeps
+   * - plane epoch of port p (``epoch`` flop)
+     - clears to 0
+     - keeps; toggles when the port reset is asserted
+     - keeps
+   * - launch guard and lane guard of port p
+     - clears
+     - keeps (they drive the port's voids and idle words during the reset)
+     - keeps
+   * - slot allocator state, grants in flight to port p
+     - clears
+     - keeps
+     - keeps
+   * - VOMQ contents and occupancy
+     - clears
+     - keeps
+     - keeps
+   * - OM plane state per source (``REQ``, ``CAN``, ``RET``, ``IUSE``,
+       ``IRET`` copies, ``GRANT`` and ``PARK`` counters, values last sent,
+       open counts O(s,d), link state, epoch copy)
+     - clears
+     - keeps; cleared for source p by the OM when it accepts ``CLEAR``
+     - keeps
+   * - outstanding count, source share counts and budgets of output q
+     - clears
+     - keeps
+     - keeps (all zero when the reset is asserted)
+   * - OM shared buffer and free rows
+     - clears
+     - keeps
+     - keeps
+   * - output q's arrival-order queue and plan state in the OM
+     - clears
+     - keeps
+     - clears (empty when the reset is asserted)
+   * - egress FIFO, beat register, sequence table of output q
+     - clears
+     - keeps
+     - clears, after the FIFO's cells are counted in ``OUT_DROP``
+   * - registers, statistics counters, error logs
+     - clear
+     - keep
+     - keep
+
+While ingress port p is in reset its ``s_axis_tready_o[p]`` is low, and
+while output q is in reset its ``m_axis_tvalid_o[q]`` is low. Every other
+port, the APB interface and the statistics keep running, and an APB access
+never waits for a port or output reset.
+
+.. list-table:: When transfers are accepted again
+   :header-rows: 1
+
+   * - Reset
+     - Ingress
+     - Egress
+   * - fabric
+     - ``tready`` rises once ``STATUS.INIT_DONE`` and ``CTRL.ENABLE`` are
+       both set (section Reset)
+     - ``tvalid`` rises with the first cell delivered
+   * - port p
+     - ``s_axis_tready_o[p]`` stays low until the port is enabled again,
+       which is after its tables are cleared (2,048 cycles after the reset
+       is released) and every OM has answered its ``CLEAR``
+     - unaffected; cells of port p already in the central stages and the
+       OMs are delivered
+   * - output q
+     - every receiver drops new cells for q as ``BAD_DST`` until q is
+       enabled again (section :ref:`interface-output-states`)
+     - ``m_axis_tvalid_o[q]`` stays low until q is enabled, which is after
+       its sequence table is cleared, one entry per cycle (P x 4 cycles,
+       256 in ``CFG_64``), and rises with the first cell that arrives after
+       that
+
+.. _interface-ingress-states:
+
+Ingress port states
+~~~~~~~~~~~~~~~~~~~
+
+Every ingress port is in one of the states below, which you read in
+``PH_IN_STATE``. The link state is what the port's request words tell every
+OM (revised plane chapter, section Port restart). A port that is not
+enabled or draining sends ``STOP``, so no OM credits it.
+
+.. list-table:: Ingress port states (``PH_IN_STATE``)
+   :header-rows: 1
+
+   * - Code
+     - State
+     - ``tready``
+     - Link state sent
+     - What the port does
+     - Cells dropped (event)
+   * - 0
+     - enabled
+     - high
+     - ``RUN``
+     - normal operation
+     - as in release 1; queued uncredited cells of an output that is not
+       enabled (15)
+   * - 1
+     - draining
+     - low after the current cell
+     - ``RUN``
+     - launches its queued cells under credits it holds or still receives
+     - queued uncredited cells of an output that is not enabled (15)
+   * - 2
+     - flushing
+     - low
+     - ``STOP``
+     - discards its queued cells by walking the VOQ lists, and returns
+       their credits
+     - every queued cell (13)
+   * - 3
+     - disabled
+     - low
+     - ``STOP``
+     - holds no cell, has returned every credit and idle credit, and
+       returns at once any grant or park that still arrives
+     - none
+   * - 4
+     - stopping
+     - low
+     - ``STOP``
+     - restart steps 1 to 3: waits for ``STOPPED``, the quiet time, the
+       last launch, returns and the absolute rotation
+     - none; a fatal port's cells are counted at its reset
+   * - 5
+     - in reset
+     - low
+     - idle words with ``STOP`` from the lane guard
+     - port reset asserted, then the tables cleared
+     - after a fatal error, the buffer size less the protected free count,
+       once at the reset (14)
+   * - 6
+     - clearing
+     - low
+     - ``CLEAR``
+     - restart steps 4 and 5: waits for ``CLEARED`` from every OM
+     - none
+
+Codes 7 to 15 are not used. In any state, a cell whose first beat was taken
+and whose second beat does not arrive within the ingress stall limit is
+dropped as ``MALFORMED`` (event 3, section :ref:`interface-watchdogs`).
+
+.. list-table:: Ingress port transitions
+   :header-rows: 1
+
+   * - From
+     - To
+     - When
+   * - enabled
+     - draining
+     - command ``DRAIN``, or the port's bit of ``PORT_EN_IN`` cleared
+   * - draining
+     - disabled
+     - the buffer is empty (free count equal to the buffer size); the port
+       then sends ``STOP`` and returns every idle credit through ``IRET``
+   * - enabled, draining, disabled
+     - flushing
+     - command ``FLUSH``
+   * - flushing
+     - disabled
+     - the walk has visited every VOQ and the buffer is empty
+   * - disabled
+     - stopping
+     - command ``ENABLE``, or the port's bit of ``PORT_EN_IN`` set
+   * - enabled, draining
+     - flushing, then stopping
+     - command ``RESET``; the flush runs first, then the restart
+   * - any state but in reset and clearing
+     - stopping
+     - an uncorrectable error in a pointer or state memory of the port
+       (fatal), without a flush walk; an error found in clearing is held
+       until the port is enabled, and one found in reset is ignored,
+       because the tables are being cleared
+   * - stopping
+     - in reset
+     - every condition of step 3 of the :ref:`restart sequence
+       <port-health-restart>` has held, and the receiver is at a cell
+       boundary
+   * - in reset
+     - clearing
+     - the tables are cleared (2,048 cycles after the reset is released)
+   * - clearing
+     - enabled
+     - every OM has answered ``CLEARED`` in the new epoch
+
+A command that the state does not allow completes with ``pslverr_o`` high
+and changes nothing. Every path out of disabled passes through the port
+reset, because the OMs take ``RUN`` only after ``CLEAR``, and a disabled
+port holds nothing that a reset would lose.
+
+.. _interface-output-states:
+
+Output states
+~~~~~~~~~~~~~
+
+Every output is in one of the states below, which you read in
+``PH_OUT_STATE``. An output is enabled for the receivers, the ingress
+schedulers and the credit schedulers only in state 0. The receivers follow a
+change of state from a slot boundary within 4 cycles of it.
+
+.. list-table:: Output states (``PH_OUT_STATE``)
+   :header-rows: 1
+
+   * - Code
+     - State
+     - Credits
+     - ``m_axis_tvalid``
+     - What the output does
+     - Cells dropped (event)
+   * - 0
+     - enabled
+     - issued
+     - as the egress runs
+     - normal operation
+     - as in release 1
+   * - 1
+     - draining
+     - none, idle credits revoked
+     - as the egress runs
+     - delivers its queued and credited cells
+     - new cells for it at every receiver (1); uncredited cells for it
+       queued at every ingress port (15)
+   * - 2
+     - flushing
+     - none, idle credits revoked
+     - low after the current cell
+     - discards its queued and arriving cells without waiting for its sink
+     - as draining; its cells read from the OM buffer (23)
+   * - 3
+     - disabled
+     - none
+     - low after the current cell
+     - queue empty, outstanding count zero
+     - as draining
+   * - 4
+     - in reset
+     - none
+     - low
+     - output reset asserted, then the sequence table cleared
+     - as draining; the cells in its egress FIFO, once at the reset (23)
+
+Codes 5 to 15 are not used. When an output leaves enabled, every ingress
+port cancels the requests of its uncredited cells for the output, returns
+any idle credit it holds for it, and discards those cells. Credited cells
+still launch and reach the output, because nothing after the VOMQs may
+stall, and the output delivers them while it drains and discards them while
+it flushes.
+
+.. list-table:: Output transitions
+   :header-rows: 1
+
+   * - From
+     - To
+     - When
+   * - enabled
+     - draining
+     - command ``DRAIN``, or the output's bit of ``PORT_EN_OUT`` cleared
+   * - draining
+     - disabled
+     - the output's queue and egress FIFO are empty and its outstanding
+       count is zero
+   * - enabled, draining
+     - flushing
+     - command ``FLUSH`` or ``RESET``, or the egress stall watchdog with
+       ``AUTO_FLUSH`` set
+   * - flushing
+     - disabled
+     - the queue is empty and the outstanding count is zero (the flush
+       ends), and the flush was not started by ``RESET``
+   * - flushing
+     - in reset
+     - the flush ends, it was started by ``RESET``, no beat of the output's
+       egress is on offer and no ingress port has a discard pending
+   * - disabled
+     - in reset
+     - command ``ENABLE`` or ``RESET``, or the output's bit of
+       ``PORT_EN_OUT`` set, once no beat is on offer and no ingress port
+       has a discard pending
+   * - in reset
+     - enabled
+     - the egress has cleared its sequence table after the reset is
+       released, one entry per cycle
+
+Leaving disabled passes through the output reset, which restarts the
+sequence check of every (source, class) at the next cell that arrives, so
+the sequence numbers that the ports used up for discarded cells show no
+gap. A sink that holds ``m_axis_tready_i`` low between the two beats of a
+cell keeps that beat on offer, and the output stays disabled, until it
+takes the beat. The flush itself does not wait for the sink.
+
+.. _interface-axis-rules:
+
+AXI4-Stream rules
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Ingress (``s_axis``)
+     - Egress (``m_axis``)
+   * - port or output leaves enabled
+     - ``tready`` falls in the cycle after the second beat of the cell that
+       has started, or at once between cells
+     - draining: no change; flushing and disabled: no new first beat, the
+       cell on offer is held until taken
+   * - reset asserted
+     - only at a cell boundary; ``tready`` is already low
+     - only with no beat on offer; ``tvalid`` is already low
+   * - reset released
+     - ``tready`` stays low until the port is enabled again
+     - ``tvalid`` rises with the first cell that arrives after enabled
+   * - first cycle after a reset ends
+     - a transfer offered is not accepted, because ``tready`` is low until
+       the handshake ends
+     - ``tvalid`` is low
+   * - fabric reset (``rst_ni``)
+     - as in release 1
+     - as in release 1
+
+Once ``tvalid`` is high it stays high with the same beat until ``tready``
+is high. A beat is never withdrawn and a cell is never cut, by any command,
+watchdog or reset except ``rst_ni``. A second beat that a source offers
+only after its partial cell was dropped by the ingress stall watchdog is
+taken, once the port is enabled, as a first beat with ``tlast`` set and
+counted as a malformed one-beat cell, so one stalled cell can count twice.
+
+.. _interface-watchdogs:
+
+Watchdogs
+~~~~~~~~~
+
+Each watchdog has a limit register, and a limit of 0 disables it. A firing
+is logged in its class (section :ref:`interface-error-logs`), sets its
+interrupt status bit, and fires again only after its condition has cleared.
+
+.. list-table:: Watchdogs
+   :header-rows: 1
+
+   * - Watchdog
+     - Condition
+     - Limit
+     - Action
+   * - egress stall
+     - output q holds a cell in its queue or FIFO and ``m_axis_tready_i[q]``
+       has been low for the limit
+     - ``WD_EGRESS`` [15:0], slots
+     - log; with ``WD_EGRESS.AUTO_FLUSH`` set the output goes to flushing
+   * - ingress stall
+     - port p has taken the first beat of a cell and not its second within
+       the limit
+     - ``WD_INGRESS`` [15:0], cycles
+     - log; the partial cell is dropped and counted as ``MALFORMED``; an
+       enabled port then discards beats up to the next ``tlast``, and a port
+       that waits for its reset is at a boundary at once
+   * - credit starvation, port
+     - a VOQ holds an uncredited cell and no ``GRANT`` change for it has
+       arrived for the limit
+     - ``WD_CREDIT`` [15:0], slots, checked by a sweep of one VOQ per slot,
+       so a firing comes between the limit and the limit plus 256 slots
+     - log with the port and VOQ
+   * - credit starvation, output
+     - an enabled output has pending requests (requested less cancelled
+       less granted above 0) from some source and has issued no credit for
+       the limit
+     - ``WD_CREDIT``, slots
+     - log with the output
+   * - plane silence
+     - no good word from a meeting partner (port to OM or OM to port) for
+       the limit in meetings
+     - ``WD_PLANE`` [7:0], meetings
+     - log with the port and OM
+
+A credit starvation firing means a credit that resynchronization did not
+repair, or a port starved by strict priority. Only the egress stall
+watchdog with ``AUTO_FLUSH`` and the ingress stall watchdog change traffic.
+With the ingress stall watchdog disabled, a port reset waits for the
+missing second beat for good.
+
+.. _interface-error-logs:
+
+Error logs and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each event class has its own log of four registers (``LOG_INFO``,
+``LOG_ADDR``, ``LOG_COUNT``, ``LOG_CLEAR``). The log counts every event of
+its class, saturating at 2^32 - 1, and captures the first event since its
+last clear. Events of one class that meet in one cycle are each counted,
+and the one with the lowest port or OM number, then the lowest memory
+number, is captured. ``ERR_FIRST``, ``ERR_COUNT`` and ``ERR_CLEAR`` stay as
+in release 1.
+
+.. list-table:: Event classes
+   :header-rows: 1
+
+   * - Class
+     - Name
+     - Events
+     - Interrupt bit
+   * - 0
+     - ``ECC_CORR``
+     - single-bit errors corrected in any memory or lane word
+     - 9
+   * - 1
+     - ``ECC_UNCORR``
+     - double-bit errors in cell data
+     - 0
+   * - 2
+     - ``HDR``
+     - header drops and queue mismatches
+     - 1, 2
+   * - 3
+     - ``FATAL_PORT``
+     - double-bit errors in ingress pointer or state memories, and in plane
+       state an OM keeps for one source
+     - 6
+   * - 4
+     - ``FATAL_OM``
+     - double-bit errors in state the outputs of an OM share
+     - 6
+   * - 5
+     - ``PLANE``
+     - discarded plane words and refused changes
+     - 3
+   * - 6
+     - ``WD_EGRESS``
+     - egress stall firings
+     - 10
+   * - 7
+     - ``WD_INGRESS``
+     - ingress stall firings
+     - 11
+   * - 8
+     - ``WD_CREDIT``
+     - credit starvation firings
+     - 12
+   * - 9
+     - ``WD_PLANE``
+     - plane silence firings
+     - 13
+   * - 10
+     - ``HEALTH``
+     - a port or output reached the state its command asked for
+     - 14
+
+.. list-table:: Interrupt status bits added
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 9
+     - ``ECC_CORR``
+     - an event of class 0
+   * - 10
+     - ``WD_EGRESS``
+     - an egress stall firing
+   * - 11
+     - ``WD_INGRESS``
+     - an ingress stall firing
+   * - 12
+     - ``WD_CREDIT``
+     - a credit starvation firing, of a port or an output
+   * - 13
+     - ``WD_PLANE``
+     - a plane silence firing
+   * - 14
+     - ``HEALTH``
+     - an event of class 10
+
+Bits 9 to 14 follow the interrupt registers of release 1 (table Interrupt
+registers). In the cell build of this release they read zero and writes to
+them are ignored.
+
+.. list-table:: Memory numbers in a log
+   :header-rows: 1
+
+   * - Number
+     - Memory
+   * - 0
+     - ingress cell buffer data
+   * - 1
+     - ingress cell header
+   * - 2
+     - ingress link list
+   * - 3
+     - ingress free FIFO and free count
+   * - 4
+     - VOQ state tables
+   * - 5
+     - port plane counter store
+   * - 6
+     - VOMQ memory
+   * - 7
+     - OM buffer data
+   * - 8
+     - OM buffer header
+   * - 9
+     - OM address queue
+   * - 10
+     - OM free rows and bank state
+   * - 11
+     - credit scheduler request and credit stores
+   * - 12
+     - egress sequence table
+   * - 13
+     - egress FIFO
+   * - 14
+     - request lane word
+   * - 15
+     - credit lane word
+
+The kind of a log entry is 0 for a corrected error, 1 for an uncorrectable
+one, 2 for a mismatch or a discarded word, and 3 for a watchdog firing.
+
+.. _interface-release2-registers:
+
+Registers added
+~~~~~~~~~~~~~~~
+
+The registers of release 2 take the free range 0x0100 to 0x02FC. Access
+rules, reserved bits and ``pslverr_o`` behave as in section Registers.
+
+.. list-table:: Release 2 register map
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+     - Side effects
+   * - 0x0100
+     - ``PH_CMD``
+     - WO
+     - 0
+     - [5:0] port, [8] side (0 ingress, 1 output), [11:9] command: 1
+       ``ENABLE``, 2 ``DRAIN``, 3 ``FLUSH``, 4 ``RESET``
+     - starts the transition of the command (tables Ingress port
+       transitions and Output transitions); other commands, a port at or
+       above P, or a command the state does not allow are refused with
+       ``pslverr_o``
+   * - 0x0104
+     - ``PH_BUSY``
+     - RO
+     - 0
+     - [0] a command is in progress on some ingress port, [1] on some
+       output
+     - none
+   * - 0x0110 to 0x012C
+     - ``PH_IN_STATE[0..7]``
+     - RO
+     - 0
+     - state code of ingress port 8 w + i in bits [4 i + 3:4 i] of word w
+     - none
+   * - 0x0130 to 0x014C
+     - ``PH_OUT_STATE[0..7]``
+     - RO
+     - 0
+     - state code of output 8 w + i in bits [4 i + 3:4 i] of word w
+     - none
+   * - 0x0150
+     - ``PH_FATAL_LO``
+     - RW1C
+     - 0
+     - ports 0 to 31 that had a fatal error since the bit was cleared
+     - a clear does not change the port's state
+   * - 0x0154
+     - ``PH_FATAL_HI``
+     - RW1C
+     - 0
+     - ports 32 to 63, as above
+     - as above
+   * - 0x0160
+     - ``WD_EGRESS``
+     - RW
+     - 0
+     - [15:0] limit in slots, 0 disables; [16] ``AUTO_FLUSH``
+     - none
+   * - 0x0164
+     - ``WD_INGRESS``
+     - RW
+     - 0
+     - [15:0] limit in cycles, 0 disables
+     - none
+   * - 0x0168
+     - ``WD_CREDIT``
+     - RW
+     - 0
+     - [15:0] limit in slots, 0 disables
+     - none
+   * - 0x016C
+     - ``WD_PLANE``
+     - RW
+     - 0
+     - [7:0] limit in meetings, 0 disables
+     - none
+   * - 0x0200 + 16 c
+     - ``LOG_INFO[c]``
+     - RO
+     - 0
+     - class c (0 to 10): [0] valid, [2:1] kind, [7:4] memory, [13:8] port
+       or OM number, [14] 1 for an OM number, [15] 1 for an output port
+     - none
+   * - 0x0204 + 16 c
+     - ``LOG_ADDR[c]``
+     - RO
+     - 0
+     - [15:0] address in the memory, or the VOQ of a credit starvation, or
+       the OM of a plane silence
+     - none
+   * - 0x0208 + 16 c
+     - ``LOG_COUNT[c]``
+     - RO
+     - 0
+     - events of the class since the last clear, saturating
+     - none
+   * - 0x020C + 16 c
+     - ``LOG_CLEAR[c]``
+     - WO
+     - 0
+     - [0] clear
+     - writing 1 clears the log of class c
+
+These release 1 registers behave differently in release 2.
+
+.. list-table:: Registers changed in release 2
+   :header-rows: 1
+
+   * - Register
+     - Release 2 behaviour
+   * - ``PORT_EN_IN_LO``, ``PORT_EN_IN_HI``
+     - clearing a bit is the command ``DRAIN`` of that ingress port, and
+       setting it is ``ENABLE``; a read returns 1 for a port that is
+       enabled
+   * - ``PORT_EN_OUT_LO``, ``PORT_EN_OUT_HI``
+     - clearing a bit is the command ``DRAIN`` of that output, and setting
+       it is ``ENABLE``; a read returns 1 for an output that is enabled
+   * - ``INT_STATUS``, ``INT_ENABLE``, ``INT_TEST``
+     - bits 9 to 14 added (table Interrupt status bits added)
+
+.. list-table:: Statistics events added
+   :header-rows: 1
+
+   * - Event
+     - Name
+     - Index
+     - Counts
+   * - 13
+     - ``FLUSH_DROP``
+     - ingress port
+     - cells freed by a flush walk
+   * - 14
+     - ``FATAL_DROP``
+     - ingress port
+     - cells stranded by a fatal error, counted at the port reset
+   * - 15
+     - ``DIS_DROP``
+     - ingress port
+     - cancelled cells discarded for an output that is not enabled
+   * - 23
+     - ``OUT_DROP``
+     - output port
+     - cells discarded at the OM for a flushing output, and cells in the
+       egress FIFO at an output reset
+
+In the cell build of this release these counters read zero.

@@ -60,7 +60,7 @@ Port health                    Release 2: disable, drain, flush, watchdogs,
                                the only reset, and every port sends ``RUN``.
 Cancelled requests             The ``CAN`` groups, the pending-count checks
                                and the re-request of an excess grant of the
-                               port health chapter are not in the RTL. The
+                               revised plane chapter are not in the RTL. The
                                present checks would wrap after 2,048 cancels
                                (model run ``plane_pending_wrap``).
 Check-code handling            Release 2: fatal-error flush, SECDED on plane

@@ -8,8 +8,8 @@ form (:doc:`perf_model`), and the design review table lists the faults found
 against them (rows P1 to P11). The RTL implements the IM rotation, the
 refined hold-down with its count report and allocator rule, lanes in
 ``msf_clos_core`` that carry one word per cycle, and both ends of the vector
-plane. Port restart is not built, and the known issues list where the RTL
-departs from this chapter. The microarchitecture chapter gives the
+plane. Port restart and the cancelled requests of release 2 are not built,
+and the known issues list where the RTL departs from this chapter. The microarchitecture chapter gives the
 schedule, the count report and the allocator rules as built, and this
 chapter gives the reasons for them and the plane in full.
 
@@ -601,3 +601,95 @@ answers ``RUN`` with epoch 0.
    discards any later word that still carries the old epoch.
 #. Once every OM has answered ``CLEARED``, the port sends ``RUN`` and
    accepts cells again.
+
+.. _plane-cancelled:
+
+Cancelled requests (release 2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The plane counters only count up, so a request for a cell that is
+discarded before it is credited would keep drawing credits from its output
+(review row F2). Release 2 adds a counter of cancelled requests at the port
+for this. It is not in the RTL of this release, where both ends treat the
+group codes 11 to 14 as reserved.
+
+.. list-table:: Plane counter added
+   :header-rows: 1
+
+   * - Counter
+     - Per
+     - Kept by
+     - Meaning
+   * - cancelled (``CAN``)
+     - source, output, class
+     - port
+     - requests withdrawn for cells discarded before they were credited
+
+The port adds one to ``CAN`` for every uncredited cell that it discards: a
+cell freed by a flush walk, and every uncredited cell of an output's four
+VOQs when that output leaves enabled (port health chapter, section What
+each unit does). A fatal port cancels nothing, because its lists are never
+walked, and its counters restart at its reset. Like the other counters,
+``CAN`` is a modular 12-bit cumulative count, kept in four groups of n
+counters toward each OM, one group per class.
+
+In a request word the group codes 11 to 14 carry ``CAN`` of class
+code - 11, and code 15 stays reserved. Increment and absolute fields of
+``CAN`` have the format of every other group. The absolute field of a port
+takes the group codes 1 to 14 in order, half 0 before half 1, so its
+rotation has 28 entries at n = 8 in place of 20 (14 in place of 10 at
+n = 4). A full rotation then takes 28 meetings with an absolute word, 1,792 slots at
+k = 8 with the default ``RESYNC_INTERVAL`` of 8, and step 3 of the port
+restart waits for it. The credit word does not change.
+
+The OM keeps a copy of ``CAN`` per (source, output, class) with the other
+copies, and its pending requests for (s, d, c) become
+
+    P = ``REQ`` - ``CAN`` - ``GRANT``, modulo 4,096,
+
+taken as a signed value. P replaces requested less granted in the credit
+scheduler (section Output side). The rules below replace the ``REQ`` row
+of the OM and the ``GRANT`` row of the port in table Range checks, and the
+other rows stay as they are.
+
+.. list-table:: Plane rules added for cancelled requests
+   :header-rows: 1
+
+   * - Rule
+     - Reason
+   * - A ``CAN`` group, lowest class first, takes a field only when no
+       ``IUSE``, ``REQ``, ``RET`` or ``IRET`` group has a pending change, and
+       its change is sent, in an increment or an absolute field, only as far
+       as the ``REQ`` value last sent, less the cancelled value last sent,
+       less the port's ``GRANT`` copy, stays at zero or above.
+     - A cancel that overtakes the request it withdraws would make P
+       negative beyond its range, and the word would be discarded.
+   * - The OM applies a ``REQ`` or ``CAN`` change when the P that results
+       lies between -``credit_cap_max`` (-128) and 2,047. The port applies a
+       ``GRANT`` change of at most ``credit_cap_max``.
+     - ``REQ`` less ``GRANT`` and ``REQ`` less ``CAN`` grow with every
+       cancel and every grant, and wrap after 2,048 of them, so the former
+       checks (``REQ`` not below ``GRANT``, a grant not above ``REQ`` less
+       ``GRANT``) refuse good changes on a long run. P itself stays small: the
+       port's uncredited cells, less the grants in flight, plus the cancels
+       not yet sent.
+   * - A grant that finds no uncredited cell is returned at once through
+       ``RET`` and counted in ``REQ`` again.
+     - A grant that crosses a cancel is counted in ``GRANT`` and its cell in
+       ``CAN``, so without the second count P stays one below the port's
+       uncredited cells for good and the next request is never credited.
+   * - P is a request only while it lies between 1 and 2,047. A P below 0
+       means that grants crossed cancels, and the output issues nothing to
+       that (source, class) until it is 0 again.
+     - Grants in flight are returned by the rule above.
+
+With these rules P equals the port's uncredited cells whenever both ends
+are in step. The plane model checks this as the invariants "no phantom
+request" and "no request lost" (protocol models chapter, sections Request
+and credit plane and Release 2 findings). ``plane_bound_wrap`` and ``plane_cancel_lossy`` pass with every
+rule, and ``plane_phantom``, ``plane_cancel_cross`` and
+``plane_pending_wrap`` fail as expected with, in turn, the cancels, the
+second count of an excess grant and the pending-count checks switched off.
+With at most two cells per port the bound on cancelled changes is never
+decisive in the model, and ``plane_cancel_unbounded`` passes without it,
+so no model run shows that rule to be needed.

@@ -24,8 +24,9 @@ Request and credit plane
 ``dv/murphi/plane.m`` models one OM with ``NOUT`` outputs, its credit
 schedulers and the ingress ports that send to it, with the word format and
 the port restart of the revised plane chapter (sections "Request and credit
-plane" and "Port restart") and the cancelled requests, port reset and
-output reset of the port health chapter. The model checks the plane as
+plane" and "Port restart"), the cancelled requests of the same chapter
+(section "Cancelled requests (release 2)") and the port reset and output reset of the
+port health chapter. The model checks the plane as
 specified there, including the open count, the port restart and every
 release 2 rule, none of which the RTL builds yet (Findings). Each port has
 one VOQ per (output, class) and an ordered request lane to the OM, and the
@@ -811,7 +812,8 @@ Release 2 findings
 
 Each counterexample below was found while the model was extended, each
 fault is kept as a run that must fail with its message, and the rule that
-removes it is part of the port health chapter. That chapter's test list
+removes it is part of the port health chapter, or for the cancelled
+requests of the revised plane chapter. The port health chapter's test list
 names the directed RTL test that each one becomes.
 
 ``plane_phantom`` (``CANCEL`` 0) is review row F2. A port that discards an
@@ -846,8 +848,8 @@ requested less granted (and requested less cancelled) grow by every cancel
 (and every grant) and are no longer bounded by the buffer, so after 2,048
 of them at 12 bits a good change reads as a copy below the allowance. The
 model starts with requested less granted at 3, as after three cancels, and
-the second new request is refused. The checks of the port health chapter
-bound the pending count itself, which stays between -``credit_cap`` and the
+the second new request is refused. The checks of the revised plane chapter
+(section "Cancelled requests (release 2)") bound the pending count itself, which stays between -``credit_cap`` and the
 buffer size, and a grant by the cap.
 
 ``plane_output_clear`` (``OUT_RESET_PLANE`` 1) is review row F1. An output

@@ -160,7 +160,8 @@ is asserted asynchronously and released synchronously like ``rst_ni``.
      - ``rst_ni``
    * - ingress port p
      - ``msf_ingress_rx``, ``msf_voq_mgr`` and ``msf_ingress_sched`` of port
-       p, except the flops that the table below keeps
+       p, except the flops that the reset table of the interface chapter
+       keeps
      - ``rst_ni``, or ``msf_port_health`` for port p
    * - output q
      - ``msf_egress`` of port q, except its time base copy
@@ -172,179 +173,19 @@ flag and the pacing level). Those registers sit in the fabric domain with the
 rest of the OM, and at the moment of the clear they describe an empty queue,
 so the clear only restores their reset values.
 
-.. list-table:: What each reset clears and keeps
-   :header-rows: 1
-
-   * - State
-     - Fabric reset
-     - Port reset (port p)
-     - Output reset (output q)
-   * - time base copies
-     - restarts all copies together
-     - keeps
-     - keeps
-   * - receiver framing, half-received cell
-     - clears
-     - clears (the reset waits for a cell boundary, below)
-     - keeps
-   * - ingress buffer, link and free lists, VOQ state, sequence numbers per
-       VOQ
-     - clears
-     - clears; the free pool restarts at zero and the tables are cleared
-       for 2,048 cycles as after ``rst_ni``
-     - keeps
-   * - credited, uncredited and discard counts per VOQ, hold-down state,
-       count report
-     - clears
-     - clears
-     - keeps
-   * - plane counters, values last sent and copies at port p
-     - clears
-     - clears (step 4 of the restart)
-     - keeps
-   * - plane epoch of port p (``epoch`` flop)
-     - clears to 0
-     - keeps; toggles when the port reset is asserted
-     - keeps
-   * - launch guard and lane guard of port p
-     - clears
-     - keeps (they drive the port's voids and idle words during the reset)
-     - keeps
-   * - slot allocator state, grants in flight to port p
-     - clears
-     - keeps
-     - keeps
-   * - VOMQ contents and occupancy
-     - clears
-     - keeps
-     - keeps
-   * - OM plane state per source (``REQ``, ``CAN``, ``RET``, ``IUSE``,
-       ``IRET`` copies, ``GRANT`` and ``PARK`` counters, values last sent,
-       open counts O(s,d), link state, epoch copy)
-     - clears
-     - keeps; cleared for source p by the OM when it accepts ``CLEAR``
-     - keeps
-   * - outstanding count, source share counts and budgets of output q
-     - clears
-     - keeps
-     - keeps (all zero when the reset is asserted)
-   * - OM shared buffer and free rows
-     - clears
-     - keeps
-     - keeps
-   * - output q's arrival-order queue and plan state in the OM
-     - clears
-     - keeps
-     - clears (empty when the reset is asserted)
-   * - egress FIFO, beat register, sequence table of output q
-     - clears
-     - keeps
-     - clears, after the FIFO's cells are counted
-   * - registers, statistics counters, error logs
-     - clear
-     - keep
-     - keep
-
-While ingress port p is in reset its ``s_axis_tready_o[p]`` is low, and
-while output q is in reset its ``m_axis_tvalid_o[q]`` is low. Every other
-port, the APB interface and the statistics keep running. An APB access never
-waits for a port or output reset.
+What each reset clears and keeps, and when each port accepts transfers
+again, is tabulated in the interface chapter (section
+:ref:`interface-resets`).
 
 Ingress port states
 -------------------
 
-.. list-table:: Ingress port states (``PH_IN_STATE``)
-   :header-rows: 1
+The states of an ingress port, their transitions and what the port does
+and drops in each are specified in the interface chapter (section
+:ref:`interface-ingress-states`). The restart below is the path from
+stopping through in reset and clearing back to enabled.
 
-   * - Code
-     - State
-     - ``tready``
-     - Link state sent
-     - What the port does
-   * - 0
-     - enabled
-     - high
-     - ``RUN``
-     - normal operation
-   * - 1
-     - draining
-     - low after the current cell
-     - ``RUN``
-     - launches its queued cells under credits it holds or still receives
-   * - 2
-     - flushing
-     - low
-     - ``STOP``
-     - discards its queued cells by walking the VOQ lists
-   * - 3
-     - disabled
-     - low
-     - ``STOP``
-     - holds no cell, has returned every credit and idle credit, and
-       returns at once any grant or park that still arrives
-   * - 4
-     - stopping
-     - low
-     - ``STOP``
-     - restart steps 1 to 3: waits for ``STOPPED``, the quiet time, the
-       last launch, returns and the absolute rotation
-   * - 5
-     - in reset
-     - low
-     - idle words with ``STOP`` from the lane guard
-     - port reset asserted, then the tables cleared
-   * - 6
-     - clearing
-     - low
-     - ``CLEAR``
-     - restart step 4 to 5: waits for ``CLEARED`` from every OM
-
-.. list-table:: Ingress port transitions
-   :header-rows: 1
-
-   * - From
-     - To
-     - When
-   * - enabled
-     - draining
-     - command ``DRAIN``, or the port's bit of ``PORT_EN_IN`` cleared
-   * - draining
-     - disabled
-     - the buffer is empty (free count equal to the buffer size); the port
-       then sends ``STOP`` and returns every idle credit through ``IRET``
-   * - enabled, draining, disabled
-     - flushing
-     - command ``FLUSH``
-   * - flushing
-     - disabled
-     - the walk has visited every VOQ and the buffer is empty
-   * - disabled
-     - stopping
-     - command ``ENABLE``, or the port's bit of ``PORT_EN_IN`` set
-   * - enabled, draining
-     - flushing, then stopping
-     - command ``RESET``; the flush runs first, then the restart
-   * - any state but in reset and clearing
-     - stopping
-     - an uncorrectable error in a pointer or state memory of the port
-       (fatal), without a flush walk; an error found in clearing is held
-       until the port is enabled, and one found in reset is ignored,
-       because the tables are being cleared
-   * - stopping
-     - in reset
-     - every condition of step 3 below has held, and the receiver is at a
-       cell boundary
-   * - in reset
-     - clearing
-     - the tables are cleared (2,048 cycles after the reset is released)
-   * - clearing
-     - enabled
-     - every OM has answered ``CLEARED`` in the new epoch
-
-A command that the state does not allow completes with ``pslverr_o`` high
-and changes nothing. Every path out of disabled passes through the port
-reset, because the OMs take ``RUN`` only after ``CLEAR``, and a disabled
-port holds nothing that a reset would lose.
+.. _port-health-restart:
 
 Restart sequence
 ~~~~~~~~~~~~~~~~
@@ -368,8 +209,8 @@ The restart follows the five steps of the revised plane chapter (section
    ``RET`` and ``IRET`` (a fatal port returns none, below), and returns at
    once any grant or park that arrives later. It waits until every port
    group has been sent absolute to every OM since its last change, which
-   takes one rotation of 28 meetings with an absolute word, 1,792 slots at
-   k = 8 and the default ``RESYNC_INTERVAL``.
+   takes one absolute rotation of the port (revised plane chapter, section
+   :ref:`plane-cancelled`).
 #. ``msf_port_health`` asserts the port reset, and the fabric-domain
    ``epoch`` flop of the port toggles in the same cycle. The reset clears
    the port's counters, so they restart at zero. After the reset is
@@ -421,80 +262,9 @@ through flushing and reset together.
 Output states
 -------------
 
-.. list-table:: Output states (``PH_OUT_STATE``)
-   :header-rows: 1
-
-   * - Code
-     - State
-     - Credits
-     - ``m_axis_tvalid``
-     - What the output does
-   * - 0
-     - enabled
-     - issued
-     - as the egress runs
-     - normal operation
-   * - 1
-     - draining
-     - none, idle credits revoked
-     - as the egress runs
-     - delivers its queued and credited cells
-   * - 2
-     - flushing
-     - none, idle credits revoked
-     - low after the current cell
-     - discards its queued and arriving cells without ``eg_rdy_i``
-   * - 3
-     - disabled
-     - none
-     - low after the current cell
-     - queue empty, outstanding count zero
-   * - 4
-     - in reset
-     - none
-     - low
-     - output reset asserted
-
-.. list-table:: Output transitions
-   :header-rows: 1
-
-   * - From
-     - To
-     - When
-   * - enabled
-     - draining
-     - command ``DRAIN``, or the output's bit of ``PORT_EN_OUT`` cleared
-   * - draining
-     - disabled
-     - the output's queue and egress FIFO are empty and its outstanding
-       count is zero
-   * - enabled, draining
-     - flushing
-     - command ``FLUSH`` or ``RESET``, or the egress stall watchdog with
-       ``AUTO_FLUSH`` set
-   * - flushing
-     - disabled
-     - the queue is empty and the outstanding count is zero (the flush
-       ends)
-   * - flushing
-     - in reset
-     - the flush ends, it was started by ``RESET``, no beat of the output's
-       egress is on offer and no ingress port reports a discard pending
-       (below)
-   * - disabled
-     - in reset
-     - command ``ENABLE`` or ``RESET``, or the output's bit of
-       ``PORT_EN_OUT`` set, once no beat is on offer and no ingress port
-       reports a discard pending
-   * - in reset
-     - enabled
-     - the egress has cleared its sequence table after the reset is
-       released, one entry per cycle (256 cycles at 64 ports)
-
-Leaving disabled passes through the output reset, which restarts the
-sequence check of every (source, class) at the next cell that arrives, so
-the sequence numbers that the ports used up for discarded cells show no
-gap.
+The states of an output, their transitions and what the output does and
+drops in each are specified in the interface chapter (section
+:ref:`interface-output-states`).
 
 What each unit does
 -------------------
@@ -507,16 +277,13 @@ when the port leaves enabled it lets the cell that has started finish, and
 ``tready`` is low from the cycle after its second beat. A port in draining,
 flushing, disabled, stopping or clearing therefore never cuts a cell. The
 port reset waits for the same boundary. If the source never sends the
-second beat, the ingress stall watchdog drops the partial cell (counted as
-malformed) and the receiver is then at a boundary, with ``tready`` low. A
-second beat that the source offers later, after the port is enabled again,
-is taken as a first beat with ``tlast`` set and counted as a malformed
-one-beat cell, so one stalled cell can count twice. With the watchdog
-disabled the port reset waits for the boundary for good.
+second beat, the ingress stall watchdog drops the partial cell and the
+receiver is then at a boundary, with ``tready`` low (interface chapter,
+sections :ref:`interface-axis-rules` and :ref:`interface-watchdogs`).
 
-Every receiver drops new cells for an output that is not enabled, counted
-as event 1 (``BAD_DST``), from a slot boundary within 4 cycles of the
-state change.
+Every receiver drops new cells for an output that is not enabled, as
+``BAD_DST``, following ``out_state_o`` with the delay that the interface
+chapter gives (section :ref:`interface-output-states`).
 
 VOQ manager
 ~~~~~~~~~~~
@@ -564,50 +331,12 @@ them while it flushes.
 Cancelled requests
 ~~~~~~~~~~~~~~~~~~
 
-The plane gains one counter group per class at the port, cancelled
-(``CAN``), a modular 12-bit cumulative count per (source, output, class) of
-requests withdrawn. It rides the plane like ``REQ``: group codes 11 to 14
-carry ``CAN`` of class code - 11 in request words, the port's absolute
-rotation takes the codes 1 to 14 in order (28 entries at n = 8), and the
-OM's pending requests for (s, d, c) become
-
-    P = ``REQ`` - ``CAN`` - ``GRANT``, modulo 4,096.
-
-.. list-table:: Plane rules added for cancelled requests
-   :header-rows: 1
-
-   * - Rule
-     - Reason
-   * - A ``CAN`` group, lowest class first, takes a field only when no
-       ``IUSE``, ``REQ``, ``RET`` or ``IRET`` group has a pending change, and
-       its change is sent, in an increment or an absolute field, only as far
-       as the ``REQ`` value last sent, less the cancelled value last sent,
-       less the port's ``GRANT`` copy, stays at zero or above.
-     - A cancel that overtakes the request it withdraws would make P
-       negative beyond its range, and the word would be discarded.
-   * - The OM applies a ``REQ`` or ``CAN`` change when the P that results
-       lies between -``credit_cap_max`` (-128) and 2,047. The port applies a
-       ``GRANT`` change of at most ``credit_cap_max``.
-     - ``REQ`` less ``GRANT`` and ``REQ`` less ``CAN`` grow with every
-       cancel and every grant, and wrap after 2,048 of them, so the former
-       checks (``REQ`` not below ``GRANT``, a grant not above ``REQ`` less
-       ``GRANT``) refuse good changes on a long run. P itself stays small: the
-       port's uncredited cells, less the grants in flight, plus the cancels
-       not yet sent.
-   * - A grant that finds no uncredited cell is returned at once through
-       ``RET`` and counted in ``REQ`` again.
-     - A grant that crosses a cancel is counted in ``GRANT`` and its cell in
-       ``CAN``, so without the second count P stays one below the port's
-       uncredited cells for good and the next request is never credited.
-   * - P is a request only while it lies between 1 and 2,047. A P below 0
-       means that grants crossed cancels, and the output issues nothing to
-       that (source, class) until it is 0 again.
-     - Grants in flight are returned by the rule above.
-
-With these rules P equals the port's uncredited cells whenever both ends
-are in step, and the model runs ``plane_phantom``, ``plane_cancel_cross``
-and ``plane_pending_wrap`` show each rule's counterexample with the rule
-switched off.
+Every uncredited cell that a port discards has its request withdrawn
+through the cancelled counter ``CAN`` of its (output, class), so the
+output's pending requests stay equal to the port's uncredited cells. The
+counter group, its words, the pending count at the OM and its range checks
+are specified in the revised plane chapter (section
+:ref:`plane-cancelled`).
 
 Launch guard and lane guard
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -669,309 +398,17 @@ beat on offer, and the output stays disabled, until it takes it
 (``output_beat_cut`` shows the withdrawn beat otherwise). The flush itself
 does not wait for the sink.
 
-AXI4-Stream rules
------------------
+AXI4-Stream rules, watchdogs, logs and registers
+-------------------------------------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Change
-     - Ingress (``s_axis``)
-     - Egress (``m_axis``)
-   * - port or output leaves enabled
-     - ``tready`` falls in the cycle after the second beat of the cell that
-       has started, or at once between cells
-     - draining: no change; flushing and disabled: no new first beat, the
-       cell on offer is held until taken
-   * - reset asserted
-     - only at a cell boundary; ``tready`` is already low
-     - only with no beat on offer; ``tvalid`` is already low
-   * - reset released
-     - ``tready`` stays low until the port is enabled again
-     - ``tvalid`` rises with the first cell that arrives after enabled
-   * - first cycle after a reset ends
-     - a transfer offered is not accepted, because ``tready`` is low until
-       the handshake ends
-     - ``tvalid`` is low
-   * - fabric reset (``rst_ni``)
-     - as in release 1
-     - as in release 1
-
-Once ``tvalid`` is high it stays high with the same beat until
-``tready`` is high. A beat is never withdrawn and a cell is never cut, by
-any command, watchdog or reset except ``rst_ni``.
-
-Watchdogs
----------
-
-Each watchdog has a limit register, and a limit of 0 disables it. A firing
-is logged in its class (below), sets its interrupt status bit, and fires
-again only after its condition has cleared.
-
-.. list-table:: Watchdogs
-   :header-rows: 1
-
-   * - Watchdog
-     - Condition
-     - Limit
-     - Action
-   * - egress stall
-     - output q holds a cell in its queue or FIFO and ``m_axis_tready_i[q]``
-       has been low for the limit
-     - ``WD_EGRESS`` [15:0], slots
-     - log; with ``WD_EGRESS.AUTO_FLUSH`` set the output goes to flushing
-   * - ingress stall
-     - port p has taken the first beat of a cell and not its second within
-       the limit
-     - ``WD_INGRESS`` [15:0], cycles
-     - log; the partial cell is dropped and counted as malformed; an
-       enabled port then discards beats up to the next ``tlast``, and a port
-       that waits for its reset is at a boundary at once
-   * - credit starvation, port
-     - a VOQ holds an uncredited cell and no ``GRANT`` change for it has
-       arrived for the limit
-     - ``WD_CREDIT`` [15:0], slots, checked by a sweep of one VOQ per slot,
-       so a firing comes between the limit and the limit plus 256 slots
-     - log with the port and VOQ
-   * - credit starvation, output
-     - an enabled output has P above 0 for some source and has issued no
-       credit for the limit
-     - ``WD_CREDIT``, slots
-     - log with the output
-   * - plane silence
-     - no good word from a meeting partner (port to OM or OM to port) for
-       the limit in meetings
-     - ``WD_PLANE`` [7:0], meetings
-     - log with the port and OM
-
-A credit starvation firing means a credit that resynchronization did not
-repair, or a port starved by strict priority. It never changes traffic.
-
-Error logs and interrupts
--------------------------
-
-Each event class has its own log of four registers. The log counts every
-event of its class, saturating at 2^32 - 1, and captures the first event
-since its last clear. Events of one class that meet in one cycle are each
-counted, and the one with the lowest port or OM number, then the lowest
-memory number, is captured.
-
-.. list-table:: Event classes
-   :header-rows: 1
-
-   * - Class
-     - Name
-     - Events
-     - Interrupt bit
-   * - 0
-     - ``ECC_CORR``
-     - single-bit errors corrected in any memory or lane word
-     - 9
-   * - 1
-     - ``ECC_UNCORR``
-     - double-bit errors in cell data
-     - 0
-   * - 2
-     - ``HDR``
-     - header drops and queue mismatches
-     - 1, 2
-   * - 3
-     - ``FATAL_PORT``
-     - double-bit errors in ingress pointer or state memories, and in plane
-       state an OM keeps for one source
-     - 6
-   * - 4
-     - ``FATAL_OM``
-     - double-bit errors in state the outputs of an OM share
-     - 6
-   * - 5
-     - ``PLANE``
-     - discarded plane words and refused changes
-     - 3
-   * - 6
-     - ``WD_EGRESS``
-     - egress stall firings
-     - 10
-   * - 7
-     - ``WD_INGRESS``
-     - ingress stall firings
-     - 11
-   * - 8
-     - ``WD_CREDIT``
-     - credit starvation firings
-     - 12
-   * - 9
-     - ``WD_PLANE``
-     - plane silence firings
-     - 13
-   * - 10
-     - ``HEALTH``
-     - a port or output reached the state its command asked for
-     - 14
-
-.. list-table:: Memory numbers in a log
-   :header-rows: 1
-
-   * - Number
-     - Memory
-   * - 0
-     - ingress cell buffer data
-   * - 1
-     - ingress cell header
-   * - 2
-     - ingress link list
-   * - 3
-     - ingress free FIFO and free count
-   * - 4
-     - VOQ state tables
-   * - 5
-     - port plane counter store
-   * - 6
-     - VOMQ memory
-   * - 7
-     - OM buffer data
-   * - 8
-     - OM buffer header
-   * - 9
-     - OM address queue
-   * - 10
-     - OM free rows and bank state
-   * - 11
-     - credit scheduler request and credit stores
-   * - 12
-     - egress sequence table
-   * - 13
-     - egress FIFO
-   * - 14
-     - request lane word
-   * - 15
-     - credit lane word
-
-The kind of a log entry is 0 for a corrected error, 1 for an uncorrectable
-one, 2 for a mismatch or a discarded word, and 3 for a watchdog firing.
-
-Registers
----------
-
-The registers of release 2 take the free range 0x0100 to 0x02FC of the
-register map in the interface chapter. Access rules, reserved bits and
-``pslverr_o`` behave as there. The new interrupt bits 9 to 14 extend
-``INT_STATUS``, ``INT_ENABLE`` and ``INT_TEST``. ``PORT_EN_IN`` and
-``PORT_EN_OUT`` keep their addresses; clearing a bit starts a drain,
-setting it starts the path back to enabled, and a read returns 1 for a port
-or output that is enabled.
-
-.. list-table:: Release 2 register map
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Access
-     - Reset
-     - Fields
-   * - 0x0100
-     - ``PH_CMD``
-     - WO
-     - 0
-     - [5:0] port, [8] side (0 ingress, 1 output), [11:9] command: 1
-       ``ENABLE``, 2 ``DRAIN``, 3 ``FLUSH``, 4 ``RESET``; other commands, a
-       port at or above P, or a command the state does not allow are
-       refused with ``pslverr_o``
-   * - 0x0104
-     - ``PH_BUSY``
-     - RO
-     - 0
-     - [0] a command is in progress on some ingress port, [1] on some
-       output
-   * - 0x0110 to 0x012C
-     - ``PH_IN_STATE[0..7]``
-     - RO
-     - 0
-     - state code of ingress port 8 w + i in bits [4 i + 3:4 i] of word w
-   * - 0x0130 to 0x014C
-     - ``PH_OUT_STATE[0..7]``
-     - RO
-     - 0
-     - state code of output 8 w + i in bits [4 i + 3:4 i] of word w
-   * - 0x0150
-     - ``PH_FATAL_LO``
-     - RW1C
-     - 0
-     - ports 0 to 31 that had a fatal error since the bit was cleared
-   * - 0x0154
-     - ``PH_FATAL_HI``
-     - RW1C
-     - 0
-     - ports 32 to 63, as above
-   * - 0x0160
-     - ``WD_EGRESS``
-     - RW
-     - 0
-     - [15:0] limit in slots, 0 disables; [16] ``AUTO_FLUSH``
-   * - 0x0164
-     - ``WD_INGRESS``
-     - RW
-     - 0
-     - [15:0] limit in cycles, 0 disables
-   * - 0x0168
-     - ``WD_CREDIT``
-     - RW
-     - 0
-     - [15:0] limit in slots, 0 disables
-   * - 0x016C
-     - ``WD_PLANE``
-     - RW
-     - 0
-     - [7:0] limit in meetings, 0 disables
-   * - 0x0200 + 16 c
-     - ``LOG_INFO[c]``
-     - RO
-     - 0
-     - class c (0 to 10): [0] valid, [2:1] kind, [7:4] memory, [13:8] port
-       or OM number, [14] 1 for an OM number, [15] 1 for an output port
-   * - 0x0204 + 16 c
-     - ``LOG_ADDR[c]``
-     - RO
-     - 0
-     - [15:0] address in the memory, or the VOQ of a credit starvation, or
-       the OM of a plane silence
-   * - 0x0208 + 16 c
-     - ``LOG_COUNT[c]``
-     - RO
-     - 0
-     - events of the class since the last clear, saturating
-   * - 0x020C + 16 c
-     - ``LOG_CLEAR[c]``
-     - WO
-     - 0
-     - write 1 to bit 0 to clear the class's log
-
-``ERR_FIRST``, ``ERR_COUNT`` and ``ERR_CLEAR`` stay as in release 1.
-
-.. list-table:: Statistics events added
-   :header-rows: 1
-
-   * - Event
-     - Name
-     - Index
-     - Counts
-   * - 13
-     - ``FLUSH_DROP``
-     - ingress port
-     - cells freed by a flush walk
-   * - 14
-     - ``FATAL_DROP``
-     - ingress port
-     - cells stranded by a fatal error, counted at the port reset
-   * - 15
-     - ``DIS_DROP``
-     - ingress port
-     - cancelled cells discarded for a disabled output
-   * - 23
-     - ``OUT_DROP``
-     - output port
-     - cells discarded at the OM for a flushing output, and cells in the
-       egress FIFO at an output reset
+What the ports do at every change of state, the watchdogs and their
+limits, the event classes and error logs with their interrupt bits, the
+release 2 registers and the statistics events added are specified in the
+interface chapter (sections :ref:`interface-axis-rules`,
+:ref:`interface-watchdogs`, :ref:`interface-error-logs` and
+:ref:`interface-release2-registers`). ``msf_port_health`` counts the limits
+and reports every firing and every completed command on ``event_o``.
+``msf_regs`` keeps the logs and the interrupt bits.
 
 Verification
 ------------

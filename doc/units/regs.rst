@@ -105,11 +105,11 @@ substituted on the way, so that no unit has to repeat the rule.
 Interrupts and error log
 ------------------------
 
-The event inputs are registered once. An event sets its ``INT_STATUS`` bit
-two cycles after the cycle in which it is on the input. Writing a one to
-``INT_TEST`` sets the bit at the end of the write cycle. When a
-write-one-to-clear of ``INT_STATUS`` and a hardware set of the same bit meet
-in one cycle, the bit is cleared and set again in the next cycle.
+The event inputs are registered once, and the status bit is set from that
+register, which gives the timing of the interface chapter (section
+Registers, table Interrupt registers). When a write-one-to-clear of
+``INT_STATUS`` and a hardware set of the same bit meet in one cycle, the
+bit is cleared and set again in the next cycle.
 
 The error log takes a four-stage pipeline, so an error is in ``ERR_COUNT``
 and ``ERR_FIRST`` four cycles after it is on the input.
