@@ -83,6 +83,12 @@ lint:
 	  $(call record,lint,$$top,$(verdict)); \
 	  [ $$status -eq 0 ] || fail=1; \
 	done; \
+	echo "lint: waiver reasons"; status=0; \
+	awk '/lint_off/ && prev !~ /\/\// { print "lint: waiver without a reason at " FILENAME ":" FNR; bad = 1 } \
+	  { prev = $$0 } ENDFILE { prev = "" } END { exit bad }' \
+	  $$(grep -rl --include='*.sv' --include='*.vlt' lint_off rtl dv) || status=1; \
+	$(call record,lint,waivers,$(verdict)); \
+	[ $$status -eq 0 ] || fail=1; \
 	[ $$fail -eq 0 ] && echo "lint: passed" || { echo "lint: failed"; exit 1; }
 
 # Unit tests -----------------------------------------------------------------
@@ -187,7 +193,7 @@ endif
 
 # List the checks that CI must find in build/results, one GROUP/NAME a line.
 # Formal tasks come from FORMAL_TASKS in dv/formal/formal.mk.
-CI_CHECKS = $(addprefix lint/,$(LINT_TOPS)) elab/elab $(addprefix unit/,$(UNIT_TESTS)) \
+CI_CHECKS = $(addprefix lint/,$(LINT_TOPS)) lint/waivers elab/elab $(addprefix unit/,$(UNIT_TESTS)) \
             $(patsubst harness-%,harness/%,$(HARNESS_TESTS)) $(addprefix mutant/,$(MUTANT_IDS)) \
             coverage/line coverage/branch coverage/points \
             $(if $(FORMAL_TASKS),$(addprefix formal/,$(FORMAL_TASKS)),formal/formal)

@@ -21,6 +21,7 @@ module msf_om_ctrl
     localparam int unsigned ROW_W = ROWS > 1 ? $clog2(ROWS) : 1
 ) (
     input  logic                                                         clk_i,
+    // Assertions sample rst_ni through disable iff
     // verilator lint_off SYNCASYNCNET
     input  logic                                                         rst_ni,
     // verilator lint_on SYNCASYNCNET

@@ -13,6 +13,7 @@ module msf_om_rows
     localparam int unsigned CW_W = ROW_W + CHK_W
 ) (
     input  logic             clk_i,
+    // Assertions sample rst_ni through disable iff
     // verilator lint_off SYNCASYNCNET
     input  logic             rst_ni,
     // verilator lint_on SYNCASYNCNET

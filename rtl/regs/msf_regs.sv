@@ -18,6 +18,7 @@ module msf_regs
     input  logic      [     15:0] paddr_i,
     input  logic      [     31:0] pwdata_i,
     input  logic      [      3:0] pstrb_i,
+    // Every access is served whatever its protection type
     // verilator lint_off UNUSEDSIGNAL
     input  logic      [      2:0] pprot_i,
     // verilator lint_on UNUSEDSIGNAL

@@ -7,6 +7,7 @@ module msf_occ_check
     localparam int unsigned CP  = CFG.m * CFG.k
 ) (
     input logic                                                  clk_i,
+    // Assertions sample rst_ni through disable iff
     // verilator lint_off SYNCASYNCNET
     input logic                                                  rst_ni,
     // verilator lint_on SYNCASYNCNET

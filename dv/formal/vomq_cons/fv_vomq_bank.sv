@@ -133,6 +133,7 @@ module fv_vomq_bank
   logic [K-1:0][5:0] bank_occ;
   slot_t bank_occ_slot;
 
+  // The proof counts no bank events
   // verilator lint_off PINCONNECTEMPTY
   msf_vomq_bank #(
       .CFG(CFG)

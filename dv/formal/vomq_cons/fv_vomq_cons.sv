@@ -281,6 +281,7 @@ module fv_vomq_cons
         .hdr_o  (arriving_hdr[cp])
     );
 
+    // The proof counts no bank events
     // verilator lint_off PINCONNECTEMPTY
     msf_vomq_bank #(
         .CFG(CFG)

@@ -124,6 +124,7 @@ module tb_om;
         .corr_o    (eg_hdr_corr[d])
     );
 
+    // The check reads the corrected data, not the re-encoded beat
     // verilator lint_off PINCONNECTEMPTY
     msf_beat_dec u_beat (
         .beat_i  (eg[d].beat),
