@@ -4,10 +4,6 @@ set clk_period 2083
 if {[info exists ::env(CLOCK_PERIOD_PS)]} {
   set clk_period $::env(CLOCK_PERIOD_PS)
 }
-set io_fraction 0.3
-if {[info exists ::env(IO_FRACTION)]} {
-  set io_fraction $::env(IO_FRACTION)
-}
 
 # Core clock
 create_clock -name clk -period $clk_period [get_ports clk_i]
@@ -24,10 +20,46 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # flop clocked ahead of the reference. The minimum output delay is minus the
 # hold time of a neighbouring flop, 20 ps, less the same margin.
 set skew_margin 20
-set input_max [expr {$io_fraction * $clk_period}]
 set input_min [expr {40 - $skew_margin}]
-set output_max [expr {$io_fraction * $clk_period}]
 set output_min [expr {-20 - $skew_margin}]
+
+# Read the share of the period that each port may use inside the design
+# The neighbour gets the rest as the maximum delay. Block synthesis sets
+# IO_FRACTION and times every port with that one neighbour's share instead.
+set shares {}
+if {[info exists ::env(IO_FRACTION)]} {
+  set default_input [expr {1 - $::env(IO_FRACTION)}]
+  set default_output $default_input
+} else {
+  set table [file join [file dirname [file normalize [info script]]] budgets.tsv]
+  if {[info exists ::env(PORT_BUDGETS)]} {
+    set table $::env(PORT_BUDGETS)
+  }
+  set design {}
+  if {[info exists ::env(DESIGN_NAME)]} {
+    set design $::env(DESIGN_NAME)
+  }
+  set file [open $table]
+  foreach line [split [read $file] "\n"] {
+    if {$line eq {} || [string index $line 0] eq "#"} {
+      continue
+    }
+    lassign [split $line "\t"] unit port share
+    if {$unit eq "*"} {
+      set default($port) $share
+    } elseif {$unit eq $design} {
+      lappend shares $port $share
+    }
+  }
+  close $file
+  foreach name {registered_output input} {
+    if {![info exists default($name)]} {
+      error "constraints: $table has no default share for $name"
+    }
+  }
+  set default_input $default(input)
+  set default_output $default(registered_output)
+}
 
 # Pick the reference register
 # The middle one in name order is taken, so the choice does not depend on the
@@ -45,12 +77,29 @@ if {[llength $register_pins] > 0} {
 
 # Data ports
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_max -clock clk {*}$reference $data_inputs
+set_input_delay -max [expr {(1 - $default_input) * $clk_period}] -clock clk {*}$reference $data_inputs
 set_input_delay -min $input_min -clock clk {*}$reference $data_inputs
-set_output_delay -max $output_max -clock clk {*}$reference [all_outputs]
+set_output_delay -max [expr {(1 - $default_output) * $clk_period}] -clock clk {*}$reference [all_outputs]
 set_output_delay -min $output_min -clock clk {*}$reference [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
+
+# Give the ports with a row of their own their share
+# A row that names no port of the design stops the run, so that a renamed
+# port cannot fall back to the default unnoticed.
+foreach {port share} $shares {
+  if {[catch {get_ports -quiet [list $port "$port\[*\]"]} bits] || [llength $bits] == 0} {
+    error "constraints: no port $port for its budget row"
+  }
+  set delay [expr {(1 - $share) * $clk_period}]
+  foreach bit $bits {
+    if {[get_property $bit direction] eq "input"} {
+      set_input_delay -max $delay -clock clk {*}$reference $bit
+    } else {
+      set_output_delay -max $delay -clock clk {*}$reference $bit
+    }
+  }
+}
 
 # Reset
 # The reset comes from a synchronizer flop and is released on a clock edge,

@@ -21,6 +21,7 @@ done
 
 status=0
 : > "$out/outputs.tsv"
+: > "$out/ports.tsv"
 for unit in "$@"; do
   params=""
   case $unit in
@@ -45,12 +46,12 @@ for unit in "$@"; do
     continue
   fi
 
-  # Trace each output bit to its driver
-  if ! python3 "$here/outputs.py" "$out/$unit.json" "$unit" >> "$out/outputs.tsv"; then
+  # Trace each output bit to its driver and each input bit to its loads
+  if ! python3 "$here/outputs.py" "$out/$unit.json" "$unit" "$out/ports.tsv" >> "$out/outputs.tsv"; then
     echo "outputs: $unit, netlist not read"
     status=1
   fi
   rm -f "$out/$unit.json"
 done
-echo "outputs: results in $out/outputs.tsv"
+echo "outputs: results in $out/outputs.tsv, every port in $out/ports.tsv"
 exit $status

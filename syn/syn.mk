@@ -48,6 +48,15 @@ pnr:
 pnr-outputs:
 	@bash syn/outputs.sh $(BUILD)/outputs $(PNR_UNITS)
 
+# Check the port budgets of every path between the units of the 16-port
+# fabric against syn/budgets.tsv, and list the paths that no unit layout times
+.PHONY: pnr-budgets
+pnr-budgets:
+	@mkdir -p $(BUILD)/results/pnr
+	@echo fail > $(BUILD)/results/pnr/budgets
+	@bash syn/budgets.sh $(BUILD)/budgets $(PNR_UNITS)
+	@echo pass > $(BUILD)/results/pnr/budgets
+
 # Run the gate-level test on a hierarchical netlist of the 16-port fabric
 # A flat synthesis of the fabric does not finish, so identical unit
 # instances share one netlist here. Icarus runs it on lean primitives built

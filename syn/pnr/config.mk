@@ -9,6 +9,9 @@ MSF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 msf_file_list = $(shell cd $(MSF_ROOT) && awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' $(1))
 export VERILOG_FILES = $(addprefix $(MSF_ROOT)/,$(call msf_file_list,rtl/fabric_cell.f) rtl/top/msf_fabric_cell_16.sv)
 export SDC_FILE = $(MSF_ROOT)/syn/constraints.sdc
+# The flow copies the constraints into its results folder, so they find the
+# port budget table through this path.
+export PORT_BUDGETS = $(MSF_ROOT)/syn/budgets.tsv
 export ABC_CLOCK_PERIOD_IN_PS = 2083
 
 # Set the parameters of units whose defaults are not their CFG_64 use
