@@ -16,11 +16,13 @@ allocator and control blocks and the slice, word and header blocks of its
 data path. The logic that a parent keeps at its own level, and the select
 lookup and lane delays of the Clos core, are not laid out on their own.
 
-The 16-port fabric is covered unit by unit from the same configuration and
-constraints, because a flat layout of it does not fit the 23 GB build
-machine. Its gate-level netlist holds 3,899,255 cells (``make gate``),
-more than a hundred times the largest unit, and the detailed router of a
-unit of 23,000 nets already takes several gigabytes (see Memory).
+A flat layout of the 16-port fabric does not fit the 23 GB build machine.
+Its gate-level netlist holds 3,899,255 cells (``make gate``), more than a
+hundred times the largest unit, and the detailed router of a unit of
+23,000 nets already takes several gigabytes (see Memory). The unit layouts
+cover the paths between two units only through the port budgets, and they
+do not cover the logic and registers that no unit holds, so they do not
+cover the 16-port fabric today (see Port budgets).
 
 Running the flow
 ----------------
@@ -206,7 +208,8 @@ the clock is ideal and the reference pin adds nothing.
        name order (``-reference_pin``), or the ideal edge in a design without
        a register
    * - maximum input and output delay on every data port
-     - 625 ps after the reference, 0.3 of the period
+     - (1 - share) x 2,083 ps after the reference, where the share is
+       that of the port in ``syn/budgets.tsv`` (see Port budgets)
    * - minimum input delay on every data port
      - 20 ps after the reference, the 40 ps clock-to-output of a
        neighbouring flop less the skew margin
@@ -219,7 +222,8 @@ the clock is ideal and the reference pin adds nothing.
    * - input drive and output load
      - ``BUFx2_ASAP7_75t_R``, 4 fF
    * - ``rst_ni`` of a unit
-     - timed like a data input in layout, false path in synthesis
+     - timed like a data input with its share in layout, false path in
+       synthesis
    * - ``rst_ni`` of the fabric top
      - false path
 
@@ -228,6 +232,11 @@ picks the same one, and ``write_sdc`` keeps the pin in the constraints that
 each stage of the flow hands to the next. A latency set on a virtual clock
 is not used, because it is one number for both corners and the flow drops
 it once the clock is propagated.
+
+Block synthesis (``syn/synth.sh`` and ``syn/sta.sh``) sets ``IO_FRACTION``
+to 0.3, and the constraints then give every port 0.3 of the period for the
+neighbour in place of the table, so the synthesis figures of :doc:`timing`
+keep their meaning. Layout does not set it.
 
 A unit's reset comes from the synchronizer flop in the fabric top and is
 released on a clock edge, so layout times its recovery and removal once the
@@ -453,120 +462,222 @@ without an output latch would need a hold register behind each wrapper.
 The fake macros are characterized at the typical corner only, so their
 timing is the same at WC and BC.
 
-Registered outputs
-------------------
+Port budgets
+------------
 
-Every output of a unit that is laid out alone should leave a flop, so that
-the neighbour's budget starts at a clean clock-to-output. ``make
-pnr-outputs`` elaborates each unit of ``PNR_UNITS`` as layout reads it,
-traces every output bit to its driver and writes the ports with a bit that
-is not driven by a flop, a macro or a registered memory read to
-``build/outputs/outputs.tsv`` (``syn/outputs.sh``, ``syn/outputs.py``). A
-unit that does not elaborate fails the target.
+Two units laid out apart cover the path between them only when the time
+that the driver takes to its output and the time that the receiver takes
+from its input fit in the period together. Every port of a unit therefore
+has a share of the period for the logic inside the unit, and the
+neighbour gets the rest. ``syn/budgets.tsv`` holds the shares, one row per
+port with its reason, and the constraints set the maximum output and input
+delay of each port to (1 - share) x 2,083 ps after the reference register.
+An output that is driven by a flop, a register file or a registered memory
+read takes the default for a registered output. An input without a row
+takes the default for an input. Every other output must have a row.
 
-An output is registered in its own unit where the flop can take the value
-that the port will have in the next cycle, so that no hand-over between
-units moves. ``crd_o`` and ``fold_vld_o`` of ``msf_credit_lane``,
-``ret_vld_o`` of ``msf_isched_launch``, ``snap_om_o`` of
-``msf_isched_req``, ``visit_o``, ``clr_o``, ``block_o`` and ``rd_voq_o`` of
-``msf_isched_ctr`` and ``open_clr_o`` of ``msf_isched_credit_rx`` are built
-that way. The ports below still come through logic. Registering any of
-them moves a hand-over between two units by a cycle, because the value
-depends on an input, a RAM read or a pick of the same cycle, so each needs
-its own change of the pipeline on both sides.
-
-.. list-table:: Outputs not straight from a flop (``make pnr-outputs``)
+.. list-table:: Default rows of ``syn/budgets.tsv``
    :header-rows: 1
 
-   * - Unit
-     - Port, bits through logic of all bits
-     - Cause
-   * - ``msf_credit_out``
-     - ``grant_cls_o`` 2 of 2, ``grant_o`` 1 of 1, ``grant_src_o`` 6 of
-       6, ``park_o`` 1 of 1, ``park_src_o`` 6 of 6
-     - not analysed
-   * - ``msf_egress``
-     - ``ev_o`` 5 of 5, ``m_axis_tdata_o`` 256 of 256, ``m_axis_tuser_o``
-       10 of 16, ``m_axis_tvalid_o`` 1 of 1
-     - not analysed
-   * - ``msf_om_rows``
-     - ``corr_o`` 1 of 1, ``fatal_o`` 1 of 1, ``row_o`` 7 of 7
-     - not analysed
-   * - ``msf_voq_table``
-     - ``corr_o`` 1 of 1, ``rdata_o`` 10 of 10, ``uncorr_o`` 1 of 1
-     - RAM read through the check decoder and the write forwarding
-   * - ``msf_isched_table``
-     - ``rdata_o`` 24 of 24
-     - RAM read through the write forwarding
-   * - ``msf_regs``
-     - ``irq_o`` 1 of 1
-     - not analysed
-   * - ``msf_credit_lane``
-     - ``allow0_o`` 384 of 384, ``hold_clr_o`` 8 of 8, ``hold_o`` 8 of 8,
-       ``range_err_o`` 1 of 1, ``ret_o`` 72 of 72, ``row_o`` 960 of 960,
-       ``snap_base_o`` 480 of 480, ``snap_budget_o`` 128 of 128,
-       ``snap_dst_o`` 6 of 6, ``snap_entry_o`` 4 of 4, ``snap_pend_o`` 8
-       of 8, ``snap_ptr_o`` 3 of 3, ``snap_sent_o`` 480 of 480
-     - store reads behind the clear mask and the forward select, input
-       ports selected by IM or phase, and table selects of registers
-   * - ``msf_credit_build``
-     - ``sent_o`` 480 of 480
-     - the values sent, advanced by the fields of the same cycle
-   * - ``msf_om_aq``
-     - ``corr_o`` 1 of 1, ``fatal_o`` 1 of 1, ``head_vld_o`` 1 of 1
-     - not analysed
-   * - ``msf_isched_ctr``
-     - ``inc_o`` 1 of 1, ``rx_req_inc_o`` 32 of 32, ``rx_req_o`` 384 of
-       384, ``snap_iret_o`` 96 of 96, ``snap_iuse_o`` 96 of 96,
-       ``snap_req_o`` 384 of 384, ``snap_ret_o`` 384 of 384
-     - ``park_i`` of the same cycle, and the row RAM read with the
-       increments added
-   * - ``msf_alloc_occ``
-     - ``col_o`` 384 of 384, ``rows_o`` 384 of 384
-     - not analysed
-   * - ``msf_om_alloc``
-     - ``pick_bank_o`` 32 of 32
-     - not analysed
-   * - ``msf_om_ctrl``
-     - ``aq_push_cnt_o`` 32 of 32, ``aq_push_entry_o`` 1472 of 1472,
-       ``next_lead_o`` 64 of 64, ``rd_en_o`` 16 of 16, ``rd_row_o`` 112
-       of 112, ``read_free_o`` 16 of 16, ``row_push_o`` 16 of 16,
-       ``row_push_row_o`` 112 of 112, ``store_hdr_o`` 144 of 536,
-       ``wr_row_o`` 112 of 112, straight from an input
-     - not analysed
-   * - ``msf_isched_credit_rx``
-     - ``change_row_o`` 352 of 352
-     - the granted changes of the row applied in the same cycle
-   * - ``msf_isched_meter``
-     - ``add_o`` 1 of 1, ``add_val_o`` 11 of 11, ``add_voq_o`` 8 of 8
-     - the drain pick of the same cycle
-   * - ``msf_om_resv``
-     - ``busy_o`` 64 of 64
-     - not analysed
-   * - ``msf_om_slice``
-     - ``raw_o`` 288 of 288
-     - not analysed
-   * - ``msf_om_word``
-     - ``corr_o`` 8 of 8, ``uncorr_o`` 8 of 8
-     - not analysed
-   * - ``msf_isched_cred``
-     - ``corr_o`` 1 of 1, ``rd_cred_o`` 11 of 11, ``uncorr_o`` 1 of 1
-     - not analysed
-   * - ``msf_isched_cal``
-     - ``corr_o`` 1 of 1, ``rel_vld_o`` 1 of 1, ``uncorr_o`` 1 of 1
-     - not analysed
-   * - ``msf_isched_hold``
-     - ``adm_o`` 256 of 256, ``pick_cal_o`` 1 of 1
-     - not analysed
+   * - Row
+     - Share
+     - Time (ps)
+     - Covers
+   * - ``registered_output``
+     - 0.15
+     - 312
+     - the clock-to-output of the flop or macro and the buffer to the port
+   * - ``input``
+     - 0.80
+     - 1,666
+     - the rest of the period after a registered driver and the wire
+   * - ``wire``
+     - 0.05
+     - 104
+     - the buffered wire between two unit blocks in the assembly
 
-The other units of ``PNR_UNITS`` (``msf_isched_launch``,
-``msf_ingress_rx``, ``msf_alloc_port``, ``msf_isched_req``,
-``msf_vomq_bank``, ``msf_voq_mgr``, ``msf_clos_xbar_slice``,
-``msf_stats_acc``, ``msf_credit_apply`` and ``msf_om_head``) drive every
-output from a flop.
+The shares compose under two rules.
+
+* A connection from an output of one unit to an input of another composes
+  when the driver's share, the receiver's share and the wire margin add up
+  to at most 1.
+* A path from an input to an output of the same unit with no flop between
+  them has (input share + output share - 1) of the period inside the unit.
+  The two shares must leave at least the wire margin there.
+
+When every connection composes and every unit meets its own constraints,
+every path between two units fits the period, provided that the clock tree
+of the assembly keeps the reference registers of neighbouring units within
+the 50 ps setup uncertainty.
+
+Where an output through logic drives an input through logic, the table
+splits the period, 0.45 for the driver and 0.50 for the receiver, unless
+its reason says otherwise. An output into a flop of the receiver, or to a
+fabric port, takes 0.80, and the receiving input 0.15. Note that these
+shares follow from the structure of each port and not from a timing run.
+No unit has been laid out with them, and a unit that passed with 0.7 of
+the period on every port can miss on a port whose share is now 0.45 or
+0.50.
+
+Some outputs are registered in their own unit where the flop can take the
+value that the port will have in the next cycle, so that no hand-over
+between units moves (``crd_o`` and ``fold_vld_o`` of ``msf_credit_lane``,
+``ret_vld_o`` of ``msf_isched_launch``, ``snap_om_o`` of
+``msf_isched_req``, the snapshot and sweep outputs of ``msf_isched_ctr``
+and ``open_clr_o`` of ``msf_isched_credit_rx``). Registering any of the
+outputs that still come through logic moves a hand-over between two units
+by a cycle, because the value depends on an input, a RAM read or a pick of
+the same cycle, so each needs its own change of the pipeline on both
+sides. ``msf_isched_launch``, ``msf_ingress_rx``, ``msf_alloc_port``,
+``msf_isched_req``, ``msf_vomq_bank``, ``msf_voq_mgr``,
+``msf_clos_xbar_slice``, ``msf_stats_acc``, ``msf_credit_apply`` and
+``msf_om_head`` drive every output from a flop.
+
+Budget check
+~~~~~~~~~~~~
+
+``make pnr-budgets`` checks the table against the 16-port fabric
+(``syn/budgets.sh``). It runs outside CI, like the layouts.
+
+#. ``syn/outputs.sh`` elaborates every unit of ``PNR_UNITS`` alone, as
+   layout reads it, and classifies each port. An output is registered when
+   every bit is driven by a flop, a macro or a clocked memory read. An
+   input is registered when every bit meets only flop data pins, macro
+   pins or clocked memory pins. For each output it also lists the inputs
+   that reach it through logic. ``make pnr-outputs`` runs this step alone
+   and writes ``build/outputs/outputs.tsv`` (the outputs not straight from
+   a flop) and ``build/outputs/ports.tsv`` (every port).
+#. Yosys elaborates the 16-port fabric with every instance kept as its own
+   module, turns the module of every instance of a unit of ``PNR_UNITS``
+   into a black box and flattens the rest. What remains is the logic and
+   the registers that no unit holds, between the unit instances.
+#. ``syn/budgets.py`` traces every bit that ends at a unit input, a
+   register or a fabric output back through that logic to its sources,
+   which are unit outputs, registers and fabric inputs, and judges every
+   pair of connected ports on every pair of instances.
+
+A fabric port counts as a registered neighbour with the share of a
+registered output. The clock is left out, because the flow builds its
+tree, and so is the fabric's ``rst_ni`` into the synchronizer. The check
+fails, and lists each case, in the following cases.
+
+* The table or the port classes cannot be read, a row has no reason, a
+  default row is missing, or a row names a port that no unit has.
+* An output through logic has no row.
+* A path from an input to an output of one unit leaves less than the wire
+  margin inside the unit.
+* The shares of a connection and the wire margin add up to more than the
+  period.
+* A path crosses logic outside every unit, or starts or ends at a register
+  outside every unit.
+* The elaboration fails, or logic of a unit was not kept as a black box.
+
+It writes the list to ``build/budgets/report.txt`` and ``pass`` or
+``fail`` to ``build/results/pnr/budgets``. The report gives the
+connections checked, passed and failed for every pair of units, with
+``register`` and ``port`` standing for a register outside every unit and a
+fabric port.
+
+.. list-table:: Budget check of the 16-port fabric (``make pnr-budgets``)
+   :header-rows: 1
+
+   * - Connections
+     - Checked
+     - Passed
+     - Failed
+   * - unit output straight to a unit input
+     - 3,696
+     - 3,696
+     - 0
+   * - unit port straight to a fabric port
+     - 171
+     - 171
+     - 0
+   * - unit output to a unit input through logic outside every unit
+     - 604
+     - 0
+     - 604
+   * - unit port to or from a register outside every unit, directly or
+       through logic
+     - 6,545
+     - 0
+     - 6,545
+   * - all of the above
+     - 11,016
+     - 3,867
+     - 7,149
+
+The check fails. The table has no error, every port path inside a unit
+keeps the wire margin, and every connection straight between two units
+composes. Every failure is a path through logic or registers that no unit
+holds, and none of them is timed by a unit layout. The report also lists
+6,963 pairs of such registers that meet no unit port, 1,601 of them the
+reset of a register from the synchronizer.
+
+.. list-table:: Paths that no unit layout times, by the module that holds the logic or register
+   :header-rows: 1
+
+   * - Module
+     - Report lines
+     - Connections with a unit
+   * - ``msf_isched_elig`` and its ``msf_rr_arb`` arbiters
+     - 53
+     - 2,912
+   * - ``msf_ingress_sched``
+     - 16
+     - 320
+   * - ``msf_credit_sched``
+     - 17
+     - 928
+   * - ``msf_fabric_cell`` (event and enable logic into ``msf_regs``,
+       ``msf_stats_acc``, ``msf_ingress_rx`` and ``msf_egress``)
+     - 16
+     - 272
+   * - ``msf_stats`` and its ``msf_ram_1r1w``
+     - 18
+     - 171
+   * - ``msf_slot_alloc``
+     - 4
+     - 28
+   * - ``msf_om`` and ``msf_om_data``
+     - 3
+     - 144
+   * - ``msf_clos_core`` (``msf_clos_lane_dly`` and ``msf_clos_xbar``)
+     - 7
+     - 1,328
+   * - ``msf_time_base`` leaves of the time tree
+     - 23
+     - 512
+   * - ``msf_rst_sync``, to ``rst_ni`` of every unit instance
+     - 29
+     - 534
+
+The list is the set of untimed paths of the fabric. It shrinks only when
+logic moves into a unit or a timed assembly of the fabric is laid out.
+
+Reset
+~~~~~
+
+``msf_rst_sync`` in ``msf_fabric_cell`` releases the reset two edges after
+``rst_ni`` of the fabric rises, from one flop. That one net goes with no
+logic to ``rst_ni`` of every unit instance (534 in the 16-port fabric) and
+to the reset pins of the registers outside the units. Each unit layout
+times recovery and removal from its own ``rst_ni`` port once the flow has
+buffered the net inside the unit, with the default input share (a
+maximum arrival of 417 ps and a minimum of 20 ps after the reference).
+Nothing times the synchronizer flop, the net from it across the fabric,
+which needs a buffer tree of its own, or the resets of the registers
+outside the units. The check lists every one of these connections as a
+path from a register outside every unit and fails on them, so it covers
+the reset only in that it reports it as untimed.
 
 Results
 -------
+
+Every run in this section was made with the earlier uniform port budget,
+0.3 of the period for the neighbour on every port (625 ps, so 0.7 of the
+period inside the unit), before ``syn/budgets.tsv``. No unit has been laid
+out with the budgets of that table.
 
 The table gives the best run of every unit of ``PNR_UNITS``, each made by
 ``make pnr-unit UNIT=<unit> NUM_CORES=2`` on the RTL of the commit in the
@@ -1078,6 +1189,8 @@ What was not run
   beside a second one may take (see Memory).
 * A flat layout of the 16-port fabric, a layout of the units over the leaf
   budget, and a layout of the logic that a parent keeps at its own level.
+* A layout of any unit with the port budgets of ``syn/budgets.tsv``, and a
+  timed assembly of the 16-port fabric from the unit layouts.
 * The gate-level test on the PDK cell models themselves, which need more
   memory than the machine has. They are compared with the lean primitives
   cell by cell and on six units only (see Gate-level check).
