@@ -25,7 +25,11 @@ def fail(message):
 def read_table(path):
     """Read unit, port, share and reason from every row of the table"""
     shares = {}
-    for number, line in enumerate(open(path), 1):
+    try:
+        lines = open(path).read().split("\n")
+    except OSError as error:
+        fail(f"table not read ({error})")
+    for number, line in enumerate(lines, 1):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.rstrip("\n").split("\t")
@@ -49,7 +53,11 @@ def read_table(path):
 def read_ports(path, units):
     """Read the direction and class of every port of every unit"""
     ports = {}
-    for number, line in enumerate(open(path), 1):
+    try:
+        lines = open(path).read().split("\n")[:-1]
+    except OSError as error:
+        fail(f"port classes not read ({error})")
+    for number, line in enumerate(lines, 1):
         fields = line.rstrip("\n").split("\t")
         if len(fields) != 7 or fields[1] not in ("input", "output") \
                 or fields[4] not in ("registered", "logic"):
@@ -141,11 +149,13 @@ def main():
                     drivers[bit] = (name, role, kind, label)
                 else:
                     loads[bit].append((name, role, kind, label))
+
     # Leave the clock out, because the clock tree is built by the flow
     for name, port in module["ports"].items():
         for bit in port["bits"]:
             if port["direction"] == "input" and name != "clk_i":
                 drivers[bit] = ("", "port", top, name)
+    # Count the instances of every unit, and make sure none was flattened
     print(f"budgets: {len(instances)} unit instances")
     for unit in units:
         count = sum(kind == unit for kind in instances.values())
