@@ -515,9 +515,18 @@ splits the period, 0.45 for the driver and 0.50 for the receiver, unless
 its reason says otherwise. An output into a flop of the receiver, or to a
 fabric port, takes 0.80, and the receiving input 0.15. Note that these
 shares follow from the structure of each port and not from a timing run.
-No unit has been laid out with them, and a unit that passed with 0.7 of
-the period on every port can miss on a port whose share is now 0.45 or
-0.50.
+Only ``msf_isched_launch`` has been laid out with them, and a unit that
+passed with 0.7 of the period on every port can miss on a port whose share
+is now 0.45 or 0.50.
+
+``msf_isched_launch``, whose ports all take the defaults, passes with
+these budgets (``make pnr-unit UNIT=msf_isched_launch NUM_CORES=1``). Its
+worst setup slack is 42.9 ps at WC and 162.1 ps at BC, at the registered
+output ``deq_o``, against 917.0 ps at WC with the uniform budget. Its hold
+slack is 35.4 ps at WC and 13.0 ps at BC, and the recovery check from
+``rst_ni`` is met by 1,195.2 ps in the flow's final report. The share of a
+registered output therefore leaves little margin even in a small unit, and
+a large unit with long wires from its flops to its ports can miss it.
 
 Some outputs are registered in their own unit where the flop can take the
 value that the port will have in the next cycle, so that no hand-over
@@ -676,8 +685,8 @@ Results
 
 Every run in this section was made with the earlier uniform port budget,
 0.3 of the period for the neighbour on every port (625 ps, so 0.7 of the
-period inside the unit), before ``syn/budgets.tsv``. No unit has been laid
-out with the budgets of that table.
+period inside the unit), before ``syn/budgets.tsv``. The one run with the
+budgets of that table is given under Port budgets.
 
 The table gives the best run of every unit of ``PNR_UNITS``, each made by
 ``make pnr-unit UNIT=<unit> NUM_CORES=2`` on the RTL of the commit in the
@@ -1189,8 +1198,9 @@ What was not run
   beside a second one may take (see Memory).
 * A flat layout of the 16-port fabric, a layout of the units over the leaf
   budget, and a layout of the logic that a parent keeps at its own level.
-* A layout of any unit with the port budgets of ``syn/budgets.tsv``, and a
-  timed assembly of the 16-port fabric from the unit layouts.
+* A layout of any unit but ``msf_isched_launch`` with the port budgets of
+  ``syn/budgets.tsv``, and a timed assembly of the 16-port fabric from the
+  unit layouts.
 * The gate-level test on the PDK cell models themselves, which need more
   memory than the machine has. They are compared with the lean primitives
   cell by cell and on six units only (see Gate-level check).
