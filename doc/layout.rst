@@ -468,7 +468,8 @@ An output is registered in its own unit where the flop can take the value
 that the port will have in the next cycle, so that no hand-over between
 units moves. ``crd_o`` and ``fold_vld_o`` of ``msf_credit_lane``,
 ``ret_vld_o`` of ``msf_isched_launch``, ``snap_om_o`` of
-``msf_isched_req``, ``visit_o``, ``clr_o``, ``block_o`` and ``rd_voq_o`` of
+``msf_isched_req``, ``snap_req_o``, ``snap_ret_o``, ``snap_iuse_o``,
+``snap_iret_o``, ``visit_o``, ``clr_o``, ``block_o`` and ``rd_voq_o`` of
 ``msf_isched_ctr`` and ``open_clr_o`` of ``msf_isched_credit_rx`` are built
 that way. The ports below still come through logic. Registering any of
 them moves a hand-over between two units by a cycle, because the value
@@ -517,8 +518,7 @@ its own change of the pipeline on both sides.
      - not analysed
    * - ``msf_isched_ctr``
      - ``inc_o`` 1 of 1, ``rx_req_inc_o`` 32 of 32, ``rx_req_o`` 384 of
-       384, ``snap_iret_o`` 96 of 96, ``snap_iuse_o`` 96 of 96,
-       ``snap_req_o`` 384 of 384, ``snap_ret_o`` 384 of 384
+       384
      - ``park_i`` of the same cycle, and the row RAM read with the
        increments added
    * - ``msf_alloc_occ``
