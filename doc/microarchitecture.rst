@@ -566,9 +566,9 @@ unit chapters, and w is the VOMQ wait of 1 to k slots.
      - 2 to 3
      - ``msf_egress``
    * - total
-     - about 45 + 2 w
+     - 44 + 2 w to 46 + 2 w
      -
 
-That gives 47 to 53 cycles at k = 4 and 47 to 61 cycles at k = 8, against
+That gives 46 to 54 cycles at k = 4 and 46 to 62 cycles at k = 8, against
 the requirement of 80. The verification chapter, section Measurements,
 gives the figures that ``make latency`` measures.
