@@ -72,7 +72,8 @@ access-phase cycle.
      - counter value; indices that do not exist in the build read zero
    * - write of a RW, RW1C or WO register
      - byte strobes select the bytes written
-   * - write of ``CREDIT_CAP`` whose merged value is 0 or above 128
+   * - write of ``CREDIT_CAP`` whose field [7:0], after the byte strobes,
+       is 0 or above 128 (bits [31:8] are ignored, so 0x180 is taken as 128)
      - ``pslverr_o``, register unchanged
    * - write of ``ID``, ``VERSION``, ``BUILD``, ``ERR_FIRST``, ``ERR_COUNT``
        or a statistics address
