@@ -200,6 +200,12 @@ address is below ``DEPTH``. With ``MSF_RAM_MACROS`` defined, which only the
 synthesis and layout scripts do, an array of 1,024 bits or more is built
 from the ASAP7 ``fakeram7`` and ``fakeregfile`` macros listed in
 ``rtl/macros.f``. Simulation and the proofs keep the behavioural array.
+The mapped wrappers take a macro's read output as their read data until the
+next read, so a single-port macro must hold ``rd_out`` at the last word read
+through its write cycles and its cycles with ``ce_in`` low, and a register
+file must hold ``rdata_out`` while ``ren_in`` is low. A macro that shows the
+word at the written address, or an unknown value, in those cycles does not
+fit.
 ``make ram-map`` simulates the mapped wrappers against their behaviour.
 
 Reset synchronizer
