@@ -487,6 +487,20 @@ counters of one OM pending waited up to 40 meetings (320 slots) in each
 direction. ``make perf`` measures the lags (columns "req lag" and "crd
 lag").
 
+The loop also has a least length, against which you can check the cap at
+the ports. A credit crosses the credit lane (``LANE_LAT``, 2 slots), its
+cell launches no sooner than ``RPT_AHEAD`` (7 slots) after the report that
+counts it credited, and the cell reaches the OM ``VOMQ_IN_OFS`` plus
+``OM_IN_OFS`` (5 slots) after the launch. Only its departure from the OM
+buffer frees the credit, so the next credit that the departure allows comes
+at least 14 slots after the first. Idle credits count against the cap too.
+An output at ``CREDIT_CAP`` c whose port is always ready therefore delivers
+at most c cells in any 14 slots, apart from the few cycles by which the
+egress can shift a delivery. The cap-1 probe of the harness checks that no
+two deliveries at one output come closer than 24 cycles, and the
+verification chapter (section Results at 64 ports) gives the shortest gap
+it measured.
+
 Port side
 ~~~~~~~~~
 
