@@ -165,7 +165,15 @@ whose port takes fewer cells than are offered to it is given credits only as
 fast as its port drains, so the rest of its traffic waits at the ingress
 ports, and a slow or stalled port does not slow the other outputs. Cells that a slow
 port cannot take fill their ingress VOQs and are dropped there by the
-thresholds, like any congestion. The Output module chapter, section
+thresholds, like any congestion. A single (source, destination, class) flow
+can also be held below its offer when other inputs load its OM, although
+neither its input nor its output is congested, and its excess is then
+dropped at its VOQ threshold. At 16 ports a flow offered 0.7 cells per
+slot, beside 0.6 from every other input into the other outputs, delivered
+0.62 to 0.91 of its offer, least for an IM i and OM j with VOMQ wait
+w(i, j) = 1 (microarchitecture chapter, section Slot schedule). The most such a flow got was about 0.82, 0.62
+and 0.40 cells per slot beside 0.3, 0.6 and 0.9 (harness runs outside the
+make targets). The Output module chapter, section
 Throughput under egress backpressure, gives the figures that the fabric
 meets under backpressure, and how soon an output is back at its rate after
 a stall.
@@ -184,19 +192,33 @@ Ordering rules where requests meet
      - separate flows, order between them is free
    * - cells for an output whose ``PORT_EN_OUT`` bit clears while they are
        in the fabric
-     - cells already accepted are delivered; new ones are dropped as bad
-       destination
+     - A disabled output offers no new beat. Its accepted cells wait in the
+       fabric and leave once the bit is set again. A beat already offered
+       stays offered, so the port can stop between the two beats of a cell.
+       New cells for the output are dropped as bad destination.
    * - an APB write and a hardware update to one counter or status bit in
        the same cycle
      - the write to clear wins for that cycle's event, which is counted or
        set again in the next cycle
-   * - an APB read of a statistics counter and an event on it in the same
-       cycle
-     - the read returns the value before or after the event; the order is
-       free, and no event is lost
+   * - an APB read of a statistics counter and the events it counts
+     - No event is lost. With A the first access-phase cycle of the read, the
+       read includes a receiver drop (``BAD_DST``, ``BAD_CLS``,
+       ``MALFORMED``) whose deciding beat is taken in cycle A - 1 or
+       earlier, a ``TX_CELL`` whose second beat is taken in A or earlier, and
+       an ``RX_CELL``, ``THR_DROP`` or ``FULL_DROP`` whose last beat is taken
+       in A - 5 or earlier. It leaves out later ones, except that a cell
+       whose last beat is taken in A - 4 may be counted or not, by the slot
+       phase.
    * - a register write and traffic that uses the register
-     - the new value applies from a slot boundary within 4 cycles of the
-       access; cells in flight are not re-evaluated
+     - The write takes effect at the end of its first access-phase cycle A,
+       and the units see the new value from cycle A + 2. A unit that works
+       per slot applies it from a slot boundary within 4 cycles of A. Cells
+       already judged are not judged again. A change of ``PORT_EN_OUT``
+       judges every cell whose first beat is taken in cycle A + 2 or later.
+       A change of ``THRESH_SHIFT`` judges every cell whose last beat is
+       taken in cycle A - 1 or later, the old value judges one taken in
+       A - 3 or earlier, and one taken in A - 2 is judged by either, by the
+       slot phase.
 
 Reset
 -----
@@ -214,10 +236,24 @@ of reset and then completes normally. A transfer offered in the first cycle
 after reset is not accepted, because ``CTRL.ENABLE`` resets to zero.
 
 After reset the units clear their tables for 2,048 cycles. ``STATUS.INIT_DONE``
-is set when they are done. Until then ``tready`` stays low even if you have
-set ``CTRL.ENABLE``, and the outputs issue no credits. You can write every
-register during this time, and a write to ``CTRL.ENABLE`` takes effect when
-``STATUS.INIT_DONE`` sets.
+is set at the 2,050th rising edge of ``clk_i`` after ``rst_ni`` rises, so a
+read whose access phase starts after that edge returns 1. Until then
+``tready`` stays low even if you have set ``CTRL.ENABLE``, and the outputs
+issue no credits. You can write every register during this time, and a
+write to ``CTRL.ENABLE`` takes effect when ``STATUS.INIT_DONE`` sets.
+
+Once ``STATUS.INIT_DONE`` and ``CTRL.ENABLE`` are both set, every output
+parks one idle credit per slot, at the sources in turn, until every source
+holds one for it (at the reset values of ``IDLE_LIMIT`` and
+``CREDIT_CAP``). The last park reaches its port within P + 2 k + 3 slots,
+the P slots of parks and the lag of a park on the plane (revised plane
+chapter, section Loop bound). A cell that reaches its port before the idle
+credit for its output waits for a requested credit, so its latency can
+exceed the zero-load latency by up to the request-to-credit loop. At 16
+ports, with ``CTRL.ENABLE`` set before ``STATUS.INIT_DONE``, a cell offered
+in the first 20 cycles after ``STATUS.INIT_DONE`` sets took 86 to 96 cycles,
+and one offered from 40 cycles on took 48 to 53 (harness runs outside the
+make targets).
 
 The cell build of this release has this single reset domain. The port and
 output resets of release 2 are specified in section :ref:`interface-resets`
@@ -266,19 +302,28 @@ high, and low at all other times, in reset too.
      - ``CTRL``
      - RW
      - 0
-     - [0] ENABLE: ingress accepts cells once ``STATUS.INIT_DONE`` is set
+     - [0] ENABLE: ingress accepts cells once ``STATUS.INIT_DONE`` is set.
+       While the bit is clear, every egress port stops at its next beat
+       boundary and no output parks idle credits. Accepted cells wait in the
+       fabric until the bit is set again.
    * - 0x0014
      - ``CREDIT_CAP``
      - RW
      - 128
-     - [7:0] credited cells outstanding per output, 1 to 128; other values
-       are refused with ``pslverr_o``
+     - [7:0] credited cells outstanding per output, 1 to 128. A write is
+       refused with ``pslverr_o`` when the field, after the byte strobes, is
+       0 or above 128. Bits [31:8] are reserved, so a write of 0x180 sets
+       128. Lowering the cap takes back no credit already issued.
    * - 0x0018
      - ``IDLE_LIMIT``
      - RW
      - 64
-     - [6:0] idle credits parked per output; the fabric uses the smaller of
-       this and half of ``CREDIT_CAP``
+     - [6:0] idle credits parked per output. The fabric uses the smaller of
+       this and half of ``CREDIT_CAP``. Lowering either takes back no idle
+       credit already parked. Each stays with its source until it is used,
+       or returned after ``IDLE_RET_TIME`` while the output is starved, so
+       long after the write an output can still receive one cell at once
+       from every source that holds one (P cells at the reset values).
    * - 0x001C
      - ``IDLE_RET_TIME``
      - RW
@@ -439,8 +484,11 @@ The three interrupt registers act on every status bit alike.
 
 An event sets its status bit two cycles after the cycle in which it occurs,
 whether or not the bit is enabled, and the bit stays set until it is
-cleared. ``irq_o`` is high while some bit is set in both ``INT_STATUS`` and
-``INT_ENABLE``.
+cleared. Seen at the port, with L the cycle in which the last beat of a
+dropped cell is taken (the deciding beat of a malformed one), ``RX_DROP`` is
+set at the end of cycle L + 2, and ``CONG_DROP`` at the end of cycle L + 5
+or L + 6, by the slot phase. ``irq_o`` is high while some bit is set in
+both ``INT_STATUS`` and ``INT_ENABLE``.
 
 Error events are all events of the interrupt table except 1 to 5. The first
 one since the last clear is captured in ``ERR_FIRST``. When several meet in
@@ -572,9 +620,9 @@ its rules:
   drain, and ``tready`` or ``tvalid`` falls only at a cell boundary, where
   release 1 lowers ``tready`` one cycle after the bit clears.
 * When an output leaves enabled, its accepted cells that hold no credit are
-  discarded at their ingress ports and counted as ``DIS_DROP``. Release 1
-  delivers every accepted cell of a disabled output (section Ordering rules
-  where requests meet).
+  discarded at their ingress ports and counted as ``DIS_DROP``. In release
+  1 the accepted cells of a disabled output wait in the fabric and leave
+  once its bit is set again (section Ordering rules where requests meet).
 * ``INT_STATUS``, ``INT_ENABLE`` and ``INT_TEST`` gain bits 9 to 14, and
   the statistics gain events 13, 14, 15 and 23.
 
