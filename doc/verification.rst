@@ -258,9 +258,11 @@ The unbalanced and flows-into-one-OM patterns follow *Split Buffering in
 Clos-Network Switches*, section "Empirical Performance and Comparative
 Evaluation". All patterns are admissible at every load up to 1. The
 permutation and the transpose are the two permutations that the IM rotation
-is judged by (revised plane chapter, section "Slot schedule"). They are not
-patterns of the requirements, so their figures are reported beside the
-others and are not requirement targets.
+is judged by (revised plane chapter, section "Slot schedule"). Both lose
+cells at 64 ports. At 16 ports the transpose loses cells at loads 0.90 and
+0.98 and the permutation of finding D1 does not, but other permutations do
+(:doc:`known_issues`). They are not patterns of the requirements, so their
+figures are reported beside the others and are not requirement targets.
 
 Tests
 -----
