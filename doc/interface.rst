@@ -214,7 +214,8 @@ Ordering rules where requests meet
        and the units see the new value from cycle A + 2. A unit that works
        per slot applies it from a slot boundary within 4 cycles of A. Cells
        already judged are not judged again. A change of ``PORT_EN_OUT``
-       judges every cell whose first beat is taken in cycle A + 2 or later.
+       judges every cell whose first beat is taken in cycle A + 2 or later,
+       and the old value every earlier one.
        A change of ``THRESH_SHIFT`` judges every cell whose last beat is
        taken in cycle A - 1 or later, the old value judges one taken in
        A - 3 or earlier, and one taken in A - 2 is judged by either, by the

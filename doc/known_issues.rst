@@ -16,8 +16,12 @@ Throughput, bursts of 30       0.9594 with 51,056 drops at 64 ports and
                                0.9867, which drops too (D9) (``make
                                throughput``). Credited cells wait in holds
                                before non-empty VOMQs (:doc:`perf_model`).
-Bursts of 10, long windows     0.9998 with 121 drops over 200,000 slots at 16
-                               ports, reference 0.9998 with 48 (``make
+Throughput, bursts of 10       At 16 ports the 20,000-slot window drops
+                               cells on two of seeds 1 to 4, 0.9989 with 16
+                               drops on seed 2 and 0.9975 with 43 on seed 3
+                               (``make throughput-burst10 HARNESS_SEED=N``).
+                               Over 200,000 slots it gives 0.9998 with 121
+                               drops, reference 0.9998 with 48 (``make
                                throughput-long MEASURE_PORTS=16``), because
                                the ingress buffers fill on rare long
                                backlogs in the ideal switch too.
@@ -142,8 +146,10 @@ Silent OM at a restart         A restart needs every lane of its port, so an
 Release 2 model cuts           Each release 2 model run checks one feature,
                                and six of the runs leave out a flush or an
                                idle credit to stay within five minutes.
-Rejoin only with empty queue   A port ready 100 slots on and 100 off would run
-                               at about 0.6 of its egress rate (model only).
+Rejoin only with empty queue   A port ready 100 slots on and 100 off runs at
+                               0.62 to 0.74 of its egress rate at 16 ports
+                               with every output saturated, in harness runs
+                               that no make target repeats.
 Rejoin lead                    Adds up to 4k slots after a stall, can be lost,
                                and has no design review row.
 Return bound                   A faulty port can return other sources' credits
@@ -159,15 +165,22 @@ Credit delays                  A credit change can wait for every VOQ of its
 Allocator wait bounds          Full VOMQs lie outside them, the per-flow
                                bound is argued only, and ``HOLD_DEPTH``, the
                                lone-flow limits and the age tick are fixed.
+Lone flows held back           A flow whose OM other inputs load is held
+                               below its offer and dropped at its VOQ
+                               threshold, with neither its input nor its
+                               output congested (:doc:`interface`, section
+                               Cells).
 Events that count once         Same-cycle ingress events merge, and the VOQ
                                manager's correction count saturates at 15.
 ``a_iuse_before_ret``          Checks the picker against its own signal.
 OM memory                      Banks of 113 rows, 77% more than the 64 of
                                ``om_bank_rows``, and 2,880 flops of
                                reservation window.
-RAM macros                     Models hold read data, fake macros have one
-                               corner, falling-edge write flops no reset, and
-                               the flow may refuse ``msf_om_data``'s delay line.
+RAM macros                     Models hold read data, as the wrappers need
+                               (:doc:`units/common`, section Memories), fake
+                               macros have one corner, falling-edge write
+                               flops no reset, and the flow may refuse
+                               ``msf_om_data``'s delay line.
 Time base upsets               An upset in a tree register misroutes the
                                cells of one cycle, and no injection into a
                                leaf is written (review row T3).
@@ -192,9 +205,17 @@ Warm-up on other seeds         After 60,000 slots about half the 16-port
                                burst windows still fail the warm-up check
                                (``make perf-warmup``), because the backlog
                                wanders on a longer time scale.
-Permutation and transpose      Both lose cells at 64 ports (``make
-                               throughput``, :doc:`verification`). They are
-                               not requirement figures.
+Permutations                   The permutation of finding D1 and the
+                               transpose lose cells at 64 ports (``make
+                               throughput``, :doc:`verification`). At 16
+                               ports the permutation of finding D1 does not,
+                               but the transpose loses cells at load 0.90
+                               too, with 0.957 of offered (``make
+                               throughput-transpose HARNESS_ARGS=+load=0.90``),
+                               and the shift from input p to output p + 2
+                               delivers 0.967 at 0.98 with drops, a pattern
+                               that no make target runs. They are not
+                               requirement figures.
 Diagonal in the model          Drops in the slot-level model (``make perf``,
                                :doc:`perf_model`), not explained.
 Gate-level cell models         ``make gate`` uses primitives from the Liberty

@@ -111,7 +111,7 @@ figure and reason are in doc/known_issues.rst.
 | diagonal 0.6 | within 1%, no drops | 1.0005, no drops | 1.0003, no drops | `make throughput` |
 | hot spot | within 1%, no drops | 1.0006, no drops | 0.9992, no drops | `make throughput` |
 | flows into one OM | within 1%, no drops | 1.0002, no drops | 0.9999, no drops | `make throughput` |
-| ON-OFF bursts of 10 | within 1%, no drops | 0.9980, no drops | 1.0016, no drops | `make throughput` |
+| ON-OFF bursts of 10 | within 1%, no drops | 0.9980, no drops | miss | `make throughput` |
 | ON-OFF bursts of 30 | within 1%, no drops | miss | miss | `make throughput` |
 
 Under egress backpressure each port's `tready` is drawn at random for each
