@@ -936,8 +936,8 @@ figure.
   first pass.
 * ``msf_isched_ctr`` misses setup at its snapshot outputs (``snap_req_o``,
   ``snap_ret_o``) by 141.3 ps during repair in clock tree synthesis. They
-  are the row RAM read with the increments added, through logic to the
-  port (see Registered outputs). That run is not on this RTL, which has
+  were then the row RAM read with the increments added, through logic to
+  the port, and are registered now. That run is not on this RTL, which has
   changed since.
 * ``msf_voq_mgr`` has not been laid out since its cell RAM write data moved
   to the rising edge. Before that it missed setup by 236.7 ps after global
