@@ -217,8 +217,14 @@ Traffic patterns
 ----------------
 
 Every pattern draws one arrival per input and slot at most. Classes are drawn
-uniformly from 0 to 3 per cell, or per burst for ON-OFF traffic. P is the
-number of ports and k the module size (64 and 8, or 16 and 4).
+uniformly from 0 to 3 per cell, or per burst for ON-OFF traffic. With the
+plusarg ``+classes=1`` of the throughput test every cell and every burst is in
+class 0 instead. The patterns of *Split Buffering in Clos-Network Switches*
+have no classes, so this is each pattern as that document runs it. The class
+is still drawn and then discarded, so a run in one class offers the same
+cells in the same slots to the same outputs as the run in four classes on
+the same seed. P is the number of ports and k the module size (64 and 8, or
+16 and 4).
 
 .. list-table::
    :header-rows: 1
@@ -1356,13 +1362,14 @@ fails the target.
      - Method
      - Requirement
    * - ``make throughput``
-     - every pattern at 0.98 on every port, a warm-up of 60,000 slots for
+     - every pattern at 0.98 on every port, once with classes 0 to 3 and
+       once with every cell in class 0, a warm-up of 60,000 slots for
        bursts of 10 and 30 and 2,000 for the others, then 20,000 measured
        slots; delivered / offered counts the cells delivered and the cells
        offered in the measured window; drops are cells offered in the window
        and never delivered; voids from ``VOID_SENT``; the run fails unless
        the reference model's backlog meets the warm-up criterion below
-     - within 1% of offered, no drops
+     - within 1% of offered, no drops, in both class mixes
    * - ``make latency``
      - 64 single cells between random ports, 100 slots apart, first beat in
        to first beat out, after 300 slots with idle credits parked, and again
@@ -1375,6 +1382,17 @@ fails the target.
        1,000 warm-up and 8,000 measured slots each; mean delay of the
        background cells
      - background loses nothing, mean delay within 10%
+
+Each pattern gives two runs. The run with classes 0 to 3 carries the
+pattern's name (``hotspot``), and the run in one class adds ``_1class``
+(``hotspot_1class``). Both use the same warm-up, and the reference model
+sees the same cells as the fabric in both. A run writes its log to
+``build/verif/throughput_<run>.log`` and its verdict to
+``build/results/throughput/<run>``, with ``-64`` after the name at 64 ports.
+The requirement's target holds for both runs of every pattern of the
+requirements. You can run a subset with ``THROUGHPUT_RUNS``, for example
+``make throughput THROUGHPUT_RUNS="hotspot_1class unbalanced_1class"``, or
+one run with ``make throughput-hotspot_1class HARNESS_PORTS=16``.
 
 You can shorten a throughput run with ``THROUGHPUT_SLOTS=n`` and set one
 warm-up for every pattern with ``THROUGHPUT_WARM=n``, which adds ``_warmN``

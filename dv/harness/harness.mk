@@ -247,12 +247,23 @@ THROUGHPUT_JOBS ?= 1
 # sets one warm-up for every pattern instead.
 THROUGHPUT_WARM ?=
 THROUGHPUT_BURST_WARM := 60000
-throughput_warm = $(or $(THROUGHPUT_WARM),$(if $(filter burst10 burst30,$(1)),$(THROUGHPUT_BURST_WARM),2000))
+throughput_warm = $(or $(THROUGHPUT_WARM),$(if $(filter burst10 burst30,$(call throughput_pattern,$(1))),$(THROUGHPUT_BURST_WARM),2000))
 THROUGHPUT_TAG := $(if $(THROUGHPUT_WARM),_warm$(THROUGHPUT_WARM))
 
+# Every pattern runs with classes drawn from 0 to 3 and again with every cell
+# in class 0 (run name <pattern>_1class). THROUGHPUT_RUNS picks a subset.
+THROUGHPUT_RUNS ?= $(HARNESS_PATTERNS) $(addsuffix _1class,$(HARNESS_PATTERNS))
+throughput_pattern = $(patsubst %_1class,%,$(1))
+throughput_classes = $(if $(filter %_1class,$(1)),+classes=1)
+
+# Record each run as throughput/<run>, with -<ports> after it at other than 16 ports
 throughput-%: $(HARNESS_BIN)
 	@echo "throughput: $*, $(call throughput_warm,$*) warm-up slots"
-	@$(call harness_run,throughput,+pattern=$* +warm=$(call throughput_warm,$*) +slots=$(THROUGHPUT_SLOTS),throughput_$*$(THROUGHPUT_TAG)) > /dev/null
+	@status=0; \
+	( $(call harness_run,throughput,+pattern=$(call throughput_pattern,$*) $(call throughput_classes,$*) \
+	  +warm=$(call throughput_warm,$*) +slots=$(THROUGHPUT_SLOTS),throughput_$*$(THROUGHPUT_TAG)) > /dev/null ) || status=1; \
+	$(call record,throughput,$*$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX),$(verdict)); \
+	echo "throughput: $*$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX) $(verdict)"; exit $$status
 
 # Run bursts of 10 for THROUGHPUT_LONG_SLOTS after the warm-up, with the
 # backlog of the fabric and of the model in the log every 2,000 slots
@@ -269,11 +280,11 @@ measure-throughput-long: $(HARNESS_BIN)
 
 measure-throughput: $(HARNESS_BIN)
 	@rm -f $(HARNESS_DIR)/throughput$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX).txt; status=0; \
-	echo $(HARNESS_PATTERNS) | tr ' ' '\n' | \
+	echo $(THROUGHPUT_RUNS) | tr ' ' '\n' | \
 	  xargs -P $(THROUGHPUT_JOBS) -I{} $(MAKE) --no-print-directory -o $(HARNESS_BIN) throughput-{} || status=1; \
-	for pattern in $(HARNESS_PATTERNS); do \
-	  grep -h "^RESULT" $(HARNESS_DIR)/throughput_$$pattern$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX).log >> $(HARNESS_DIR)/throughput$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX).txt || \
-	    echo "RESULT throughput $$pattern: no result (run failed)" >> $(HARNESS_DIR)/throughput$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX).txt; \
+	for run in $(THROUGHPUT_RUNS); do \
+	  grep -h "^RESULT" $(HARNESS_DIR)/throughput_$$run$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX).log >> $(HARNESS_DIR)/throughput$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX).txt || \
+	    echo "RESULT throughput $$run: no result (run failed)" >> $(HARNESS_DIR)/throughput$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX).txt; \
 	done; \
 	echo "throughput summary:"; cat $(HARNESS_DIR)/throughput$(THROUGHPUT_TAG)$(HARNESS_LOG_SUFFIX).txt; exit $$status
 

@@ -875,12 +875,18 @@ bool test_throughput(Env& env, const Args& args) {
   const int64_t warm = args.num("warm", 2000);
   const int64_t slots = args.num("slots", 20000);
   const int64_t every = std::max<int64_t>(1, args.num("every", 2000));
+  const int classes = static_cast<int>(args.num("classes", kClasses));
+  if (classes < 1 || classes > kClasses) throw Fatal("+classes must be 1 to " + std::to_string(kClasses));
+
+  // Name a run with fewer classes after its class count, as its make target does
+  const std::string label = classes == kClasses ? name : name + "_" + std::to_string(classes) + "class";
 
   start(env);
   TrafficGen gen(pattern, load, kPorts, kModule, env.rng);
+  gen.set_classes(classes);
   drive_pattern(env, gen, ~0ULL);
-  env.note("pattern %s at load %.2f: %lld warm-up slots, %lld measured", name.c_str(), load,
-           static_cast<long long>(warm), static_cast<long long>(slots));
+  env.note("pattern %s at load %.2f, classes 0 to %d: %lld warm-up slots, %lld measured", name.c_str(), load,
+           classes - 1, static_cast<long long>(warm), static_cast<long long>(slots));
 
   // Report the backlog of the fabric and of the model, in all and at the fullest port
   auto note_backlog = [&](const char* when, int64_t done) {
@@ -928,14 +934,14 @@ bool test_throughput(Env& env, const Args& args) {
   env.note("fabric backlog %.1f in the first half of the window, %.1f in the second, change %+.5f of offered",
            fabric_trend.mean(0), fabric_trend.mean(1), fabric_trend.relative_change(rate.offered));
   std::printf("RESULT throughput %-12s offered %8lld delivered/offered %.4f drops %6lld voids %6lld | model %.4f drops %6lld | target >= 0.99, no drops: %s%s | warm-up %lld: %s (model backlog %.0f, %.0f, change %+.5f)\n",
-              name.c_str(), static_cast<long long>(rate.offered), rate.ratio(), static_cast<long long>(rate.lost),
+              label.c_str(), static_cast<long long>(rate.offered), rate.ratio(), static_cast<long long>(rate.lost),
               static_cast<long long>(env.last_voids), rate.model_ratio(), static_cast<long long>(rate.model_lost),
               met ? "met" : "MISS", requirement ? "" : " (not a requirement figure)", static_cast<long long>(warm),
               stationary ? "stationary" : "NOT STATIONARY", model_trend.mean(0), model_trend.mean(1),
               model_trend.relative_change(rate.offered));
-  if (!met) env.error("throughput target missed on pattern " + name);
+  if (!met) env.error("throughput target missed on pattern " + label);
   if (!stationary)
-    env.error("warm-up criterion not met on pattern " + name + ": the model backlog is not stationary over the window");
+    env.error("warm-up criterion not met on pattern " + label + ": the model backlog is not stationary over the window");
   return true;
 }
 
