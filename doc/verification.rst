@@ -458,6 +458,25 @@ does not fail the target. Remove it from the list once it passes.
        model's with the buffer full and at the end, a cell of input 5
        delivered exactly when the model admits it, one cell per slot taken,
        ``CONG_DROP`` the only status bit
+   * - ``harness-starved-port``
+     - yes
+     - four cases on seeds n to n + 3 with input x and outputs d and e drawn
+       from the seed; x queues 200 class-3 cells for d while d is held not
+       ready for 500 slots, then x streams class 0 to e in every slot and the
+       other inputs offer 0.06 each to d in random classes (see Starved port)
+     - the other inputs' cells served by d at their offered rate, 0.99 over
+       the 8,000 slots after the release and 0.95 in every window of 1,000
+       slots
+   * - ``harness-starved-port-share0``
+     - yes
+     - as ``harness-starved-port`` with ``CREDIT_SHARE`` 0
+     - as ``harness-starved-port``
+   * - ``harness-hotspot-1class``
+     - yes
+     - the hot spot at 0.98 with every cell in class 0, the warm-up and
+       window of ``make throughput``
+     - delivered within 1% of offered, no drops, the reference model's figure
+       and the warm-up criterion as in ``make throughput``
    * - ``harness-long``
      - yes
      - ``harness-random`` on seeds 11, 12 and 13, then on seed 1 a
@@ -890,6 +909,143 @@ flow's mean gap at 23.5 to 36.4 cycles, with OM 1 at 3.948 to 3.998 cells
 per slot (seed 1, 16 ports). With the background in class 2 as well, the
 class-2 lone flow's mean gap grows to 95.9 cycles, because it shares the
 class-2 credits of output 4 with fifteen other sources.
+
+Starved port
+~~~~~~~~~~~~
+
+``harness-starved-port`` and ``harness-starved-port-share0`` cover review
+row R1, an input that holds credits of an output which strict priority at
+its own ingress keeps it from using. Each test runs four cases, one after
+the other, each from a reset of its own. Case i uses seed n + i, where n is
+``HARNESS_SEED``. The seed draws input x, output d and output e (e differs
+from d) and the traffic of the case. Every register keeps its reset value,
+except ``CREDIT_SHARE``, which the second test writes to 0 before it enables
+the fabric. A case runs as follows:
+
+#. The testbench reads ``STATUS`` until ``INIT_DONE`` is set, holds
+   ``m_axis_tready_i`` of d low and sets ``CTRL.ENABLE``.
+#. Input x queues 200 class-3 cells for d, which enter back to back.
+#. 500 slots later d is made ready and stays ready. This is the release, in
+   slot R. From R on, input x offers a class-0 cell to e in every slot, and
+   each of the other inputs offers a cell to d with probability 0.06 per
+   slot in a class drawn uniformly from 0 to 3.
+#. After 8,000 slots the traffic stops and the fabric drains.
+
+The figures count only the other inputs' cells to d, by the slot in which
+the testbench offered each of them. A cell offered in a span [a, b) is
+served when its first beat leaves d before slot b + 200. The allowance of
+200 slots covers the fabric's latency and the queue at d, which first
+delivers the cells that x had credited during the hold, so a cell offered
+near the end of a span is not counted as missing.
+
+* Over the span [R, R + 8,000) at least 0.99 of the cells must be served.
+* In each window [R + 500 + 1,000 j, R + 1,500 + 1,000 j), for j = 0 to 6,
+  at least 0.95 must be served. The first 500 slots after the release are
+  left out, because d first delivers the cells of x.
+
+The reference model is held to the same rules on the same cells, and the
+test also fails if the model misses a bound, because the allowance would
+then be too short for the traffic. A window that follows a backlog at d
+counts the backlog's delay against itself, so these figures fall below a
+plain rate. Each window's line also gives that rate, the cells that leave d
+in the window shifted by 200 slots over the cells offered in the window,
+which is the figure to compare with a measurement by delivery slot. The
+rate decides nothing.
+
+Every accepted cell, those of x included, must be delivered once and in
+order or counted as a threshold or buffer-full drop. The ``RESULT`` line of
+each case gives the span and the worst window for the fabric and for the
+model, the class-3 cells of x delivered in the 8,000 slots and the largest
+backlog of the other inputs' cells at d.
+
+Both tests fail on the present RTL (seed 1, 16 ports). The table gives the
+fabric's figures. The model serves 1.0000 of the cells in the span and in
+every window of every case.
+
+.. list-table:: Starved port results
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - x, d, e
+     - Span
+     - Worst window (lowest rate)
+     - Class-3 cells of x delivered
+     - Largest backlog at d
+   * - ``harness-starved-port``
+     - 1
+     - 12, 9, 3
+     - 0.9894
+     - 0.5397 (0.7727)
+     - 40 of 200
+     - 596
+   * - ``harness-starved-port``
+     - 2
+     - 3, 1, 9
+     - 0.9804
+     - 0.4389 (0.7201)
+     - 41 of 200
+     - 751
+   * - ``harness-starved-port``
+     - 3
+     - 4, 11, 7
+     - 0.8058
+     - 0.2432 (0.3750)
+     - 40 of 200
+     - 2,017
+   * - ``harness-starved-port``
+     - 4
+     - 0, 9, 11
+     - 1.0000
+     - 1.0000 (0.9860)
+     - 200 of 200
+     - 83
+   * - ``harness-starved-port-share0``
+     - 1
+     - 12, 9, 3
+     - 0.8414
+     - 0.2343 (0.3655)
+     - 40 of 200
+     - 1,591
+   * - ``harness-starved-port-share0``
+     - 2
+     - 3, 1, 9
+     - 0.8499
+     - 0.2253 (0.3572)
+     - 41 of 200
+     - 1,581
+   * - ``harness-starved-port-share0``
+     - 3
+     - 4, 11, 7
+     - 0.7647
+     - 0.2432 (0.2856)
+     - 40 of 200
+     - 2,219
+   * - ``harness-starved-port-share0``
+     - 4
+     - 0, 9, 11
+     - 1.0000
+     - 1.0000 (0.9860)
+     - 200 of 200
+     - 85
+
+The figure in parentheses is the lowest shifted rate of any window of the
+case. In the fourth case d and e are outputs of the same OM, all 200
+class-3 cells of x are delivered, and the class-0 stream of x loses about
+500 cells at the VOQ threshold. That case holds no credits back and passes. No other input's cell was
+dropped in any case.
+
+Hot spot in one class
+~~~~~~~~~~~~~~~~~~~~~
+
+``harness-hotspot-1class`` runs the throughput test on the hot spot with
+every cell in class 0 at 0.98 load, with a warm-up of 2,000 slots and the
+full window of 20,000 slots, as ``make throughput-hotspot_1class`` does. The
+requirement sets its figure over 20,000 slots, so the window is not
+shortened. The 16-port run takes 55,675 cycles, 178 s at 313 cycles per
+second on a shared machine. It fails on a drop, on a figure below 0.99 or
+when the reference model's backlog is not stationary. On the present RTL
+it fails with the figures of ``hotspot_1class`` below.
 
 Seed sweep
 ~~~~~~~~~~
@@ -1542,6 +1698,61 @@ show.
 ON-OFF bursts of 30 miss the target at both sizes, and the reference model
 drops cells on them too. :doc:`known_issues` gives both figures and the
 reason.
+
+Patterns in one class
+~~~~~~~~~~~~~~~~~~~~~
+
+The runs with every cell in class 0 were measured on the present RTL with
+seed 1 and the reset values, by ``make throughput MEASURE_PORTS=16``
+(``THROUGHPUT_RUNS`` set to the ``_1class`` runs). Drops are cells offered
+in the window and never delivered. The reference model drops none except on
+bursts of 30.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Target
+     - Fabric, 16 ports
+     - Model, 16 ports
+   * - ``uniform_1class``
+     - 0.99, no drops
+     - 1.0001, no drops (met)
+     - 1.0001
+   * - ``burst10_1class``
+     - 0.99, no drops
+     - 0.9997, 15 drops (MISS)
+     - 1.0014
+   * - ``burst30_1class``
+     - 0.99, no drops
+     - 0.9789, 6,248 drops (MISS)
+     - 0.9850, 4,706 drops
+   * - ``unbalanced_1class``
+     - 0.99, no drops
+     - 1.0001, no drops (met)
+     - 1.0001
+   * - ``hotspot_1class``
+     - 0.99, no drops
+     - 0.8041, 59,426 drops (MISS)
+     - 0.9997
+   * - ``om_flows_1class``
+     - 0.99, no drops
+     - 1.0000, no drops (met)
+     - 0.9998
+   * - ``permutation_1class``
+     - none, not a requirement figure
+     - 0.8291, 51,503 drops
+     - 1.0000
+   * - ``transpose_1class``
+     - none, not a requirement figure
+     - 0.6009, 125,129 drops
+     - 1.0000
+
+The hot spot in one class loses nearly a fifth of its cells. Every drop of
+that run is a threshold drop (59,426 of them, none for a full buffer, as
+``harness-hotspot-1class`` counts them on the same cells), while the reference model on the
+same cells drops none. Bursts of 10 in one class drop 15 cells in the window
+(31 in the whole run), where the run in four classes drops none at 16 ports.
 
 Egress backpressure
 -------------------

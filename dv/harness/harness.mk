@@ -50,7 +50,8 @@ HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-aft
                  harness-vomq-race harness-slot-wrap harness-resync-race harness-return-wrap \
                  harness-output-disable harness-lone-flow harness-hold-return harness-hold-return-wrap \
                  harness-quiet-resume harness-vomq-full harness-full-drop harness-long \
-                 $(addprefix harness-,$(EGRESS_CI_RUNS))
+                 $(addprefix harness-,$(EGRESS_CI_RUNS)) \
+                 harness-starved-port harness-starved-port-share0 harness-hotspot-1class
 
 # Tests that fail on known RTL issues; they run, and their failure is reported
 # but does not fail the target

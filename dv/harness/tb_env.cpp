@@ -513,6 +513,7 @@ bool Env::reconcile(bool drops_allowed) {
                                 msf::EV_PLANE_ERR, msf::EV_FATAL};
   int64_t voids = 0;
   int64_t fabric_drops = 0;
+  int64_t threshold_drops = 0;
   int64_t model_drops = 0;
   for (int p = 0; p < kPorts; ++p) {
     const std::string port = "port " + std::to_string(p) + ": ";
@@ -540,6 +541,7 @@ bool Env::reconcile(bool drops_allowed) {
       if (value[ev]) error(port + "error event " + std::to_string(ev) + " counts " + std::to_string(value[ev]));
     voids += value[msf::EV_VOID_SENT];
     fabric_drops += drops;
+    threshold_drops += value[msf::EV_THR_DROP];
     model_drops += model.count(p, msf::EV_THR_DROP) + model.count(p, msf::EV_FULL_DROP);
   }
 
@@ -573,8 +575,10 @@ bool Env::reconcile(bool drops_allowed) {
   if (voids != om_voids)
     error("voids: " + std::to_string(voids) + " sent, " + std::to_string(om_voids) + " discarded at the OMs");
 
-  note("reconcile: %lld delivered, %lld congestion drops (model %lld), %lld voids", static_cast<long long>(delivered_total),
-       static_cast<long long>(fabric_drops), static_cast<long long>(model_drops), static_cast<long long>(voids));
+  note("reconcile: %lld delivered, %lld congestion drops (%lld threshold, %lld buffer full; model %lld), %lld voids",
+       static_cast<long long>(delivered_total), static_cast<long long>(fabric_drops),
+       static_cast<long long>(threshold_drops), static_cast<long long>(fabric_drops - threshold_drops),
+       static_cast<long long>(model_drops), static_cast<long long>(voids));
   last_voids = voids;
   last_drops = fabric_drops;
   return errors_ == errors_before;

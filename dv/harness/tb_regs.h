@@ -20,6 +20,7 @@ constexpr uint16_t THRESH_SHIFT = 0x0024;
 constexpr uint16_t RESYNC_INTERVAL = 0x0028;
 constexpr uint16_t ALLOC_WEIGHT = 0x002C;
 constexpr uint16_t CREDIT_WEIGHT = 0x0030;
+constexpr uint16_t CREDIT_SHARE = 0x0038;
 constexpr uint16_t PORT_EN_IN_LO = 0x0040;
 constexpr uint16_t PORT_EN_IN_HI = 0x0044;
 constexpr uint16_t PORT_EN_OUT_LO = 0x0048;

@@ -867,15 +867,15 @@ bool test_regs(Env& env, const Args&) {
 }
 
 
-bool test_throughput(Env& env, const Args& args) {
+bool run_throughput(Env& env, const Args& args, const char* default_pattern, int default_classes) {
   Pattern pattern = Pattern::Uniform;
-  const std::string name = args.str("pattern", "uniform");
+  const std::string name = args.str("pattern", default_pattern);
   if (!parse_pattern(name, pattern)) throw Fatal("unknown pattern " + name);
   const double load = args.real("load", 0.98);
   const int64_t warm = args.num("warm", 2000);
   const int64_t slots = args.num("slots", 20000);
   const int64_t every = std::max<int64_t>(1, args.num("every", 2000));
-  const int classes = static_cast<int>(args.num("classes", kClasses));
+  const int classes = static_cast<int>(args.num("classes", default_classes));
   if (classes < 1 || classes > kClasses) throw Fatal("+classes must be 1 to " + std::to_string(kClasses));
 
   // Name a run with fewer classes after its class count, as its make target does
@@ -944,6 +944,186 @@ bool test_throughput(Env& env, const Args& args) {
     env.error("warm-up criterion not met on pattern " + label + ": the model backlog is not stationary over the window");
   return true;
 }
+
+bool test_throughput(Env& env, const Args& args) { return run_throughput(env, args, "uniform", kClasses); }
+
+// The hot spot with every cell in class 0, at the measurement's load, warm-up and window
+bool test_hotspot_1class(Env& env, const Args& args) { return run_throughput(env, args, "hotspot", 1); }
+
+// One input holds class-3 credits of output d that it cannot use beside its own class-0 stream,
+// while the other inputs offer light traffic to d. Each case draws its ports from its own seed.
+bool run_starved_port(Env& env, const Args& args, bool share_off) {
+  const char* test = share_off ? "starved-port-share0" : "starved-port";
+  const int cases = static_cast<int>(args.num("cases", 4));
+  const int held_cells = static_cast<int>(args.num("cells", 200));
+  const int64_t hold = args.num("hold", 500);
+  const int64_t after = args.num("after", 8000);
+  const int64_t skip = args.num("skip", 500);
+  const int64_t window = args.num("window", 1000);
+  const int64_t allowance = args.num("allowance", 200);
+  const double other_load = args.real("load", 0.06);
+  constexpr double kTotalBound = 0.99;
+  constexpr double kWindowBound = 0.95;
+  if (after < skip + window) throw Fatal("+after must cover the skipped slots and one window");
+
+  struct Offer {
+    uint32_t id;
+    int64_t slot;
+  };
+
+  for (int n = 0; n < cases; ++n) {
+    const uint64_t case_seed = env.options.seed + n;
+    env.rng.seed(case_seed);
+    Rng draw(mix64(case_seed ^ 0x5354415256454400ULL));
+    const int x = draw.below(kPorts);
+    const int d = draw.below(kPorts);
+    int e = draw.below(kPorts - 1);
+    if (e >= d) e++;
+    env.note("case %d, seed %llu: input %d holds %d class-3 cells for output %d, then streams class 0 to output %d",
+             n, static_cast<unsigned long long>(case_seed), x, held_cells, d, e);
+
+    // Reset, wait for the table clear, then enable with d held not ready
+    env.note("reset");
+    env.power_on();
+    if (share_off) {
+      env.write_reg(reg::CREDIT_SHARE, 0);
+      expect_reg(env, reg::CREDIT_SHARE, 0, "CREDIT_SHARE");
+      env.note("CREDIT_SHARE 0");
+    } else {
+      expect_reg(env, reg::CREDIT_SHARE, 8, "CREDIT_SHARE at reset");
+    }
+    const int64_t init_start = env.cycle();
+    while ((env.apb_read(reg::STATUS) & 1) == 0)
+      if (env.cycle() - init_start > 4 * reg::INIT_CYCLES) throw Fatal("STATUS.INIT_DONE never set");
+    env.stall_egress(d, true);
+    env.write_reg(reg::CTRL, 1);
+    env.note("STATUS.INIT_DONE read, fabric enabled, output %d not ready", d);
+
+    // Queue the class-3 cells of x back to back
+    for (int k = 0; k < held_cells; ++k) env.send(x, tuser_of(d, 3), Kind::Good, 1);
+    env.run_slots(hold);
+
+    // Release d, start the stream of x and the light load of the others
+    env.stall_egress(d, false);
+    const int64_t release = env.slot();
+    env.note("output %d ready again at slot %lld", d, static_cast<long long>(release));
+    std::vector<Offer> offers;
+    env.set_generator([&env, &offers, x, d, e, other_load](int64_t slot) {
+      env.send(x, tuser_of(e, 0), Kind::Good, 2);
+      for (int src = 0; src < kPorts; ++src) {
+        if (src == x || !env.rng.chance(other_load)) continue;
+        offers.push_back({env.send(src, tuser_of(d, env.rng.below(kClasses)), Kind::Good, 3), slot});
+      }
+    });
+    for (int64_t done = 0; done < after; done += window) {
+      env.run_slots(std::min(window, after - done));
+      env.note("  %lld slots after the release, %zu cells of the other inputs offered to output %d",
+               static_cast<long long>(done + std::min(window, after - done)), offers.size(), d);
+    }
+    const int64_t end = env.slot();
+    int64_t held_delivered = 0;
+    for (const auto& cell : env.cells)
+      if (cell.epoch == env.epoch && cell.tag == 1 && cell.state == State::Delivered) held_delivered++;
+    finish(env, true, 12000);
+
+    // Count a cell offered in [first, last) as served when it leaves d before slot last + allowance.
+    // The rate beside it counts the cells that leave in the same span shifted by the allowance.
+    struct Served {
+      int64_t offered = 0;
+      int64_t fabric = 0;
+      int64_t model = 0;
+      double ratio() const { return offered ? static_cast<double>(fabric) / offered : 0.0; }
+      double model_ratio() const { return offered ? static_cast<double>(model) / offered : 0.0; }
+    };
+    auto served = [&env, &offers, allowance](int64_t first, int64_t last) {
+      Served result;
+      for (const auto& offer : offers) {
+        if (offer.slot < first || offer.slot >= last) continue;
+        const CellRec& cell = env.cells[offer.id];
+        result.offered++;
+        if (cell.state == State::Delivered && cell.out_cycle / 2 < last + allowance) result.fabric++;
+        if (cell.model_slot >= 0 && cell.model_slot < last + allowance) result.model++;
+      }
+      return result;
+    };
+    auto shifted_rate = [&env, &offers, allowance](int64_t first, int64_t last) {
+      Served result;
+      for (const auto& offer : offers) {
+        const CellRec& cell = env.cells[offer.id];
+        if (offer.slot >= first && offer.slot < last) result.offered++;
+        const int64_t out_slot = cell.state == State::Delivered ? cell.out_cycle / 2 : -1;
+        if (out_slot >= first + allowance && out_slot < last + allowance) result.fabric++;
+        if (cell.model_slot >= first + allowance && cell.model_slot < last + allowance) result.model++;
+      }
+      return result;
+    };
+
+    // Check the whole span and every window after the skipped slots
+    const Served total = served(release, release + after);
+    env.note("output %d, cells of the other inputs offered in slots %lld to %lld and delivered by %lld slots after "
+             "the span: %lld of %lld (%.4f), model %.4f",
+             d, static_cast<long long>(release), static_cast<long long>(release + after - 1),
+             static_cast<long long>(allowance), static_cast<long long>(total.fabric),
+             static_cast<long long>(total.offered), total.ratio(), total.model_ratio());
+    double worst = 1e9;
+    double model_worst = 1e9;
+    double worst_rate = 1e9;
+    int worst_window = -1;
+    int windows = 0;
+    for (int64_t first = release + skip; first + window <= release + after; first += window, ++windows) {
+      const Served part = served(first, first + window);
+      const Served rate = shifted_rate(first, first + window);
+      env.note("  window %d, slots %lld to %lld after the release: %lld of %lld served (%.4f), model %.4f; rate %.4f, "
+               "model %.4f",
+               windows, static_cast<long long>(first - release), static_cast<long long>(first - release + window - 1),
+               static_cast<long long>(part.fabric), static_cast<long long>(part.offered), part.ratio(),
+               part.model_ratio(), rate.ratio(), rate.model_ratio());
+      worst_rate = std::min(worst_rate, rate.ratio());
+      if (part.offered == 0) env.error("no cells of the other inputs offered in window " + std::to_string(windows));
+      if (part.ratio() < worst) {
+        worst = part.ratio();
+        worst_window = windows;
+      }
+      model_worst = std::min(model_worst, part.model_ratio());
+    }
+
+    // Follow the backlog of the other inputs' cells at d through the span
+    std::vector<int64_t> change(end - release + 2, 0);
+    for (const auto& offer : offers) {
+      const CellRec& cell = env.cells[offer.id];
+      change[offer.slot - release]++;
+      if (cell.state == State::Delivered && cell.out_cycle / 2 < end) change[cell.out_cycle / 2 - release + 1]--;
+    }
+    int64_t backlog = 0;
+    int64_t largest = 0;
+    for (int64_t step : change) largest = std::max(largest, backlog += step);
+
+    const bool met = total.ratio() >= kTotalBound && worst >= kWindowBound;
+    std::printf("RESULT %s case %d seed %llu x %d d %d e %d: span %.4f worst window %.4f (window %d) | model %.4f "
+                "worst %.4f | target span >= %.2f, every window >= %.2f: %s | worst window rate %.4f, class-3 cells "
+                "of x delivered in %lld slots: %lld of %d, largest backlog of the others at d %lld\n",
+                test, n, static_cast<unsigned long long>(case_seed), x, d, e, total.ratio(), worst, worst_window,
+                total.model_ratio(), model_worst, kTotalBound, kWindowBound, met ? "met" : "MISS", worst_rate,
+                static_cast<long long>(end - release), static_cast<long long>(held_delivered), held_cells,
+                static_cast<long long>(largest));
+    std::fflush(stdout);
+    if (total.ratio() < kTotalBound)
+      env.error("case " + std::to_string(n) + ": output " + std::to_string(d) +
+                " delivered less than 0.99 of the other inputs' offer over the span");
+    if (worst < kWindowBound)
+      env.error("case " + std::to_string(n) + ": output " + std::to_string(d) + " delivered " + std::to_string(worst) +
+                " of the other inputs' offer in window " + std::to_string(worst_window) + ", below 0.95");
+
+    // A model below the bounds means the allowance is too short for the traffic
+    if (total.model_ratio() < kTotalBound || model_worst < kWindowBound)
+      env.error("case " + std::to_string(n) + ": the reference model misses the bounds, so the allowance of " +
+                std::to_string(allowance) + " slots is too short");
+  }
+  return true;
+}
+
+bool test_starved_port(Env& env, const Args& args) { return run_starved_port(env, args, false); }
+bool test_starved_port_share0(Env& env, const Args& args) { return run_starved_port(env, args, true); }
 
 bool test_latency(Env& env, const Args& args) {
   const int count = static_cast<int>(args.num("cells", 64));
@@ -2162,6 +2342,8 @@ const std::vector<TestEntry>& test_list() {
       {"full_drop", test_full_drop},
       {"egress_rate", test_egress_rate},   {"egress_isolation", test_egress_isolation},
       {"egress_hold", test_egress_hold},
+      {"hotspot_1class", test_hotspot_1class}, {"starved_port", test_starved_port},
+      {"starved_port_share0", test_starved_port_share0},
   };
   return tests;
 }
