@@ -280,9 +280,11 @@ ends with a ``PASS`` or ``FAIL`` line. You can change the seed with
 ``HARNESS_SEED=n``.
 
 Every test writes ``CTRL.ENABLE`` 2,000 cycles after reset
-(``HARNESS_ENABLE_DELAY``), except ``harness-enable-after-reset``, which
-enables the fabric at once. The interface specifies no such wait, so that
-test carries the check, and the others can exercise their own features.
+(``HARNESS_ENABLE_DELAY``), except two kinds. ``harness-enable-after-reset``
+enables the fabric at once, because the interface specifies no such wait,
+so that test carries the check and the others can exercise their own
+features. The two starved port tests write it once they read
+``STATUS.INIT_DONE``.
 
 A test listed in ``HARNESS_KNOWN`` fails on a known issue of the RTL. It still
 runs in ``make test`` and prints its failure, followed by ``KNOWN ISSUE``, but
@@ -1703,56 +1705,76 @@ Patterns in one class
 ~~~~~~~~~~~~~~~~~~~~~
 
 The runs with every cell in class 0 were measured on the present RTL with
-seed 1 and the reset values, by ``make throughput MEASURE_PORTS=16``
-(``THROUGHPUT_RUNS`` set to the ``_1class`` runs). Drops are cells offered
-in the window and never delivered. The reference model drops none except on
-bursts of 30.
+seed 1 and the reset values, by ``make throughput MEASURE_PORTS=16`` and, for
+the runs that have 64-port figures, by ``make throughput`` (each with
+``THROUGHPUT_RUNS`` set to the runs shown). A dash marks a run that was not
+made at 64 ports. Drops are cells offered in the window and never
+delivered. The reference model drops none except on bursts of 30.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Target
+     - Fabric, 64 ports
+     - Model, 64 ports
      - Fabric, 16 ports
      - Model, 16 ports
    * - ``uniform_1class``
      - 0.99, no drops
+     - -
+     - -
      - 1.0001, no drops (met)
      - 1.0001
    * - ``burst10_1class``
      - 0.99, no drops
+     - -
+     - -
      - 0.9997, 15 drops (MISS)
      - 1.0014
    * - ``burst30_1class``
      - 0.99, no drops
+     - -
+     - -
      - 0.9789, 6,248 drops (MISS)
      - 0.9850, 4,706 drops
    * - ``unbalanced_1class``
      - 0.99, no drops
      - 1.0001, no drops (met)
+     - 1.0000
+     - 1.0001, no drops (met)
      - 1.0001
    * - ``hotspot_1class``
      - 0.99, no drops
+     - 0.6889, 390,185 drops (MISS)
+     - 1.0000
      - 0.8041, 59,426 drops (MISS)
      - 0.9997
    * - ``om_flows_1class``
      - 0.99, no drops
+     - -
+     - -
      - 1.0000, no drops (met)
      - 0.9998
    * - ``permutation_1class``
      - none, not a requirement figure
+     - -
+     - -
      - 0.8291, 51,503 drops
      - 1.0000
    * - ``transpose_1class``
      - none, not a requirement figure
+     - -
+     - -
      - 0.6009, 125,129 drops
      - 1.0000
 
-The hot spot in one class loses nearly a fifth of its cells. Every drop of
-that run is a threshold drop (59,426 of them, none for a full buffer, as
-``harness-hotspot-1class`` counts them on the same cells), while the reference model on the
-same cells drops none. Bursts of 10 in one class drop 15 cells in the window
-(31 in the whole run), where the run in four classes drops none at 16 ports.
+The hot spot in one class loses nearly a fifth of its cells at 16 ports
+and nearly a third at 64. Every drop is a threshold drop, 59,426 in the
+whole 16-port run (``harness-hotspot-1class`` counts them on the same cells)
+and 396,735 in the whole 64-port run, while the reference model on the same
+cells drops none. Bursts of 10 in one class drop 15 cells in the window (31
+in the whole run), where the run in four classes drops none at 16 ports.
 
 Egress backpressure
 -------------------
