@@ -1722,8 +1722,8 @@ delivered. The reference model drops none except on bursts of 30.
      - Model, 16 ports
    * - ``uniform_1class``
      - 0.99, no drops
-     - -
-     - -
+     - 1.0002, no drops (met)
+     - 0.9998
      - 1.0001, no drops (met)
      - 1.0001
    * - ``burst10_1class``
@@ -1752,8 +1752,8 @@ delivered. The reference model drops none except on bursts of 30.
      - 0.9997
    * - ``om_flows_1class``
      - 0.99, no drops
-     - -
-     - -
+     - 1.0001, no drops (met)
+     - 1.0000
      - 1.0000, no drops (met)
      - 0.9998
    * - ``permutation_1class``
