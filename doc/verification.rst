@@ -217,8 +217,14 @@ Traffic patterns
 ----------------
 
 Every pattern draws one arrival per input and slot at most. Classes are drawn
-uniformly from 0 to 3 per cell, or per burst for ON-OFF traffic. P is the
-number of ports and k the module size (64 and 8, or 16 and 4).
+uniformly from 0 to 3 per cell, or per burst for ON-OFF traffic. With the
+plusarg ``+classes=1`` of the throughput test every cell and every burst is in
+class 0 instead. The patterns of *Split Buffering in Clos-Network Switches*
+have no classes, so this is each pattern as that document runs it. The class
+is still drawn and then discarded, so a run in one class offers the same
+cells in the same slots to the same outputs as the run in four classes on
+the same seed. P is the number of ports and k the module size (64 and 8, or
+16 and 4).
 
 .. list-table::
    :header-rows: 1
@@ -276,9 +282,11 @@ ends with a ``PASS`` or ``FAIL`` line. You can change the seed with
 ``HARNESS_SEED=n``.
 
 Every test writes ``CTRL.ENABLE`` 2,000 cycles after reset
-(``HARNESS_ENABLE_DELAY``), except ``harness-enable-after-reset``, which
-enables the fabric at once. The interface specifies no such wait, so that
-test carries the check, and the others can exercise their own features.
+(``HARNESS_ENABLE_DELAY``), except two kinds. ``harness-enable-after-reset``
+enables the fabric at once, because the interface specifies no such wait,
+so that test carries the check and the others can exercise their own
+features. The two starved port tests write it once they read
+``STATUS.INIT_DONE``.
 
 A test listed in ``HARNESS_KNOWN`` fails on a known issue of the RTL. It still
 runs in ``make test`` and prints its failure, followed by ``KNOWN ISSUE``, but
@@ -454,6 +462,25 @@ does not fail the target. Remove it from the list once it passes.
        model's with the buffer full and at the end, a cell of input 5
        delivered exactly when the model admits it, one cell per slot taken,
        ``CONG_DROP`` the only status bit
+   * - ``harness-starved-port``
+     - yes
+     - four cases on seeds n to n + 3 with input x and outputs d and e drawn
+       from the seed; x queues 200 class-3 cells for d while d is held not
+       ready for 500 slots, then x streams class 0 to e in every slot and the
+       other inputs offer 0.06 each to d in random classes (see Starved port)
+     - the other inputs' cells served by d at their offered rate, 0.99 over
+       the 8,000 slots after the release and 0.95 in every window of 1,000
+       slots
+   * - ``harness-starved-port-share0``
+     - yes
+     - as ``harness-starved-port`` with ``CREDIT_SHARE`` 0
+     - as ``harness-starved-port``
+   * - ``harness-hotspot-1class``
+     - yes
+     - the hot spot at 0.98 with every cell in class 0, the warm-up and
+       window of ``make throughput``
+     - delivered within 1% of offered, no drops, the reference model's figure
+       and the warm-up criterion as in ``make throughput``
    * - ``harness-long``
      - yes
      - ``harness-random`` on seeds 11, 12 and 13, then on seed 1 a
@@ -886,6 +913,143 @@ flow's mean gap at 23.5 to 36.4 cycles, with OM 1 at 3.948 to 3.998 cells
 per slot (seed 1, 16 ports). With the background in class 2 as well, the
 class-2 lone flow's mean gap grows to 95.9 cycles, because it shares the
 class-2 credits of output 4 with fifteen other sources.
+
+Starved port
+~~~~~~~~~~~~
+
+``harness-starved-port`` and ``harness-starved-port-share0`` cover review
+row R1, an input that holds credits of an output which strict priority at
+its own ingress keeps it from using. Each test runs four cases, one after
+the other, each from a reset of its own. Case i uses seed n + i, where n is
+``HARNESS_SEED``. The seed draws input x, output d and output e (e differs
+from d) and the traffic of the case. Every register keeps its reset value,
+except ``CREDIT_SHARE``, which the second test writes to 0 before it enables
+the fabric. A case runs as follows:
+
+#. The testbench reads ``STATUS`` until ``INIT_DONE`` is set, holds
+   ``m_axis_tready_i`` of d low and sets ``CTRL.ENABLE``.
+#. Input x queues 200 class-3 cells for d, which enter back to back.
+#. 500 slots later d is made ready and stays ready. This is the release, in
+   slot R. From R on, input x offers a class-0 cell to e in every slot, and
+   each of the other inputs offers a cell to d with probability 0.06 per
+   slot in a class drawn uniformly from 0 to 3.
+#. After 8,000 slots the traffic stops and the fabric drains.
+
+The figures count only the other inputs' cells to d, by the slot in which
+the testbench offered each of them. A cell offered in a span [a, b) is
+served when its first beat leaves d before slot b + 200. The allowance of
+200 slots covers the fabric's latency and the queue at d, which first
+delivers the cells that x had credited during the hold, so a cell offered
+near the end of a span is not counted as missing.
+
+* Over the span [R, R + 8,000) at least 0.99 of the cells must be served.
+* In each window [R + 500 + 1,000 j, R + 1,500 + 1,000 j), for j = 0 to 6,
+  at least 0.95 must be served. The first 500 slots after the release are
+  left out, because d first delivers the cells of x.
+
+The reference model is held to the same rules on the same cells, and the
+test also fails if the model misses a bound, because the allowance would
+then be too short for the traffic. A window that follows a backlog at d
+counts the backlog's delay against itself, so these figures fall below a
+plain rate. Each window's line also gives that rate, the cells that leave d
+in the window shifted by 200 slots over the cells offered in the window,
+which is the figure to compare with a measurement by delivery slot. The
+rate decides nothing.
+
+Every accepted cell, those of x included, must be delivered once and in
+order or counted as a threshold or buffer-full drop. The ``RESULT`` line of
+each case gives the span and the worst window for the fabric and for the
+model, the class-3 cells of x delivered in the 8,000 slots and the largest
+backlog of the other inputs' cells at d.
+
+Both tests fail on the present RTL (seed 1, 16 ports). The table gives the
+fabric's figures. The model serves 1.0000 of the cells in the span and in
+every window of every case.
+
+.. list-table:: Starved port results
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - x, d, e
+     - Span
+     - Worst window (lowest rate)
+     - Class-3 cells of x delivered
+     - Largest backlog at d
+   * - ``harness-starved-port``
+     - 1
+     - 12, 9, 3
+     - 0.9894
+     - 0.5397 (0.7727)
+     - 40 of 200
+     - 596
+   * - ``harness-starved-port``
+     - 2
+     - 3, 1, 9
+     - 0.9804
+     - 0.4389 (0.7201)
+     - 41 of 200
+     - 751
+   * - ``harness-starved-port``
+     - 3
+     - 4, 11, 7
+     - 0.8058
+     - 0.2432 (0.3750)
+     - 40 of 200
+     - 2,017
+   * - ``harness-starved-port``
+     - 4
+     - 0, 9, 11
+     - 1.0000
+     - 1.0000 (0.9860)
+     - 200 of 200
+     - 83
+   * - ``harness-starved-port-share0``
+     - 1
+     - 12, 9, 3
+     - 0.8414
+     - 0.2343 (0.3655)
+     - 40 of 200
+     - 1,591
+   * - ``harness-starved-port-share0``
+     - 2
+     - 3, 1, 9
+     - 0.8499
+     - 0.2253 (0.3572)
+     - 41 of 200
+     - 1,581
+   * - ``harness-starved-port-share0``
+     - 3
+     - 4, 11, 7
+     - 0.7647
+     - 0.2432 (0.2856)
+     - 40 of 200
+     - 2,219
+   * - ``harness-starved-port-share0``
+     - 4
+     - 0, 9, 11
+     - 1.0000
+     - 1.0000 (0.9860)
+     - 200 of 200
+     - 85
+
+The figure in parentheses is the lowest shifted rate of any window of the
+case. In the fourth case d and e are outputs of the same OM, all 200
+class-3 cells of x are delivered, and the class-0 stream of x loses about
+500 cells at the VOQ threshold. That case holds no credits back and passes. No other input's cell was
+dropped in any case.
+
+Hot spot in one class
+~~~~~~~~~~~~~~~~~~~~~
+
+``harness-hotspot-1class`` runs the throughput test on the hot spot with
+every cell in class 0 at 0.98 load, with a warm-up of 2,000 slots and the
+full window of 20,000 slots, as ``make throughput-hotspot_1class`` does. The
+requirement sets its figure over 20,000 slots, so the window is not
+shortened. The 16-port run takes 55,675 cycles, 178 s at 313 cycles per
+second on a shared machine. It fails on a drop, on a figure below 0.99 or
+when the reference model's backlog is not stationary. On the present RTL
+it fails with the figures of ``hotspot_1class`` below.
 
 Seed sweep
 ~~~~~~~~~~
@@ -1358,13 +1522,14 @@ fails the target.
      - Method
      - Requirement
    * - ``make throughput``
-     - every pattern at 0.98 on every port, a warm-up of 60,000 slots for
+     - every pattern at 0.98 on every port, once with classes 0 to 3 and
+       once with every cell in class 0, a warm-up of 60,000 slots for
        bursts of 10 and 30 and 2,000 for the others, then 20,000 measured
        slots; delivered / offered counts the cells delivered and the cells
        offered in the measured window; drops are cells offered in the window
        and never delivered; voids from ``VOID_SENT``; the run fails unless
        the reference model's backlog meets the warm-up criterion below
-     - within 1% of offered, no drops
+     - within 1% of offered, no drops, in both class mixes
    * - ``make latency``
      - 64 single cells between random ports, 100 slots apart, first beat in
        to first beat out, after 300 slots with idle credits parked, and again
@@ -1377,6 +1542,17 @@ fails the target.
        1,000 warm-up and 8,000 measured slots each; mean delay of the
        background cells
      - background loses nothing, mean delay within 10%
+
+Each pattern gives two runs. The run with classes 0 to 3 carries the
+pattern's name (``hotspot``), and the run in one class adds ``_1class``
+(``hotspot_1class``). Both use the same warm-up, and the reference model
+sees the same cells as the fabric in both. A run writes its log to
+``build/verif/throughput_<run>.log`` and its verdict to
+``build/results/throughput/<run>``, with ``-64`` after the name at 64 ports.
+The requirement's target holds for both runs of every pattern of the
+requirements. You can run a subset with ``THROUGHPUT_RUNS``, for example
+``make throughput THROUGHPUT_RUNS="hotspot_1class unbalanced_1class"``, or
+one run with ``make throughput-hotspot_1class HARNESS_PORTS=16``.
 
 You can shorten a throughput run with ``THROUGHPUT_SLOTS=n`` and set one
 warm-up for every pattern with ``THROUGHPUT_WARM=n``, which adds ``_warmN``
@@ -1526,6 +1702,81 @@ show.
 ON-OFF bursts of 30 miss the target at both sizes, and the reference model
 drops cells on them too. :doc:`known_issues` gives both figures and the
 reason.
+
+Patterns in one class
+~~~~~~~~~~~~~~~~~~~~~
+
+The runs with every cell in class 0 were measured on the present RTL with
+seed 1 and the reset values, by ``make throughput MEASURE_PORTS=16`` and, for
+the runs that have 64-port figures, by ``make throughput`` (each with
+``THROUGHPUT_RUNS`` set to the runs shown). A dash marks a run that was not
+made at 64 ports. Drops are cells offered in the window and never
+delivered. The reference model drops none except on bursts of 30.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Target
+     - Fabric, 64 ports
+     - Model, 64 ports
+     - Fabric, 16 ports
+     - Model, 16 ports
+   * - ``uniform_1class``
+     - 0.99, no drops
+     - 1.0002, no drops (met)
+     - 0.9998
+     - 1.0001, no drops (met)
+     - 1.0001
+   * - ``burst10_1class``
+     - 0.99, no drops
+     - -
+     - -
+     - 0.9997, 15 drops (MISS)
+     - 1.0014
+   * - ``burst30_1class``
+     - 0.99, no drops
+     - -
+     - -
+     - 0.9789, 6,248 drops (MISS)
+     - 0.9850, 4,706 drops
+   * - ``unbalanced_1class``
+     - 0.99, no drops
+     - 1.0001, no drops (met)
+     - 1.0000
+     - 1.0001, no drops (met)
+     - 1.0001
+   * - ``hotspot_1class``
+     - 0.99, no drops
+     - 0.6889, 390,185 drops (MISS)
+     - 1.0000
+     - 0.8041, 59,426 drops (MISS)
+     - 0.9997
+   * - ``om_flows_1class``
+     - 0.99, no drops
+     - 1.0001, no drops (met)
+     - 1.0000
+     - 1.0000, no drops (met)
+     - 0.9998
+   * - ``permutation_1class``
+     - none, not a requirement figure
+     - -
+     - -
+     - 0.8291, 51,503 drops
+     - 1.0000
+   * - ``transpose_1class``
+     - none, not a requirement figure
+     - -
+     - -
+     - 0.6009, 125,129 drops
+     - 1.0000
+
+The hot spot in one class loses nearly a fifth of its cells at 16 ports
+and nearly a third at 64. Every drop is a threshold drop, 59,426 in the
+whole 16-port run (``harness-hotspot-1class`` counts them on the same cells)
+and 396,735 in the whole 64-port run, while the reference model on the same
+cells drops none. Bursts of 10 in one class drop 15 cells in the window (31
+in the whole run), where the run in four classes drops none at 16 ports.
 
 Egress backpressure
 -------------------
