@@ -623,7 +623,9 @@ Time base per unit
 The revision that gives every unit its own time base was reviewed before
 its RTL changed. The plan under review kept one free-running counter beside
 every unit, all released by the synchronized reset edge. Rows T1 to T3 led
-to the registered tree that the microarchitecture chapter describes. The
+to the registered tree that the microarchitecture chapter describes, and
+row T2 also to the select lookups of the Clos core loading their counts
+from the slot counter. The
 review found no fault at the slot counter wrap, in a gate-level run from an
 unknown state, or at a port or output reset of release 2.
 
@@ -655,28 +657,37 @@ unknown state, or at a port or output reset of release 2.
        port or VOMQ bank then mixes the beats of two cells under one
        header and delivers them without an error mark.
      - critical
-     - The tree. A register below the root that leaves reset a cycle late
-       holds its reset value for one more cycle and copies its parent from
-       then on, so each level can add one wrong cycle, at most L cycles
-       after reset, while ``CTRL.ENABLE`` is still clear. The root is one
-       counter, whose release against the select lookups of the Clos core
-       is the same condition as before the revision.
-     - The copy assertion of ``msf_fabric_cell`` in every top-level run. A
-       patched copy of the 16-port RTL with the leaf of one VOMQ bank
-       released a cycle late fails it in the first cycle after reset only,
-       and the slot check of ``msf_occ_check`` for that bank in the one
-       slot after it. A gate-level run with delays is not run.
+     - The tree, and select lookups without counters of their own. The
+       slot counter of the Clos core is the only counter of the time base.
+       The tree root and the count of every select lookup load it, or the
+       count of the first lookup of their group, in every cycle, and every
+       register below copies its parent. A register that leaves reset s
+       cycles late holds its reset value for s more cycles, so every leaf
+       is right from cycle s + L + 1 after reset and every crossbar select
+       from cycle s + 5, long before ``STATUS.INIT_DONE``.
+     - ``make unit-clos_core``: in each build the testbench releases one
+       select lookup (one or two cycles) and the whole tree (one or two
+       cycles) late, and checks from the bound on every select against
+       its table, every cell and lane word against the schedule and every
+       leaf against the counter. The copy assertion of ``msf_fabric_cell``
+       runs in every top-level run. A gate-level run with delays is not
+       run.
    * - T3
      - An upset in one copy lasts until the next fabric reset, because no
        port or output reset touches it. A copy beside a VOMQ bank that runs
        one slot ahead serves every cell to the neighbouring OM.
      - critical
-     - The tree. An upset in a register below the root lasts one cycle,
-       because every such register reloads from its parent, but the unit
-       can misroute the cells of that cycle, as with an upset in any of
-       its own control flops. The root counter is a single point, as the
-       one counter was before. No check in the product is added.
-     - Not covered. An injection into one leaf in mid-traffic is not
+     - The tree. An upset in the root or in a register below it lasts one
+       cycle there, because every such register reloads from the slot
+       counter or from its parent, and the leaves are right again L + 1
+       cycles later. The unit can misroute the cells of those cycles, as
+       with an upset in any of its own control flops. The same holds for
+       the select lookups of the Clos core, whose crossbar selects are
+       right again 5 cycles after an upset. The slot counter of the Clos
+       core is a single point. No check in the product is added.
+     - ``make unit-clos_core`` upsets the tree root and one lookup count in
+       mid-run and checks every leaf and select from the bound on. An
+       injection into one leaf in mid-traffic of the fabric is not
        written, and the known-issues list carries it.
    * - T4
      - A unit whose time base today lags the counter by a cycle would run
@@ -707,5 +718,7 @@ unknown state, or at a port or output reset of release 2.
        every copy is the same logic on one zero-delay reset.
      - minor
      - The assertion stays as a check of the wiring and of the reset value
-       of every level. Rows T1 to T3 are covered by the tree itself.
-     - The patched copy with a late leaf (row T2)
+       of every level. A late release and an upset are injected in the
+       unit testbench of the Clos core, which instantiates the tree beside
+       the core and compares every leaf with the counter.
+     - ``make unit-clos_core`` (rows T2 and T3)

@@ -136,11 +136,14 @@ has. The functions ``im_to_cim`` (which takes the IM number i),
 definition of the schedule.
 
 The Clos core builds select tables from these functions at elaboration. It
-looks each select up three cycles early, from its own copy of the time base,
-and registers it twice more inside the crossbar, so no logic lies between
-the slot counter and a crossbar within one cycle. The selects that the
+looks each select up three cycles early, from a count that is loaded from
+the slot counter through one or two registers in every cycle, and
+registers it twice more inside the crossbar, so no logic lies between the
+slot counter and a crossbar within one cycle. The selects that the
 crossbars hold, and with them every pipeline offset below, do not depend on
-that lead (see the Clos core chapter).
+that lead (see the Clos core chapter). Because no count advances from its
+own value, a register of the select pipeline that leaves reset late or
+takes an upset is right again within a few cycles (section Time base).
 
 VOMQ(r,p,j) is served in the slots with j = (p - t) mod k, and within a slot
 the service comes before the arrival. A cell that enters an empty VOMQ from
@@ -209,12 +212,12 @@ manager and ingress scheduler of every port, the VOMQ bank of every central
 point, and the OM and credit scheduler of every OM) has its own leaf
 register, ``msf_time_base``, placed beside it in ``msf_fabric_cell``. The
 leaves are fed by a registered tree, ``msf_time_tree``, in which every
-register drives at most eight others. The root of the tree is a counter
-that advances like the slot counter of the Clos core. Every hop from the
-root to a leaf is a one-cycle path between two flops, so no net of the
-time base spans the fabric, and the unit ports are those of a single
-counter. The OM's leaf also masks the OM's events in phase 1 for the
-statistics.
+register drives at most eight others. The root of the tree is loaded in
+every cycle from the slot counter of the Clos core, plus the lead given
+below. Every hop from the counter to a leaf is a one-cycle path between two
+flops, so no net of the time base spans the fabric, and the unit ports are
+those of a single counter. The OM's leaf also masks the OM's events in
+phase 1 for the statistics.
 
 .. list-table:: Time base tree
    :header-rows: 1
@@ -237,30 +240,48 @@ statistics.
      - 2
 
 The root runs L cycles ahead of the leaves, where L is the number of
-registers below the root on the way to a leaf. A register at depth d (the
-root at depth 0, a leaf at depth L) resets to the count of cycle L - d,
-that is slot (L - d) / 2 and phase (L - d) mod 2. Every leaf therefore
-shows slot 0 and phase 0 in reset, and the count of cycle c in the c-th
-cycle after reset, exactly as the slot counter of the Clos core does. No
-pipeline offset depends on L.
+registers below the root on the way to a leaf, so it loads the slot
+counter's count plus L + 1 cycles. A register at depth d (the root at
+depth 0, a leaf at depth L) resets to the count of cycle L - d, that is
+slot (L - d) / 2 and phase (L - d) mod 2. Every leaf therefore shows slot 0
+and phase 0 in reset, and the count of cycle c in the c-th cycle after
+reset, exactly as the slot counter of the Clos core does. No pipeline
+offset depends on L.
 
-The tree replaces free-running copies that the fabric reset would release
-in one edge. Such a copy, once its release missed the recovery time by a
-few picoseconds, would run a cycle off the others for good, and an upset
-in it would last until the next fabric reset. Its VOMQ bank or port would
-then mix the beats of two cells. In the tree, a register below the root
-that leaves reset a cycle late, or takes an upset, is wrong for one cycle
-and then copies its parent again. After reset that happens while
-``CTRL.ENABLE`` is still clear. The root is a single counter, like the one
-counter of the Clos core.
+No register of the tree counts on its own. The slot counter of the Clos
+core is the only counter of the time base, and every other register of the
+time base, in the tree and in the select lookups of the core, is loaded
+from it or from its parent in every cycle. A register whose reset release
+misses the recovery time, so that it leaves reset s cycles after the
+counter, holds its reset value for s cycles too many and then follows its
+parent again. An upset lasts one cycle in the register and moves down by
+one register per cycle. The table below gives the bounds, with cycles numbered from 0,
+the first cycle after reset. Both are far shorter than the initialization
+before ``STATUS.INIT_DONE`` (2,048 cycles), so a late release is over
+before a cell can be accepted.
 
-The tree and its leaves are in the fabric reset domain, and no port or
-output reset may reach them. The slot counter of the Clos core stays as the
-reference. The assertion ``a_time_base_leaves`` at the end of
-``msf_fabric_cell`` compares every leaf with it in every cycle of every
-top-level run, and names the first unit whose leaf differs. It checks the
-wiring and the reset value of every level. It cannot see a late release,
-because a simulation releases every flop in the same cycle.
+.. list-table:: Recovery of the time base
+   :header-rows: 1
+
+   * - Registers
+     - Right again after a release s cycles late
+     - Right again after an upset in cycle c
+   * - Every leaf of the tree
+     - cycle s + L + 1
+     - cycle c + L + 1
+   * - Every crossbar select of the Clos core
+     - cycle s + 5
+     - cycle c + 5
+
+An upset in the slot counter itself moves the time base of the whole
+fabric at once, like an upset in any other single control register. The
+tree and its leaves are in the fabric reset domain, and no port or output
+reset may reach them. The assertion ``a_time_base_leaves`` at the end of
+``msf_fabric_cell`` compares every leaf with the slot counter in every
+cycle of every top-level run, and names the first unit whose leaf differs.
+It checks the wiring and the reset value of every level. The top-level
+runs release every flop in the same cycle, so a late release and an upset
+are tested in ``make unit-clos_core`` (see the Clos core chapter).
 
 Cell links
 ----------

@@ -56,7 +56,10 @@ Time base
 The slot counter is ``SLOT_W_MAX`` (10) bits wide and the phase toggles
 every cycle. Both reset to zero, so the first cycle after reset is phase 0
 of slot 0. ``tb_o`` comes straight from the counter flops and is the real
-slot of every unit.
+slot of every unit. It feeds the root of the time base tree, and the
+counter also feeds the select lookups below. No other register of the
+fabric counts slots, so a register of the time base that leaves reset late
+follows the counter again a few cycles later.
 
 Schedule tables
 ---------------
@@ -195,7 +198,8 @@ slot although every select register loads in every cycle.
    * - ``count_q``
      - ``msf_clos_sel_lookup``
      - cycle c + 3 - D of the period
-     - the lookup's own table
+     - the lookup's own table, and in the first lookup of a group the
+       ``count_i`` of the others
    * - ``sel_q``
      - ``msf_clos_sel_lookup``
      - select of cycle c + 2
@@ -216,50 +220,69 @@ slot although every select register loads in every cycle.
      - Copies
      - Table
      - D
+     - Count from
      - Feeds
    * - ``u_im_sel``
      - one per IM
      - inverse IM permutation of IM(i)
      - 0
+     - slot counter for IM 0, ``u_im_sel`` of IM 0 for the others
      - IM(i) cell crossbar and request IM crossbar
    * - ``u_cim_sel``
      - 1
      - inverse CIM permutation
      - 1
+     - slot counter
      - every CIM cell crossbar
    * - ``u_com_sel``
      - 1
      - inverse COM permutation
      - 1 + 2 ``VOMQ_OUT_OFS`` (7)
+     - ``u_cim_sel``
      - every COM crossbar
    * - ``u_req_cim_sel``
      - 1
      - inverse CIM permutation
      - 2
+     - ``u_cim_sel``
      - every request CIM crossbar
    * - ``u_crd_lane_sel``
      - one per OM
      - credit lane select of OM(j)
      - 1
+     - slot counter for OM 0, ``u_crd_lane_sel`` of OM 0 for the others
      - the credit lane register of OM(j)
    * - ``u_crd_cim_sel``
      - 1
      - CIM permutation
      - 2
+     - ``u_cim_sel``
      - every credit CIM crossbar
    * - ``u_crd_im_sel``
      - one per IM
      - IM permutation of IM(i)
      - 3
+     - slot counter for IM 0, ``u_crd_im_sel`` of IM 0 for the others
      - the credit IM crossbar of IM(i)
 
-Every lookup counts the cycles of the period in its own copy of the time
-base, and every crossbar stages its select in its own register, so no flop
-of the core drives more than k crossbar inputs and no time base flop drives
-more than one table. Synthesis merges equal flops of one module, so the
-copies stay in separate instances, which the synthesis script keeps as
-leaves. Each register resets to the value that it holds in the first cycle
-after reset. The CIM and COM cell crossbars hold ``CIM_INV[0]`` and
+No lookup counts on its own. In every cycle ``count_q`` loads the count on
+``count_i`` plus a constant (parameters ``START``, the count in the first
+cycle after reset, and ``SOURCE_START``, the count on ``count_i`` in that
+cycle). The slot counter therefore drives four lookups and the tree root,
+and the count of the first lookup of a group drives its own table and at
+most k - 1 other lookups. Every crossbar stages its select in its own
+register, so no flop of the core drives more than k crossbar inputs.
+Synthesis merges equal flops of one module, so the copies stay in separate
+instances, which the synthesis script keeps as leaves. Each register
+resets to the value that it holds in the first cycle after reset.
+
+A crossbar select passes at most five registers after the slot counter
+(two counts, the lookup's select and the crossbar's two select registers).
+A register that leaves reset s cycles after the counter holds its reset
+value for s cycles too many and then loads the right value, so every
+select follows its table from cycle s + 5 after reset on (the first cycle
+after reset is cycle 0). A register that takes a wrong value in cycle c is
+right again in cycle c + 1, and every select from cycle c + 5 on. The CIM and COM cell crossbars hold ``CIM_INV[0]`` and
 ``COM_INV[-VOMQ_OUT_OFS]`` in that first cycle, which is not the row that
 the rule above gives. Their inputs are the reset IM and COM input
 registers, so no valid cell is steered by it.
@@ -334,6 +357,51 @@ cycle that carries the slot, the phase, the sender and a random tag, and
 checks every word at the far end in the same phase two slots later. In the
 64-port build ``make unit-clos_core`` checks 689,900 cell beats, 383,552
 lane slots of the message core and 383,552 lane words of the word core.
+Beside each build a time base tree with its leaves is wired as in
+``msf_fabric_cell``, and the testbench compares every leaf with the slot
+counter in every cycle.
+
+The testbench then runs each build again for 1,200 slots with faults
+injected through ``force`` and hierarchical writes, with no switch in the
+RTL.
+
+.. list-table:: Fault cases
+   :header-rows: 1
+
+   * - Build
+     - Lookup released late
+     - Tree released late
+     - Lookup count upset in cycle 1,401
+   * - 64 ports
+     - ``g_module[1].u_im_sel``, one cycle
+     - one cycle
+     - ``u_cim_sel``
+   * - 16 ports
+     - ``u_cim_sel``, two cycles
+     - one cycle
+     - ``g_module[0].u_im_sel``
+   * - Proof
+     - ``g_lane[1].u_crd_im_sel``, two cycles
+     - two cycles
+     - ``u_com_sel``
+
+The tree root takes an upset in the same cycle. From the bound on (cycle
+s + 5 after reset, with s the larger of the two delays, and the fifth cycle
+after the upset), the testbench requires in every cycle that the core's
+comparison of every lookup and crossbar select with its table holds and
+that every leaf equals the counter, and it checks every cell, lane message
+and lane word whose slot uses no select before the bound. It also requires
+that the late release and the upset each made some select and some leaf
+differ inside the bound, so a fault that was not injected fails the test.
+In the proof build a one-cycle delay of that lookup changes no select,
+because the rows that it would repeat are equal there, so the proof case
+delays it by two cycles.
+
+The ``$assertoff`` task of Verilator switches off every assertion of the
+simulation, so the fault cases run after the other builds. The core's
+assertions are off from the release until the first frame of k m slots
+that starts after the bound, and again around the upset, because the visit
+assertions count the central points of a whole frame.
 
 The select lookup three cycles ahead changes no cell at the ports. With
 seed 1 and ``+dump=FILE``, the 16-port dumps of ``harness-random`` (21,820

@@ -133,6 +133,15 @@ module msf_clos_core
 
   typedef logic [CYC_W-1:0] cyc_t;
 
+  // Lookup counts in the first cycle after reset
+  localparam cyc_t IM_START = cyc_t'(SEL_LEAD + 4 * KM - IM_DELAY);
+  localparam cyc_t CIM_START = cyc_t'(SEL_LEAD + 4 * KM - CIM_DELAY);
+  localparam cyc_t COM_START = cyc_t'(SEL_LEAD + 4 * KM - COM_DELAY);
+  localparam cyc_t REQ_CIM_START = cyc_t'(SEL_LEAD + 4 * KM - REQ_CIM_DELAY);
+  localparam cyc_t CRD_LANE_START = cyc_t'(SEL_LEAD + 4 * KM - CRD_LANE_DELAY);
+  localparam cyc_t CRD_CIM_START = cyc_t'(SEL_LEAD + 4 * KM - CRD_CIM_DELAY);
+  localparam cyc_t CRD_IM_START = cyc_t'(SEL_LEAD + 4 * KM - CRD_IM_DELAY);
+
   // Table row of cycle c for a select that trails by delay cycles
   function automatic tau_t slot_of(input int unsigned cycle, input int unsigned delay);
     return tau_t'(((cycle + 4 * KM - delay) % (2 * KM)) / 2);
@@ -147,6 +156,19 @@ module msf_clos_core
 
   tb_t tb_q;
   tb_t tb_next;
+  cyc_t tb_cycle;
+
+  // Counts of the lookups, each reloaded from the slot counter or from the
+  // first lookup of its group
+  // Only the first count of each group feeds other lookups, so the counts of
+  // the rest are left unused.
+  cyc_t cim_count;
+  // verilator lint_off UNUSEDSIGNAL
+  cyc_t [2:0] shared_count_unused;
+  cyc_t [K-1:0] im_count;
+  cyc_t [K-1:0] crd_lane_count;
+  cyc_t [K-1:0] crd_im_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Selects of the cycle after next, from the lookups
   perm_set_t im_sel_ahead;
@@ -227,33 +249,43 @@ module msf_clos_core
 
   assign tb_o = tb_q;
 
+  // Take the cycle of the schedule period from the slot counter
+  assign tb_cycle = cyc_t'(tb_q);
+
   // Look up the shared selects two cycles ahead
   // The IM stage works on the slot of its own cycle, the CIM stage on the slot
   // of the cycle before, and the COM stage on the service slot of the cycle
   // before, which is VOMQ_OUT_OFS slots older. Each lookup is its own
-  // instance with its own time base copy and feeds the k crossbars of one
-  // stage, so that neither a counter flop nor a select flop drives every
-  // stage. The per-module selects have one lookup per module below.
+  // instance and feeds the k crossbars of one stage, so that no select flop
+  // drives every stage. The CIM lookup loads its count from the slot counter
+  // and the other shared lookups load theirs from it. The per-module selects
+  // have one lookup per module below, led in the same way by module 0.
   msf_clos_sel_lookup #(
       .PORTS(K),
       .SLOTS(KM),
       .TABLE(CIM_INV),
-      .START(cyc_t'(SEL_LEAD + 4 * KM - CIM_DELAY))
+      .START(CIM_START),
+      .SOURCE_START('0)
   ) u_cim_sel (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .sel_o (cim_sel_ahead)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .count_i(tb_cycle),
+      .count_o(cim_count),
+      .sel_o  (cim_sel_ahead)
   );
 
   msf_clos_sel_lookup #(
       .PORTS(K),
       .SLOTS(KM),
       .TABLE(COM_INV),
-      .START(cyc_t'(SEL_LEAD + 4 * KM - COM_DELAY))
+      .START(COM_START),
+      .SOURCE_START(CIM_START)
   ) u_com_sel (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .sel_o (com_sel_ahead)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .count_i(cim_count),
+      .count_o(shared_count_unused[0]),
+      .sel_o  (com_sel_ahead)
   );
 
   // Take the shared selects from the first module
@@ -289,11 +321,14 @@ module msf_clos_core
         .PORTS(K),
         .SLOTS(KM),
         .TABLE(module_table(IM_INV, a)),
-        .START(cyc_t'(SEL_LEAD + 4 * KM - IM_DELAY))
+        .START(IM_START),
+        .SOURCE_START(a == 0 ? '0 : IM_START)
     ) u_im_sel (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .sel_o (im_sel_ahead[a])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .count_i(a == 0 ? tb_cycle : im_count[0]),
+        .count_o(im_count[a]),
+        .sel_o  (im_sel_ahead[a])
     );
 
     msf_clos_xbar #(
@@ -380,22 +415,28 @@ module msf_clos_core
       .PORTS(K),
       .SLOTS(KM),
       .TABLE(CIM_INV),
-      .START(cyc_t'(SEL_LEAD + 4 * KM - REQ_CIM_DELAY))
+      .START(REQ_CIM_START),
+      .SOURCE_START(CIM_START)
   ) u_req_cim_sel (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .sel_o (req_cim_sel_ahead)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .count_i(cim_count),
+      .count_o(shared_count_unused[1]),
+      .sel_o  (req_cim_sel_ahead)
   );
 
   msf_clos_sel_lookup #(
       .PORTS(K),
       .SLOTS(KM),
       .TABLE(CIM_FWD),
-      .START(cyc_t'(SEL_LEAD + 4 * KM - CRD_CIM_DELAY))
+      .START(CRD_CIM_START),
+      .SOURCE_START(CIM_START)
   ) u_crd_cim_sel (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .sel_o (crd_cim_sel_ahead)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .count_i(cim_count),
+      .count_o(shared_count_unused[2]),
+      .sel_o  (crd_cim_sel_ahead)
   );
 
   // Route the lanes between stages
@@ -421,22 +462,28 @@ module msf_clos_core
         .PORTS(K),
         .SLOTS(KM),
         .TABLE(module_table(CRD_LANE, a)),
-        .START(cyc_t'(SEL_LEAD + 4 * KM - CRD_LANE_DELAY))
+        .START(CRD_LANE_START),
+        .SOURCE_START(a == 0 ? '0 : CRD_LANE_START)
     ) u_crd_lane_sel (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .sel_o (crd_lane_sel_ahead[a])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .count_i(a == 0 ? tb_cycle : crd_lane_count[0]),
+        .count_o(crd_lane_count[a]),
+        .sel_o  (crd_lane_sel_ahead[a])
     );
 
     msf_clos_sel_lookup #(
         .PORTS(K),
         .SLOTS(KM),
         .TABLE(module_table(IM_FWD, a)),
-        .START(cyc_t'(SEL_LEAD + 4 * KM - CRD_IM_DELAY))
+        .START(CRD_IM_START),
+        .SOURCE_START(a == 0 ? '0 : CRD_IM_START)
     ) u_crd_im_sel (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .sel_o (crd_im_sel_ahead[a])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .count_i(a == 0 ? tb_cycle : crd_im_count[0]),
+        .count_o(crd_im_count[a]),
+        .sel_o  (crd_im_sel_ahead[a])
     );
 
     msf_clos_xbar #(
@@ -572,10 +619,6 @@ module msf_clos_core
 `endif
 
 `ifdef MSF_CLOS_SEL_CHECKS
-  cyc_t cycle_now;
-
-  assign cycle_now = cyc_t'(tb_q);
-
   // Mark the cycles after the first one out of reset
   logic started_q;
 
@@ -602,8 +645,8 @@ module msf_clos_core
   always_comb begin
     int unsigned ahead;
     int unsigned now;
-    ahead = 32'(cycle_now) + 2;
-    now = 32'(cycle_now);
+    ahead = 32'(tb_cycle) + 2;
+    now = 32'(tb_cycle);
     ahead_ok = cim_sel_ahead == CIM_INV[slot_of(ahead, CIM_DELAY)] && com_sel_ahead == COM_INV[
         slot_of(ahead, COM_DELAY)] && req_cim_sel_ahead == CIM_INV[slot_of(ahead, REQ_CIM_DELAY)] &&
         crd_cim_sel_ahead == CIM_FWD[slot_of(ahead, CRD_CIM_DELAY)];
@@ -628,8 +671,7 @@ module msf_clos_core
   end
 
 `ifdef FORMAL
-  // Give the proofs the one-expression forms, without which an induction
-  // step may start from lookup counters out of step with the time base
+  // Give the proofs the one-expression forms
   f_sel_ahead :
   assert property (@(posedge clk_i) !rst_ni || ahead_ok);
 

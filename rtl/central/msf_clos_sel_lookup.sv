@@ -6,29 +6,38 @@ module msf_clos_sel_lookup #(
     localparam int unsigned SEL_W = PORTS > 1 ? $clog2(PORTS) : 1,
     localparam int unsigned COUNT_W = $clog2(2 * SLOTS),
     parameter logic [SLOTS-1:0][PORTS-1:0][SEL_W-1:0] TABLE = '0,
-    parameter logic [COUNT_W-1:0] START = '0
+    parameter logic [COUNT_W-1:0] START = '0,
+    parameter logic [COUNT_W-1:0] SOURCE_START = '0
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    output logic [PORTS-1:0][SEL_W-1:0] sel_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic [COUNT_W-1:0]            count_i,
+    output logic [COUNT_W-1:0]            count_o,
+    output logic [  PORTS-1:0][SEL_W-1:0] sel_o
 );
 
   // The register holds the select of the cycle before the counted one
   localparam logic [COUNT_W-1:0] LAST = START - 1'b1;
 
+  // count_i shows SOURCE_START in the first cycle after reset and count_q
+  // shows START, so the step covers the offset and the register's own cycle
+  localparam logic [COUNT_W-1:0] STEP = START - SOURCE_START + 1'b1;
+
   logic [COUNT_W-1:0] count_q;
   logic [PORTS-1:0][SEL_W-1:0] sel_q;
 
-  // Count the cycles of the schedule period
-  // Every lookup keeps its own copy of the time base, so that no counter flop
-  // drives more than this block's own table.
+  // Reload the count from the source in every cycle
+  // The count is never advanced from its own value, so a register that
+  // leaves reset late or takes an upset is right again one cycle later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= START;
     end else begin
-      count_q <= count_q + 1'b1;
+      count_q <= count_i + STEP;
     end
   end
+
+  assign count_o = count_q;
 
   // Look up the select of the counted cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin

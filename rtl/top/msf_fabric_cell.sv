@@ -102,6 +102,7 @@ module msf_fabric_cell
   ) u_time_tree (
       .clk_i (clk_i),
       .rst_ni(rst_n),
+      .tb_i  (tb),
       .tb_o  (tb_group)
   );
 

@@ -11,6 +11,7 @@ module msf_time_tree
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
+    input  tb_t               tb_i,
     output tb_t  [GROUPS-1:0] tb_o
 );
 
@@ -67,21 +68,19 @@ module msf_time_tree
   localparam int unsigned NODES = level_start(DEPTH);
   localparam int unsigned LAST = level_start(DEPTH - 1);
 
+  // Root lead over the slot counter, one cycle more than the levels below
+  localparam tb_t ROOT_STEP = tb_at(DEPTH + 1);
+
   tb_t root_q;
   tb_t root_next;
   tb_t node_tb[NODES];
 
-  // Advance the root
+  // Load the root from the slot counter
   // The root runs DEPTH cycles ahead of the leaves, and every level below it
   // resets to the value it must pass on, so the leaves show the count of the
-  // first cycle after reset in that cycle.
-  always_comb begin
-    root_next    = root_q;
-    root_next.ph = ~root_q.ph;
-    if (root_q.ph) begin
-      root_next.slot = root_q.slot + 1'b1;
-    end
-  end
+  // first cycle after reset in that cycle. The root never advances from its
+  // own value, so a late release or an upset lasts one cycle.
+  assign root_next = tb_t'(tb_i + ROOT_STEP);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

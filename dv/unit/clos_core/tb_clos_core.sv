@@ -3,9 +3,19 @@
 module clos_core_env
   import msf_pkg::*;
 #(
-    parameter cfg_t        CFG  = CFG_64,
-    parameter int unsigned SEED = 1
+    parameter cfg_t        CFG       = CFG_64,
+    parameter int unsigned SEED      = 1,
+    parameter int unsigned NUM_SLOTS = 3000,
+    // Fault case: 0 none, 1 to 3 one select lookup released late and one
+    // lookup count upset in mid-run, each case on other lookups
+    parameter int unsigned FAULT     = 0,
+    // Cycles by which the faulty lookup and the whole time base tree leave
+    // reset after the rest of the core
+    parameter int unsigned LATE      = 1,
+    parameter int unsigned TREE_LATE = 1
 ) (
+    input  bit start_i,
+    output bit quiet_o,
     output bit done_o
 );
 
@@ -14,8 +24,31 @@ module clos_core_env
   localparam int unsigned M = CFG.m;
   localparam int unsigned P = N * K;
   localparam int unsigned CP = M * K;
-  localparam int unsigned NUM_SLOTS = 3000;
+  localparam int unsigned KM = K * M;
   localparam int unsigned HIST = 8;
+
+  // Time base leaves, as in msf_fabric_cell
+  localparam int unsigned TB_FANOUT = 8;
+  localparam int unsigned TB_LEAVES = 2 * P + CP + 2 * K + 1;
+  localparam int unsigned TB_GROUPS = (TB_LEAVES + TB_FANOUT - 1) / TB_FANOUT;
+
+  // A select pipeline flop or tree register that leaves reset s cycles late
+  // is right from cycle s + SETTLE on, and one that takes a wrong value in
+  // cycle c is right from cycle c + SETTLE on
+  localparam int unsigned SETTLE = 5;
+  localparam int unsigned SKEW = LATE > TREE_LATE ? LATE : TREE_LATE;
+  localparam int unsigned BOUND = SKEW + SETTLE;
+  localparam int unsigned UPSET_CYCLE = 2 * 700 + 1;
+
+  // Cycles in which a select follows the schedule from the start of a slot
+  // until its cells, lane words and credit words have left the core
+  localparam int unsigned SLOT_SPAN = 9;
+
+  // The core's assertions resume at a frame start, because the visit
+  // assertions count the central points of the whole frame
+  localparam int unsigned RESUME_LATE = ((BOUND + 1 + 2 * KM - 1) / (2 * KM)) * 2 * KM;
+  localparam int unsigned RESUME_UPSET =
+      ((UPSET_CYCLE + SETTLE + 1 + 2 * KM - 1) / (2 * KM)) * 2 * KM;
 
   // Messages held for a whole slot, carried by the first core
   typedef struct packed {
@@ -46,8 +79,15 @@ module clos_core_env
   crd_word_t [K-1:0][N-1:0] om_crd_word;
   crd_word_t [P-1:0] crd_word;
 
+  tb_t [TB_GROUPS-1:0] tb_group;
+  tb_t [TB_LEAVES-1:0] tb_leaf;
+
   int unsigned slot_num;
+  int unsigned cycle_num;
   bit cycle_ph;
+  int unsigned leaves_checked;
+  // Mismatches inside the bound, by fault (late, upset) and check (selects, leaves)
+  int unsigned seen[2][2];
   int unsigned cells_checked;
   int unsigned msgs_checked;
   logic [P-1:0] launch_vld_hist[HIST];
@@ -94,6 +134,25 @@ module clos_core_env
       .crd_o   (crd_word)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // Time base tree and leaves beside the core, wired as in the fabric
+  msf_time_tree #(
+      .CFG(CFG)
+  ) u_tree (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .tb_i  (tb),
+      .tb_o  (tb_group)
+  );
+
+  for (genvar leaf = 0; leaf < TB_LEAVES; leaf++) begin : g_leaf
+    msf_time_base u_leaf (
+        .clk_i (clk),
+        .rst_ni(rst_n),
+        .tb_i  (tb_group[leaf/TB_FANOUT]),
+        .tb_o  (tb_leaf[leaf])
+    );
+  end
 
   initial begin
     clk = 1'b0;
@@ -197,19 +256,122 @@ module clos_core_env
     end
   endtask
 
+  // Tell whether a cycle lies in the time after a fault that the bound allows
+  function automatic bit unsettled(input int unsigned cycle);
+    if (FAULT == 0) return 1'b0;
+    return cycle < BOUND || (cycle >= UPSET_CYCLE && cycle < UPSET_CYCLE + SETTLE);
+  endfunction
+
+  // Tell whether every select that slot t uses lies outside those times
+  function automatic bit slot_clear(input int unsigned t);
+    for (int unsigned cycle = 2 * t; cycle < 2 * t + SLOT_SPAN; cycle++) begin
+      if (unsettled(cycle)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Compare every time base leaf with the core counter
+  task automatic check_leaves();
+    for (int unsigned leaf = 0; leaf < TB_LEAVES; leaf++) begin
+      if (tb_leaf[leaf] != tb) begin
+        if (unsettled(cycle_num)) begin
+          seen[cycle_num>=UPSET_CYCLE][1]++;
+        end else begin
+          $fatal(1, "cycle %0d: time base leaf %0d is %0d/%0d, core counter %0d/%0d", cycle_num,
+                 leaf, tb_leaf[leaf].slot, tb_leaf[leaf].ph, tb.slot, tb.ph);
+        end
+      end
+      leaves_checked++;
+    end
+  endtask
+
+  // Check the core's own comparison of every select with its table
+  task automatic check_selects();
+    if (!dut.ahead_ok || !dut.held_ok) begin
+      if (unsettled(cycle_num)) begin
+        seen[cycle_num>=UPSET_CYCLE][0]++;
+      end else begin
+        $fatal(1, "cycle %0d: a select is off its table (ahead %0d, held %0d)", cycle_num,
+               dut.ahead_ok, dut.held_ok);
+      end
+    end
+  endtask
+
   // Check every output against the schedule
   always @(posedge clk) begin
     if (rst_n) begin
       if (tb.slot != SLOT_W_MAX'(slot_num) || tb.ph != 1'(cycle_ph)) begin
         $fatal(1, "time base %0d/%0d expected %0d/%0d", tb.slot, tb.ph, slot_num, cycle_ph);
       end
-      if (slot_num >= VOMQ_IN_OFS + 1) check_cp_in(slot_num - VOMQ_IN_OFS, cycle_ph);
-      if (slot_num >= OM_IN_OFS + 1) check_om_in(slot_num - OM_IN_OFS, cycle_ph);
-      if (slot_num >= LANE_LAT + 1) check_lanes(slot_num - LANE_LAT);
-      if (slot_num >= LANE_LAT + 1) check_words(slot_num - LANE_LAT, cycle_ph);
+      check_leaves();
+      check_selects();
+      if (slot_num >= VOMQ_IN_OFS + 1 && slot_clear(slot_num - VOMQ_IN_OFS)) begin
+        check_cp_in(slot_num - VOMQ_IN_OFS, cycle_ph);
+      end
+      if (slot_num >= OM_IN_OFS + 1 && slot_clear(slot_num - OM_IN_OFS)) begin
+        check_om_in(slot_num - OM_IN_OFS, cycle_ph);
+      end
+      if (slot_num >= LANE_LAT + 1 && slot_clear(slot_num - LANE_LAT)) begin
+        check_lanes(slot_num - LANE_LAT);
+        check_words(slot_num - LANE_LAT, cycle_ph);
+      end
       drive_next();
       if (cycle_ph) slot_num++;
       cycle_ph = !cycle_ph;
+      cycle_num++;
+      if (FAULT != 0) begin
+        quiet_o <= cycle_num < RESUME_LATE ||
+            (cycle_num + 2 >= UPSET_CYCLE && cycle_num < RESUME_UPSET);
+      end
+    end
+  end
+
+  // Release the faulty lookup and the tree late, as a recovery miss would
+  if (FAULT == 1) begin : g_late_im
+    initial begin
+      force dut.g_module[1].u_im_sel.rst_ni = 1'b0;
+      @(posedge rst_n);
+      repeat (LATE) @(negedge clk);
+      release dut.g_module[1].u_im_sel.rst_ni;
+    end
+  end else if (FAULT == 2) begin : g_late_cim
+    initial begin
+      force dut.u_cim_sel.rst_ni = 1'b0;
+      @(posedge rst_n);
+      repeat (LATE) @(negedge clk);
+      release dut.u_cim_sel.rst_ni;
+    end
+  end else if (FAULT == 3) begin : g_late_crd_im
+    initial begin
+      force dut.g_lane[1].u_crd_im_sel.rst_ni = 1'b0;
+      @(posedge rst_n);
+      repeat (LATE) @(negedge clk);
+      release dut.g_lane[1].u_crd_im_sel.rst_ni;
+    end
+  end
+
+  if (FAULT != 0) begin : g_late_tree
+    initial begin
+      force u_tree.rst_ni = 1'b0;
+      @(posedge rst_n);
+      repeat (TREE_LATE) @(negedge clk);
+      release u_tree.rst_ni;
+    end
+  end
+
+  // Upset one lookup count and the tree root in the middle of a cycle
+  // Each flop takes the wrong value until the next clock edge loads it
+  // again, as after a single event upset.
+  if (FAULT != 0) begin : g_upset
+    initial begin
+      wait (rst_n && cycle_num == UPSET_CYCLE);
+      @(negedge clk);
+      case (FAULT)
+        1: dut.u_cim_sel.count_q[1] = !dut.u_cim_sel.count_q[1];
+        2: dut.g_module[0].u_im_sel.count_q[1] = !dut.g_module[0].u_im_sel.count_q[1];
+        default: dut.u_com_sel.count_q[1] = !dut.u_com_sel.count_q[1];
+      endcase
+      u_tree.root_q.slot[0] = !u_tree.root_q.slot[0];
     end
   end
 
@@ -319,7 +481,11 @@ module clos_core_env
   initial begin
     rst_n = 1'b0;
     slot_num = 0;
+    cycle_num = 0;
     cycle_ph = 0;
+    leaves_checked = 0;
+    seen = '{default: 0};
+    quiet_o = 0;
     launch = '0;
     cp_out = '0;
     req = '0;
@@ -330,9 +496,16 @@ module clos_core_env
     om_crd_word = '0;
     done_o = 0;
     void'($urandom(SEED));
+    wait (start_i);
+    if (FAULT != 0) quiet_o = 1'b1;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    $display("clos_core %0d ports: reset released", P);
+    if (FAULT != 0) begin
+      $display("clos_core %0d ports: reset released, fault case %0d, lookup %0d and tree %0d %s",
+               P, FAULT, LATE, TREE_LATE, "cycles late");
+    end else begin
+      $display("clos_core %0d ports: reset released", P);
+    end
     // Slot 0 inputs are all idle, as driven in reset
     for (int unsigned h = 0; h < HIST; h++) begin
       launch_vld_hist[h] = '0;
@@ -347,7 +520,19 @@ module clos_core_env
     end
     $display("clos_core %0d ports: %0d slots, %0d cells, %0d lane slots and %0d lane words checked",
              P, slot_num, cells_checked, msgs_checked, words_checked);
-    if (cells_checked == 0 || msgs_checked == 0 || words_checked == 0) $fatal(1, "nothing checked");
+    $display("clos_core %0d ports: %0d time base leaf cycles checked", P, leaves_checked);
+    if (cells_checked == 0 || msgs_checked == 0 || words_checked == 0 || leaves_checked == 0) begin
+      $fatal(1, "nothing checked");
+    end
+    if (FAULT != 0) begin
+      $display("clos_core %0d ports: select and leaf mismatches %0d and %0d after the release, %s",
+               P, seen[0][0], seen[0][1], "all before the bound");
+      $display("clos_core %0d ports: select and leaf mismatches %0d and %0d after the upset, %s",
+               P, seen[1][0], seen[1][1], "all inside the bound");
+      if (seen[0][0] == 0 || seen[0][1] == 0 || seen[1][0] == 0 || seen[1][1] == 0) begin
+        $fatal(1, "a fault had no effect");
+      end
+    end
     done_o = 1;
   end
 
@@ -359,33 +544,108 @@ module tb_clos_core;
   bit done_64;
   bit done_16;
   bit done_proof;
+  bit late_start = 1'b0;
+  bit late_done_64;
+  bit late_done_16;
+  bit late_done_proof;
+  bit quiet_64;
+  bit quiet_16;
+  bit quiet_proof;
+  bit late_quiet;
 
   // Run the three builds side by side
+  // verilator lint_off PINCONNECTEMPTY
   clos_core_env #(
       .CFG (CFG_64),
       .SEED(777)
   ) u_env_64 (
-      .done_o(done_64)
+      .start_i(1'b1),
+      .quiet_o(),
+      .done_o (done_64)
   );
 
   clos_core_env #(
       .CFG (CFG_16),
       .SEED(778)
   ) u_env_16 (
-      .done_o(done_16)
+      .start_i(1'b1),
+      .quiet_o(),
+      .done_o (done_16)
   );
 
   clos_core_env #(
       .CFG (CFG_PROOF),
       .SEED(779)
   ) u_env_proof (
-      .done_o(done_proof)
+      .start_i(1'b1),
+      .quiet_o(),
+      .done_o (done_proof)
   );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Run the fault cases after them
+  // A $assertoff in Verilator switches off every assertion of the
+  // simulation, not those of one core, so the cases with faults run alone.
+  clos_core_env #(
+      .CFG      (CFG_64),
+      .SEED     (787),
+      .NUM_SLOTS(1200),
+      .FAULT    (1),
+      .LATE     (1),
+      .TREE_LATE(1)
+  ) u_late_64 (
+      .start_i(late_start),
+      .quiet_o(quiet_64),
+      .done_o (late_done_64)
+  );
+
+  clos_core_env #(
+      .CFG      (CFG_16),
+      .SEED     (788),
+      .NUM_SLOTS(1200),
+      .FAULT    (2),
+      .LATE     (2),
+      .TREE_LATE(1)
+  ) u_late_16 (
+      .start_i(late_start),
+      .quiet_o(quiet_16),
+      .done_o (late_done_16)
+  );
+
+  clos_core_env #(
+      .CFG      (CFG_PROOF),
+      .SEED     (789),
+      .NUM_SLOTS(1200),
+      .FAULT    (3),
+      .LATE     (2),
+      .TREE_LATE(2)
+  ) u_late_proof (
+      .start_i(late_start),
+      .quiet_o(quiet_proof),
+      .done_o (late_done_proof)
+  );
+
+  // Switch the assertions off while a fault case is inside its bound
+  assign late_quiet = quiet_64 || quiet_16 || quiet_proof;
+
+  always @(late_quiet) begin
+    if (late_quiet) begin
+      $assertoff;
+      $display("tb_clos_core: assertions off at %0t", $time);
+    end else begin
+      $asserton;
+      $display("tb_clos_core: assertions on at %0t", $time);
+    end
+  end
 
   initial begin
     wait (done_64 && done_16 && done_proof);
-    $display("PASS tb_clos_core: 64-port, 16-port and proof builds, slot wrap at %0d included",
+    $display("tb_clos_core: 64-port, 16-port and proof builds done, slot wrap at %0d included",
              1 << SLOT_W_MAX);
+    late_start = 1'b1;
+    wait (late_done_64 && late_done_16 && late_done_proof);
+    $display("PASS tb_clos_core: three builds, and three with a late lookup, a late tree %s",
+             "and upsets");
     $finish;
   end
 
