@@ -9,7 +9,9 @@ review of the credit pacing by the egress, before its RTL changed, and
 rows S1 to S12 from the review of the source share of the credit
 schedulers, before its RTL was written. Rows F1 to F6 come from the review
 of the release 2 plan, before its specification, and rows T1 to T6 from the
-review of the time base revision. Each row gives the failing case, its
+review of the time base revision. Row H1 records a fault of the credit
+scheduler seen at the ports of the 16-port fabric, and the rule that
+mends it. Each row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it. A covering entry marked *planned* names a test that
 is written down in the test plan but not yet run, and the known-issues list
@@ -709,3 +711,40 @@ unknown state, or at a port or output reset of release 2.
      - The assertion stays as a check of the wiring and of the reset value
        of every level. Rows T1 to T3 are covered by the tree itself.
      - The patched copy with a late leaf (row T2)
+
+Credits held by a starved source
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - On the 16-port fabric with reset values, input x sends 200 class-3
+       cells to output d while d is not ready. From 500 slots later d is
+       ready, x sends class 0 to another output in every slot, and each of
+       the 15 other inputs offers a cell to d with probability 0.06 in a
+       random class. The fix of R1 does not hold: x keeps requesting, is
+       often the only candidate, and is offered to the arbiters whenever no
+       source under the share has a request, and on every eighth grant of a
+       class. It keeps most of d's credits until its credit-hold return
+       after 4,096 slots. The worst window of 1,000 slots delivered 0.750
+       to 0.964 of the others' offer on four seeds, and 0.361 to 0.400 with
+       ``CREDIT_SHARE`` 0, and about 600 of their cells waited in VOQs.
+     - major
+     - A source whose share count is above a quarter of the cap is held
+       back while the output holds half the cap, and while no take report
+       has named it for 64 to 128 slots. A held-back source is offered to
+       no arbiter, the fair pick included, and gets no idle credit,
+       whatever the share. The sources at a quarter of the cap or less
+       therefore always keep half the cap (credit scheduler chapter,
+       section Held sources). Source-share bound S4 now holds for sources
+       that are not held back, and a source whose count is lost above a
+       quarter of the cap waits for the clear of its output's counts.
+     - ``make unit-credit_sched`` (starved source with sparse others, at
+       share 8 and 0); ``harness-starved-port`` (*planned*)

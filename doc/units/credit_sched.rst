@@ -374,12 +374,13 @@ of the next slot.
 
 In phase 0 each class offers one candidate. Its round-robin arbiter
 (``msf_rr_arb``) takes the sources with a non-zero budget that are under
-the share, or all sources with a non-zero budget if none of them is. The
+the share, or all sources with a non-zero budget if none of them is, and
+in both cases only sources that are not held back (see Held sources). The
 arbiters pick the lowest request at or above the pointer or else the
 lowest request, and find it with a prefix OR in log2(P) levels. The
 candidate of every eighth grant of a class, counted per class from reset,
 comes instead from a second arbiter of the class over all sources with a
-budget, which has a pointer of its own. These picks are made only while
+budget that are not held back, which has a pointer of its own. These picks are made only while
 ``share_i`` is not 0. A class counts as under the share when it has a
 source under it with a budget.
 
@@ -425,12 +426,88 @@ picks in phase 1. That is the source granted unless a top-up at the end of
 phase 0 gave a budget to a source between the pointer and it.
 
 The share never leaves a credit unissued while any class has a candidate,
-and it does not gate idle credits. A (source, class) with a budget is
-served within 8 P grants of its class (512 at ``CFG_64``) whatever its
-count, and sooner once its count falls below the share. A change of
+and it does not gate idle credits. A (source, class) with a budget whose
+source is not held back is served within 8 P grants of its class (512 at
+``CFG_64``) whatever its count, and sooner once its count falls below the
+share. A change of
 ``share_i`` applies to the flags taken at the end of the next phase 1. A
 value above ``credit_cap`` plus 4 acts like 0 while no cell is lost after
 the OM read, because every count then stays below it.
+
+Held sources
+~~~~~~~~~~~~
+
+The share orders the sources but never withholds a credit, so it cannot
+stop a source whose cells do not reach the output from collecting
+credits. A port whose class-3 VOQ is credited but starved by its own
+class-0 stream to another output is such a source. Its requests stay
+pending, the sparse requests of other sources often leave it the only
+candidate, and it keeps every credit it gets until the port's credit-hold
+return. Two rules therefore hold back the sources that already have many
+credits, whatever ``share_i`` is.
+
+.. list-table:: Flags of source s at output d
+   :header-rows: 1
+
+   * - Flag
+     - Set while
+   * - heavy
+     - the share count of s is above ``credit_cap`` / 4 (above 32 at the
+       reset value of 128)
+   * - quiet
+     - no take report has named s, and the share count of s has not been
+       0, since the start of the previous epoch
+   * - reserve
+     - the outstanding count is at least ``credit_cap`` / 2 (64 at reset)
+   * - held back
+     - heavy and quiet, or heavy while reserve is set
+
+Here ``credit_cap`` is the clamped cap, and both divisions round down.
+Epochs are 64 slots long and counted per output from reset, so a quiet
+source has had no take report for at least the last 64 slots and at most
+the last 128. The heavy, quiet and reserve flags are taken at the end of
+phase 1 of every slot, with the under flags, from the counts and the
+outstanding count as they stood at the start of that cycle, and they hold
+for the whole of the next slot.
+
+A held-back source is offered to no arbiter in any class, including the
+fair pick, and it gets no idle credit. Class 0 stays strict and the turn
+and round-robin order stay as above among the sources that are offered.
+An output at which every source with a budget is held back issues no
+credit and may park idle credits at other sources.
+
+The rules rest on the following figures at the reset cap of 128.
+
+* A source whose cells flow at rate r holds about r times its credit
+  turnaround, the slots from a credit's issue to its cell's take report.
+  That is the ``GRANT`` lag of the plane chapter (2 k + 1 + ``LANE_LAT``,
+  11 slots at k = 4 and 19 at k = 8), up to 3 slots to the port's credited
+  count, and about 18 + w slots from the report to the egress, so about 36
+  slots at k = 4 and 48 at k = 8 with empty VOMQs. A lone source at full
+  rate therefore holds fewer than 64 credits, and the reserve does not
+  slow it. Its take reports come in nearly every slot, so it is never
+  quiet.
+* A flow that starts from a count of 0 is not quiet for at least 64
+  slots, which is longer than its first credit takes to come back as a
+  take report.
+* Sources that hold at most a quarter of the cap are never held back, and
+  at least half of the cap is always left to them. The 15 other inputs of
+  the 16-port case at 0.06 cells per slot each hold about 0.06 x 36, so
+  about 32 credits together, well within that half.
+* A starved source stops collecting once it is heavy and quiet, which is
+  at most 128 slots after its last take report, or once the output holds
+  64 credits, whichever comes first. A source whose cells arrive only now
+  and then is quiet again 64 to 128 slots after each take, and meanwhile
+  the reserve bounds it. Either way the sources that hold a quarter of
+  the cap or less keep at least 64 credits between them.
+
+A source whose count is above a quarter of the cap only because cells of
+it were lost after the OM read (see Known limits) is held back while the
+output holds 64 credits or more, or while it is quiet, until the clear of
+its output's counts. Each starved source can reach 33 credits before it
+is heavy, so two starved sources at one output can hold about 66 credits
+between them, and three or more can hold 99 or more, which leaves the
+other sources fewer than they need at 0.9 cells per slot.
 
 When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is
