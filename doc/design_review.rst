@@ -10,8 +10,9 @@ rows S1 to S12 from the review of the source share of the credit
 schedulers, before its RTL was written. Rows F1 to F6 come from the review
 of the release 2 plan, before its specification, and rows T1 to T6 from the
 review of the time base revision. Row H1 records a fault of the credit
-scheduler seen at the ports of the 16-port fabric, and the rule that
-mends it. Each row gives the failing case, its
+scheduler seen at the ports of the 16-port fabric and the rule that mends
+it, and rows H2 to H4 come from the review of that rule before its RTL
+was built. Each row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it. A covering entry marked *planned* names a test that
 is written down in the test plan but not yet run, and the known-issues list
@@ -738,13 +739,58 @@ Credits held by a starved source
        ``CREDIT_SHARE`` 0, and about 600 of their cells waited in VOQs.
      - major
      - A source whose share count is above a quarter of the cap is held
-       back while the output holds half the cap, and while no take report
-       has named it for 64 to 128 slots. A held-back source is offered to
-       no arbiter, the fair pick included, and gets no idle credit,
-       whatever the share. The sources at a quarter of the cap or less
-       therefore always keep half the cap (credit scheduler chapter,
-       section Held sources). Source-share bound S4 now holds for sources
-       that are not held back, and a source whose count is lost above a
-       quarter of the cap waits for the clear of its output's counts.
+       back while no take report has named it for 64 to 128 slots, and
+       while the output holds half the cap besides its idle credits and
+       the count is above a quarter of the cap plus its recent takes. A
+       held-back source is offered to no arbiter, the fair pick included,
+       and gets no idle credit, whatever the share, so starved sources
+       leave half the cap to the others (credit scheduler chapter, section
+       Held sources). The bounds of S4, S7 and S11 now hold for sources
+       that are not held back. The count of the saturation case of S6 no
+       longer reaches 255, so only the clamp at 0 is covered. Three or more
+       starved ports at one output can still take more than the others
+       need.
      - ``make unit-credit_sched`` (starved source with sparse others, at
        share 8 and 0); ``harness-starved-port`` (*planned*)
+   * - H2
+     - A count left 33 or more high by cells dropped in the OM makes its
+       source heavy, and quiet once it sends nothing. Held back, it gets
+       no credit, launches nothing and stays quiet. The clear of the counts
+       needs an output with nothing outstanding, which parked idle credits
+       prevent, so the source would never be served again at that output.
+     - critical
+     - Every 8 epochs (512 slots) the output offers the held-back sources
+       for one grant. A cell that reaches the egress on it ends the quiet
+       flag. While the output holds half the cap besides idle credits, a
+       source whose count is lost by more than a quarter of the cap plus
+       its recent takes can stay at that rate. The repair, a count that
+       falls at the OM read, needs the OM status to name the source of a
+       freed cell and is not built.
+     - ``make unit-credit_sched`` (count 40 high from OM drops, then 20
+       more cells, all delivered against 15 loaded sources)
+   * - H3
+     - At 64 ports up to 63 idle credits stay parked at an output, so a
+       reserve taken from the outstanding count is set by them alone, and
+       a lone source at 0.98 would be held at 33 credits against a
+       turnaround of about 36 to 48 slots.
+     - major
+     - The reserve leaves out the sources that hold an idle credit, and a
+       source is held for the reserve only above a quarter of the cap plus
+       its recent takes, which stay between 64 r and 128 r at rate r. A
+       source whose cells flow is then held only if its turnaround exceeds
+       64 + 32 / r slots.
+     - ``make unit-credit_sched`` (the random and pacing cases against the
+       model); ``harness-lone-flow`` at 16 ports. The 64-port lone flow is
+       not run.
+   * - H4
+     - The chapter's assertions and the held rule disagreed (work
+       conservation, class 0 strict), and a take in the cycle of an epoch
+       change was not placed.
+     - minor
+     - Both assertions are stated among the sources not held back, and a
+       take in the last cycle of an epoch counts in that epoch. The
+       register table of the interface chapter does not yet say that the
+       held rule stays on with ``CREDIT_SHARE`` 0 and follows
+       ``CREDIT_CAP``.
+     - ``a_work_conserving``, ``a_class0_strict`` and ``a_held_back`` in
+       every run of ``make unit-credit_sched``

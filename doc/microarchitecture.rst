@@ -465,8 +465,12 @@ per slot, class 0 first, classes 1 to 3 by weighted round-robin and sources
 round-robin within a class, and parks one idle credit at a source when no
 request waits. A port returns an idle credit that it has held unused for
 ``idle_ret_time`` slots while the output is starved, and the credited cells
-of a VOQ whose head has not launched for ``credit_hold_time`` slots, so a
-port starved by strict priority cannot collect an output's whole cap.
+of a VOQ whose head has not launched for ``credit_hold_time`` slots. Until
+then an output holds back a source with more than a quarter of its cap
+while none of that source's cells has reached the egress for 64 slots, and
+while half the cap is out besides the idle credits. A port starved by
+strict priority therefore collects at most about half of an output's cap,
+and little more than a quarter while none of its cells launch.
 
 The revised plane chapter specifies the word format, the counters, the
 range checks, the loop bound and both ends in full.

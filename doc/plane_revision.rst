@@ -508,10 +508,13 @@ again at once. The credited count of a VOQ falls at the pick, so a return
 takes only credited cells that are not yet picked, and a picked cell on
 its way to launch keeps its credit. When a ``GRANT`` change and a return
 meet on one VOQ in one cycle, the return takes the cells credited before
-the change, and the change is added after it. A port starved by strict priority therefore cannot collect
-an output's whole cap. A cell that comes back from the VOQ manager with a
-bad status returns its credit through the returned counter of its class,
-even when it rode an idle credit.
+the change, and the change is added after it. The return frees the
+credits of a port starved by strict priority only after
+``credit_hold_time``, so the output limits what such a port collects in
+the meantime (Credit scheduler chapter, section Held sources). A cell that
+comes back from the VOQ manager with a bad status returns its credit
+through the returned counter of its class, even when it rode an idle
+credit.
 
 A port applies a good ``GRANT`` change to its copy at once, so the range
 check of the next word already sees it, but its credited counts take one

@@ -446,29 +446,37 @@ candidate, and it keeps every credit it gets until the port's credit-hold
 return. Two rules therefore hold back the sources that already have many
 credits, whatever ``share_i`` is.
 
-.. list-table:: Flags of source s at output d
+.. list-table:: Flags and counts of source s at output d
    :header-rows: 1
 
-   * - Flag
-     - Set while
+   * - Name
+     - Meaning
    * - heavy
      - the share count of s is above ``credit_cap`` / 4 (above 32 at the
        reset value of 128)
    * - quiet
      - no take report has named s, and the share count of s has not been
        0, since the start of the previous epoch
+   * - recent takes
+     - 7 bits, one more for every take report that names s, halved at the
+       end of every epoch, saturating at 127
    * - reserve
-     - the outstanding count is at least ``credit_cap`` / 2 (64 at reset)
+     - the outstanding count, less the sources that hold an idle credit
+       for d, is at least ``credit_cap`` / 2 (64 at reset)
    * - held back
-     - heavy and quiet, or heavy while reserve is set
+     - heavy and quiet, or the share count above ``credit_cap`` / 4 plus
+       the recent takes while reserve is set
 
 Here ``credit_cap`` is the clamped cap, and both divisions round down.
 Epochs are 64 slots long and counted per output from reset, so a quiet
 source has had no take report for at least the last 64 slots and at most
-the last 128. The heavy, quiet and reserve flags are taken at the end of
-phase 1 of every slot, with the under flags, from the counts and the
-outstanding count as they stood at the start of that cycle, and they hold
-for the whole of the next slot.
+the last 128. A take or a zero count in the last cycle of an epoch counts
+in that epoch, and the recent takes are halved before it is added. At a
+steady rate of r cells per slot the recent takes stay between 64 r and
+128 r. The idle credit holders are the count registered in phase 0 for the
+park limit. The flags are taken at the end of phase 1 of every slot, with
+the under flags, from the counts and the outstanding count as they stood
+at the start of that cycle, and they hold for the whole of the next slot.
 
 A held-back source is offered to no arbiter in any class, including the
 fair pick, and it gets no idle credit. Class 0 stays strict and the turn
@@ -476,38 +484,57 @@ and round-robin order stay as above among the sources that are offered.
 An output at which every source with a budget is held back issues no
 credit and may park idle credits at other sources.
 
+Once every 8 epochs (512 slots) the output offers the held-back sources
+for one grant. The flag is set at the end of every eighth epoch, counted
+from reset, and cleared by the first grant to a held-back source. While it
+is set every source with a budget is offered as if none were held back,
+for grants only. A count left high by cells lost after the OM read cannot
+be told from a starved source at the output, and a cell that reaches the
+egress on such a grant makes the source not quiet again.
+
 The rules rest on the following figures at the reset cap of 128.
 
 * A source whose cells flow at rate r holds about r times its credit
   turnaround, the slots from a credit's issue to its cell's take report.
   That is the ``GRANT`` lag of the plane chapter (2 k + 1 + ``LANE_LAT``,
   11 slots at k = 4 and 19 at k = 8), up to 3 slots to the port's credited
-  count, and about 18 + w slots from the report to the egress, so about 36
-  slots at k = 4 and 48 at k = 8 with empty VOMQs. A lone source at full
-  rate therefore holds fewer than 64 credits, and the reserve does not
-  slow it. Its take reports come in nearly every slot, so it is never
-  quiet.
+  count, and about 18 + w slots from the report to the egress, so up to
+  about 36 slots at k = 4 and 48 at k = 8 with empty VOMQs.
+* A source whose cells flow is never quiet, because a take report comes
+  every few slots. It is held back for the reserve only while it holds
+  more than 32 + 64 r credits, that is while its turnaround exceeds
+  64 + 32 / r slots (96 slots at full rate). Idle credits are left out of
+  the reserve because up to half the cap can be parked at an output, 63
+  credits at 64 ports.
 * A flow that starts from a count of 0 is not quiet for at least 64
   slots, which is longer than its first credit takes to come back as a
   take report.
-* Sources that hold at most a quarter of the cap are never held back, and
-  at least half of the cap is always left to them. The 15 other inputs of
-  the 16-port case at 0.06 cells per slot each hold about 0.06 x 36, so
+* Sources that hold at most a quarter of the cap are never held back. A
+  source whose cells do not arrive has no recent takes, so it gets no
+  credit above a quarter of the cap once the credits out, idle credits
+  aside, reach half the cap. Starved sources therefore leave at least half
+  of the cap to the other sources and to idle credits. The 15 other inputs
+  of the 16-port case at 0.06 cells per slot each hold about 0.06 x 36, so
   about 32 credits together, well within that half.
 * A starved source stops collecting once it is heavy and quiet, which is
   at most 128 slots after its last take report, or once the output holds
-  64 credits, whichever comes first. A source whose cells arrive only now
-  and then is quiet again 64 to 128 slots after each take, and meanwhile
-  the reserve bounds it. Either way the sources that hold a quarter of
-  the cap or less keep at least 64 credits between them.
+  64 credits besides its idle credits, whichever comes first. A source
+  whose cells arrive only now and then is quiet again 64 to 128 slots
+  after each take, and meanwhile the reserve bounds it. The trickle adds
+  at most one credit per 512 slots to the held-back sources of an output.
 
 A source whose count is above a quarter of the cap only because cells of
-it were lost after the OM read (see Known limits) is held back while the
-output holds 64 credits or more, or while it is quiet, until the clear of
-its output's counts. Each starved source can reach 33 credits before it
-is heavy, so two starved sources at one output can hold about 66 credits
-between them, and three or more can hold 99 or more, which leaves the
-other sources fewer than they need at 0.9 cells per slot.
+it were lost after the OM read (see Known limits) gets a trickle grant
+within 512 slots for each held-back source with a request. Once a cell of
+it reaches the egress it is not quiet, and it is then held back only while
+the reserve is set and its count exceeds 32 plus its recent takes. While
+the output holds half the cap besides idle credits, such a source can
+stay at the trickle rate until the clear of its output's counts, which
+does not come while idle credits are parked. Each starved source can
+reach 33 credits before it is heavy, so two starved sources at one output
+can hold about 66 credits between them, and three or more can hold 99 or
+more, which leaves the other sources fewer than they need at 0.9 cells per
+slot.
 
 When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is
@@ -657,9 +684,10 @@ never passed over, that a grant goes to a source over the share only on a
 pick past the share, in class 0 when no class-0 source is under it, or
 among the weighted classes when none of them has a source under it or the
 turn's class is owed 8, that an output below the cap, running, not stopped
-and holding a token issues a credit whenever a budget was non-zero in phase
-0, that the owed counts stay in range and add up to 0, and that a count
-never wraps. Two more checks hold only while no cell is lost between the
+and holding a token issues a credit whenever a source that is not held
+back had a non-zero budget in phase 0, that no credit or idle credit goes
+to a held-back source, that the owed counts stay in range and add up to 0,
+and that a count never wraps. Two more checks hold only while no cell is lost between the
 OM read and the egress report, and a testbench that drops such cells turns
 them off through the variable ``share_exact``: no count is clamped, and
 the counts of an output add up to at most its outstanding count plus 4.
@@ -771,8 +799,9 @@ outstanding count and all P share counts. The cases above run with
   until the output has had nothing outstanding for four slots, a grant in
   the cycle of the clear counts 1, and a take report after the clear is
   clamped at 0,
-* 300 cells of one source dropped in the OM take its count to 255, where
-  it saturates,
+* 300 cells of one source dropped in the OM, whose count must stay at
+  130 or below, because the source is held back at most 128 slots after
+  its count was last 0,
 * class 1 from one source and class 2 from 40 sources at output 0, weights
   1, for 4,000 slots: over the last 3,000 class 1 must get within 25 grants
   of half of the weighted grants, and a class-0 source over the share gets
@@ -781,13 +810,25 @@ outstanding count and all P share counts. The cases above run with
   0, against 40 sources under the share at full load: the source must be
   served within 512 grants of its class every time,
 * 3,000 slots of random traffic as above with the share changed from 8 to
-  0, 1 and back to 8 under traffic.
+  0, 1 and back to 8 under traffic,
+* starved ports at output 0: port 5 requests 200 class-3 cells and never
+  launches, while ports 32 to 46 offer 0.06 cells per slot each in random
+  classes. After 500 slots the others' cells that leave the output must be
+  at least 0.95 of their offer in each of eight windows of 1,000 slots and
+  0.99 over all of them, at a share of 8 and of 0, and with ports 5 and 9
+  both starved at a share of 8,
+* a count left 40 high by cells dropped in the OM at a source that then
+  goes quiet, after which its 20 new cells must all leave the output
+  within 3,000 slots while 15 other sources offer 0.05 cells per slot
+  each.
 
 The run fails unless every share case above is reached: grants over the
 share, grants decided by it, class 0 over it ahead of weighted classes,
 picks past it, slots taken from the class in turn and grants to a class
 owed its turn, falls by take reports and returns, clears, an issue in the
-cycle of a clear and a clamp.
+cycle of a clear and a clamp. It also fails unless the starved cases hold
+a source back for quiet and for the reserve, pass over a request of a
+held-back source and make a trickle grant.
 
 Timing
 ------
@@ -817,6 +858,12 @@ reported one cycle later than they would be without the lane register.
 No input of the lane reaches a store pin without a flop (see the timing
 chapter for the query). ``CFG_16`` was not synthesized.
 
+The held-back flags, the recent takes and the trickle flag are registered,
+and the flags are formed from registered counts, so they add one gate at
+the arbiter requests and nothing behind the return sum. The figures above
+were taken before the held-back rule, and ``msf_credit_out`` has not been
+synthesized with it.
+
 Known limits
 ------------
 
@@ -840,6 +887,11 @@ Known limits
   words of several ports in one cycle can together pass it, and the count
   then saturates at zero.
 * The port restart is not built (see Receiving).
+* A source whose count is lost by more than a quarter of the cap plus its
+  recent takes gets only the trickle of one grant per 512 slots while its
+  output holds half the cap besides idle credits (see Held sources).
+* Three or more ports starved by strict priority at one output can hold
+  more than half of its cap between them until their credit-hold returns.
 * A budget holds at most 15 credits and is topped up once per meeting, so
   one (source, output, class) gets at most 15 grants per k slots. At one
   grant per slot per output that is never the limit at k = 8.

@@ -59,6 +59,12 @@ module msf_credit_out
   localparam int unsigned QuietSlots = 4;
   localparam int unsigned QuietW = $clog2(QuietSlots + 1);
   localparam int unsigned ShareLag = 4;
+  localparam int unsigned EpochSlots = 64;
+  localparam int unsigned EpochW = $clog2(EpochSlots);
+  localparam int unsigned TookW = 7;
+  localparam logic [TookW-1:0] TookMax = '1;
+  localparam int unsigned TrickleEpochs = 8;
+  localparam int unsigned TrickleW = $clog2(TrickleEpochs);
 
   logic [ NUM_CLS-1:0][    P-1:0][BUDGET_W-1:0] budget_q;
   logic [ NUM_CLS-1:0][    P-1:0][BUDGET_W-1:0] budget_next;
@@ -142,6 +148,19 @@ module msf_credit_out
   logic                                         share_clear;
   logic                                         phase_q;
 
+  logic [ NUM_CLS-1:0][    P-1:0]               offer;
+  logic [       P-1:0]                          held_q;
+  logic [       P-1:0]                          seen_q;
+  logic [       P-1:0]                          seen_prev_q;
+  logic [       P-1:0]                          seen_now;
+  logic [  EpochW-1:0]                          epoch_q;
+  logic [       P-1:0][  TookW-1:0]             took_q;
+  logic [       P-1:0][  TookW-1:0]             took_next;
+  logic [TrickleW-1:0]                          trickle_cnt_q;
+  logic                                         trickle_q;
+  logic                                         epoch_end;
+  logic                                         reserve;
+
   // Flag sources with budget left
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_pend
     for (genvar s = 0; s < P; s++) begin : g_src
@@ -150,9 +169,12 @@ module msf_credit_out
   end
 
   // Offer each arbiter the sources under the share, if any has a request
+  // Held-back sources are left out of every pick, so the fallback past the
+  // share never reaches them.
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_share_req
-    assign cls_under[c] = (pending[c] & under_q) != '0;
-    assign arb_req[c]   = cls_under[c] ? pending[c] & under_q : pending[c];
+    assign offer[c]     = pending[c] & (~held_q | {P{trickle_q}});
+    assign cls_under[c] = (offer[c] & under_q) != '0;
+    assign arb_req[c]   = cls_under[c] ? offer[c] & under_q : offer[c];
   end
 
   // Pick a source per class in phase 0
@@ -182,7 +204,7 @@ module msf_credit_out
     ) u_fair_arb (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .req_i (pending[c]),
+        .req_i (offer[c]),
         .adv_i (fair_adv[c]),
         .gnt_o (fair_gnt_unused[c]),
         .idx_o (fair_idx[c]),
@@ -350,7 +372,7 @@ module msf_credit_out
   end
 
   // Park idle credits when nothing waits
-  assign park_req = ~hold_q & park_en_i;
+  assign park_req = ~hold_q & park_en_i & ~held_q;
 
   msf_rr_arb #(
       .N(P)
@@ -551,6 +573,83 @@ module msf_credit_out
     end
   end
 
+  // Hold back sources with many credits
+  // A source above a quarter of the cap is held back while none of its
+  // cells has reached the egress since the start of the previous epoch. A
+  // count of 0 counts as a take, so a flow that starts from nothing is not
+  // held before its first take. A source above a quarter of the cap plus
+  // its recent takes is also held back while the output holds half the cap
+  // besides its parked idle credits.
+  always_comb begin
+    for (int s = 0; s < P; s++) begin
+      seen_now[s] = (take_q && 32'(take_src_q) == s) || share_q[s] == '0;
+    end
+  end
+
+  assign epoch_end = phase_q && 32'(epoch_q) == EpochSlots - 1;
+  assign reserve   = 32'(outstanding_q) >= 32'(cap_i[7:1]) + 32'(hold_count_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q     <= '0;
+      seen_q      <= '0;
+      seen_prev_q <= '0;
+      held_q      <= '0;
+    end else begin
+      if (epoch_end) begin
+        seen_q      <= '0;
+        seen_prev_q <= seen_q | seen_now;
+      end else begin
+        seen_q <= seen_q | seen_now;
+      end
+      if (phase_q) begin
+        epoch_q <= epoch_q + 1'b1;
+        for (int s = 0; s < P; s++) begin
+          held_q[s] <= (32'(share_q[s]) > 32'(cap_i[7:2]) && !(seen_q[s] || seen_prev_q[s]))
+              || (32'(share_q[s]) > 32'(cap_i[7:2]) + 32'(took_q[s]) && reserve);
+        end
+      end
+    end
+  end
+
+  // Count recent takes, halved at the end of every epoch
+  // At a steady rate r per slot the count stays between 64 r and 128 r.
+  always_comb begin
+    for (int s = 0; s < P; s++) begin
+      took_next[s] = epoch_end ? took_q[s] >> 1 : took_q[s];
+      if (take_q && 32'(take_src_q) == s && took_next[s] != TookMax) begin
+        took_next[s] = took_next[s] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      took_q <= '0;
+    end else begin
+      took_q <= took_next;
+    end
+  end
+
+  // Offer the held-back sources for one grant every eighth epoch
+  // A count left high by cells lost after the OM read looks like a starved
+  // source, and only a credit whose cell reaches the egress can show it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trickle_cnt_q <= '0;
+      trickle_q     <= 1'b0;
+    end else begin
+      if (epoch_end) begin
+        trickle_cnt_q <= trickle_cnt_q + 1'b1;
+      end
+      if (epoch_end && 32'(trickle_cnt_q) == TrickleEpochs - 1) begin
+        trickle_q <= 1'b1;
+      end else if (issue_grant && held_q[grant_src]) begin
+        trickle_q <= 1'b0;
+      end
+    end
+  end
+
   assign budget_o = budget_q;
   assign park_pend_o = park_pend_q;
   assign hold_o = hold_q;
@@ -631,7 +730,7 @@ module msf_credit_out
 
   a_work_conserving :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ph_i && room && $past(pending != '0) |-> grant_o)
+    ph_i && room && $past(offer != '0) |-> grant_o)
   else $error("msf_credit_out: no credit issued with a request waiting");
 
   a_owed_range :
@@ -674,6 +773,11 @@ module msf_credit_out
   a_take_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_q |-> 32'(take_src_q) < P)
   else $error("msf_credit_out: take report names no source");
+
+  a_held_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(grant_o && held_q[grant_src_o] && !trickle_q) && !(park_o && held_q[park_src_o]))
+  else $error("msf_credit_out: credit issued to a held-back source");
 
   a_budget_no_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

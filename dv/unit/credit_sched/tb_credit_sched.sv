@@ -235,6 +235,7 @@ module tb_credit_sched;
   int unsigned out_src[N][$];
   int unsigned om_drops[N];  // cells of the output to drop in the OM
   int unsigned late_take[N];  // one take report of source - 1 with no cell
+  int unsigned freed_from[P];  // cells of each source that left output 0
 
   // Egress ports, and the pacing tokens the specification predicts
   localparam int unsigned EgCells = CFG.eg_fifo_cells;
@@ -336,6 +337,7 @@ module tb_credit_sched;
     flight_out.delete();
     flight_src.delete();
     foreach (held[p]) held[p] = 1'b0;
+    foreach (freed_from[p]) freed_from[p] = 0;
     cells_made  = 0;
     cells_freed = 0;
   endfunction
@@ -840,6 +842,7 @@ module tb_credit_sched;
         model_out[d]--;
         cells_freed++;
         take_src[d] = out_src[d].pop_front();
+        if (d == 0) freed_from[take_src[d]]++;
         if (om_drops[d] != 0) begin
           om_drops[d]--;
         end else begin
@@ -1436,6 +1439,7 @@ module tb_credit_sched;
 
   // A count saturates at 255: cells of one source dropped in the OM
   task automatic share_saturation();
+    int unsigned peak;
     share_exact = 1'b0;
     share = 8'd8;
     cfg.idle_limit = 7'd0;
@@ -1446,10 +1450,17 @@ module tb_credit_sched;
     flow_out = 1;
     flow_cls = 2;
     flow_cells = 300;
-    run_slots(290);
-    expect_share("saturation", 1, 7, 255);
-    if (tally(tally_clamp) == 0) $fatal(1, "share: saturation not clamped");
-    $display("tb_credit_sched: a count of 300 credits with no take saturates at 255");
+    peak = 0;
+    for (int slot = 0; slot < 290; slot++) begin
+      run_slot();
+      if (32'(dut_share[1][7]) > peak) peak = 32'(dut_share[1][7]);
+    end
+    $display("tb_credit_sched: 300 credits with no take: the count peaked at %0d", peak);
+    // The count rises at most one a slot, and the source is quiet at most
+    // 128 slots after its count was 0, so the flag lag allows 130.
+    if (peak > 130) begin
+      $fatal(1, "share: a source with no take reached a count of %0d", peak);
+    end
     settle("saturation", 400);
     share_exact = 1'b1;
     cfg.idle_limit = 7'd64;
@@ -1475,7 +1486,9 @@ module tb_credit_sched;
     for (int slot = 0; slot < 4000; slot++) begin
       if (wait_cells[3][0][1] < 20) new_cell(3, 0, 1);
       if (waiting_from(16, 40, 0, 2) < 100) new_cell(16 + rnd(40), 0, 2);
-      if (slot % 50 == 0) begin
+      // Keep source 60 at a quarter of the cap or less, since its port
+      // launches nothing and above that it would be held back
+      if (slot % 200 == 0) begin
         new_cell(60, 0, 0);
         c0_cells++;
       end
@@ -1550,6 +1563,101 @@ module tb_credit_sched;
     settle("leaked count", 1500);
     share_exact = 1'b1;
     cfg.idle_limit = 7'd64;
+  endtask
+
+  // Ports whose class-3 cells never launch keep requesting at output 0,
+  // while 15 other ports offer 0.06 cells per slot each in random classes.
+  // The others' cells must leave the output at their offered rate: at
+  // least 0.95 of it in every window of 1,000 slots and 0.99 over 8,000.
+  int unsigned held_quiet_seen;
+  int unsigned held_reserve_seen;
+  int unsigned held_wait_seen;
+  int unsigned trickle_seen;
+
+  task automatic starved_source(input logic [7:0] share_value, input int unsigned starved);
+    int unsigned made;
+    int unsigned made_total;
+    int unsigned left;
+    int unsigned left_total;
+    int unsigned prior;
+    int unsigned worst;
+    int unsigned stuck;
+    share = share_value;
+    stop_out = '0;
+    do_reset();
+    run_slots(200);
+    for (int x = 0; x < starved; x++) begin
+      held[5+4*x] = 1'b1;
+      repeat (200) new_cell(5 + 4 * x, 0, 3);
+    end
+    $display("tb_credit_sched: starved case, share %0d, %0d starved ports", share_value, starved);
+    made_total = 0;
+    left_total = 0;
+    worst = 1000;
+    for (int w = -1; w < 8; w++) begin
+      made = 0;
+      prior = 0;
+      for (int p = 32; p < 47; p++) prior += freed_from[p];
+      for (int slot = 0; slot < ((w < 0) ? 500 : 1000); slot++) begin
+        for (int p = 32; p < 47; p++) begin
+          if (rnd(1000) < 60) begin
+            new_cell(p, 0, rnd(NUM_CLS));
+            made++;
+          end
+        end
+        run_slot();
+      end
+      left = 0;
+      for (int p = 32; p < 47; p++) left += freed_from[p];
+      left -= prior;
+      stuck = 0;
+      for (int x = 0; x < starved; x++) stuck += 32'(dut_share[0][5+4*x]);
+      if (w < 0) continue;
+      made_total += made;
+      left_total += left;
+      if (left * 1000 / made < worst) worst = left * 1000 / made;
+      $display("tb_credit_sched: window %0d: others offered %0d, left %0d, starved ports hold %0d, %0d outstanding",
+               w, made, left, stuck, u_dut.outstanding[0]);
+    end
+    $display("tb_credit_sched: starved case, share %0d: others' cells left at %0d per mille of offered over 8,000 slots, worst window %0d",
+             share_value, left_total * 1000 / made_total, worst);
+    if (worst < 950 || left_total * 1000 < made_total * 990) begin
+      $fatal(1, "starved case, share %0d: other sources held back by the starved port", share_value);
+    end
+    foreach (held[p]) held[p] = 1'b0;
+    settle("starved source", 2000);
+  endtask
+
+  // A count left 40 high by cells dropped in the OM makes a quiet source
+  // look starved. Its later cells must still get credits and leave while
+  // other sources load the output.
+  task automatic held_leak();
+    int unsigned leak_src;
+    int unsigned prior;
+    leak_src = 9;
+    share_exact = 1'b0;
+    share = 8'd8;
+    stop_out = '0;
+    do_reset();
+    om_drops[0] = 40;
+    repeat (40) new_cell(leak_src, 0, 2);
+    run_slots(400);
+    // The count may also hold an idle credit parked since
+    if (dut_share[0][leak_src] < 40 || dut_share[0][leak_src] > 41) begin
+      $fatal(1, "held leak: share count of source %0d is %0d, want 40 or 41", leak_src,
+             dut_share[0][leak_src]);
+    end
+    prior = freed_from[leak_src];
+    repeat (20) new_cell(leak_src, 0, 1);
+    for (int slot = 0; slot < 3000; slot++) begin
+      for (int p = 32; p < 47; p++) if (rnd(1000) < 50) new_cell(p, 0, rnd(NUM_CLS));
+      run_slot();
+    end
+    $display("tb_credit_sched: leaked source sent 20 cells after its count leaked, %0d left the output",
+             freed_from[leak_src] - prior);
+    if (freed_from[leak_src] - prior != 20) $fatal(1, "held leak: cells of a leaked source stuck");
+    settle("held leak", 1500);
+    share_exact = 1'b1;
   endtask
 
   int unsigned srcs[NUM_CLS][$];
@@ -1829,6 +1937,25 @@ module tb_credit_sched;
     share_class_pair();
     share_leak(2);
     share_leak(0);
+
+    // Starved ports at the reset values, and with the share off
+    held_quiet_seen = u_dut.g_out[0].u_out.u_issue_check.held_quiet;
+    held_reserve_seen = u_dut.g_out[0].u_out.u_issue_check.held_reserve;
+    held_wait_seen = u_dut.g_out[0].u_out.u_issue_check.held_waits;
+    trickle_seen = u_dut.g_out[0].u_out.u_issue_check.trickle_grants;
+    starved_source(8'd8, 1);
+    starved_source(8'd0, 1);
+    starved_source(8'd8, 2);
+    held_leak();
+    held_quiet_seen = u_dut.g_out[0].u_out.u_issue_check.held_quiet - held_quiet_seen;
+    held_reserve_seen = u_dut.g_out[0].u_out.u_issue_check.held_reserve - held_reserve_seen;
+    held_wait_seen = u_dut.g_out[0].u_out.u_issue_check.held_waits - held_wait_seen;
+    trickle_seen = u_dut.g_out[0].u_out.u_issue_check.trickle_grants - trickle_seen;
+    $display("tb_credit_sched: held back for quiet %0d and for the reserve %0d source-slots, %0d requests passed over, %0d trickle grants",
+             held_quiet_seen, held_reserve_seen, held_wait_seen, trickle_seen);
+    if (held_quiet_seen == 0 || held_reserve_seen == 0 || held_wait_seen == 0 || trickle_seen == 0) begin
+      $fatal(1, "a held-back case was never reached");
+    end
 
     // Random traffic with the share, changed to 0, 1 and back under traffic
     share = 8'd8;

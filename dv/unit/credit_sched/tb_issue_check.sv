@@ -43,6 +43,7 @@ module tb_issue_check
   localparam int unsigned OwedMax = 8;
   localparam int unsigned FairEvery = 8;
   localparam int unsigned QuietSlots = 4;
+  localparam int unsigned EpochSlots = 64;
 
   // Model state, named after the specification
   int unsigned budget      [NUM_CLS][P];
@@ -76,6 +77,13 @@ module tb_issue_check
   int unsigned ret_im_q;
   bit          busy_q;
   int unsigned quiet;
+  bit          held        [P];
+  bit          seen        [P];
+  bit          seen_prev   [P];
+  int unsigned epoch;
+  int unsigned took        [P];
+  int unsigned trickle_cnt;
+  bit          trickle;
 
   // Tallies the testbench reads
   int unsigned checks = 0;
@@ -93,6 +101,10 @@ module tb_issue_check
   int unsigned clears = 0;
   int unsigned clear_issues = 0;
   int unsigned clamps = 0;
+  int unsigned held_quiet = 0;
+  int unsigned held_reserve = 0;
+  int unsigned held_waits = 0;
+  int unsigned trickle_grants = 0;
 
   function automatic int pick(input bit req[P], input int unsigned from);
     for (int step = 0; step < P; step++) begin
@@ -124,6 +136,13 @@ module tb_issue_check
     foreach (hold[s]) hold[s] = 1'b0;
     foreach (count[s]) count[s] = 0;
     foreach (under[s]) under[s] = 1'b1;
+    foreach (held[s]) held[s] = 1'b0;
+    foreach (seen[s]) seen[s] = 1'b0;
+    foreach (seen_prev[s]) seen_prev[s] = 1'b0;
+    epoch = 0;
+    foreach (took[s]) took[s] = 0;
+    trickle_cnt = 0;
+    trickle = 1'b0;
     for (int c = 0; c < NUM_CLS; c++) begin
       cls_any_q[c] = 1'b0;
       cls_under_q[c] = 1'b0;
@@ -188,11 +207,18 @@ module tb_issue_check
       int unsigned fall;
       int unsigned holders;
       int unsigned count_old[P];
+      bit seen_now[P];
+      bit held_old[P];
+      bit heavy;
+      bit reserve;
 
       // Candidates: sources under the share first, else every pending
-      // source, and every eighth grant of a class from all pending sources
-      foreach (pending[c, s]) pending[c][s] = budget[c][s] != 0;
+      // source, and every eighth grant of a class from all pending sources,
+      // in every case leaving out the held-back sources
+      foreach (held[s]) held_old[s] = held[s];
+      foreach (pending[c, s]) pending[c][s] = budget[c][s] != 0 && (!held[s] || trickle);
       for (int c = 0; c < NUM_CLS; c++) begin
+        for (int s = 0; s < P; s++) if (budget[c][s] != 0 && held[s] && !trickle) held_waits++;
         has_under[c] = 1'b0;
         for (int s = 0; s < P; s++) has_under[c] |= pending[c][s] && under[s];
         for (int s = 0; s < P; s++) req[c][s] = pending[c][s] && (under[s] || !has_under[c]);
@@ -215,7 +241,7 @@ module tb_issue_check
           cls = pick_cls_q;
           src = cls_idx_q[cls];
         end
-        foreach (park_req[s]) park_req[s] = !hold[s] && park_en_i[s];
+        foreach (park_req[s]) park_req[s] = !hold[s] && park_en_i[s] && !held[s];
         park_idx = pick(park_req, park_ptr);
         idle_cap = (32'(idle_limit_i) < 32'(cap_i[7:1])) ? 32'(idle_limit_i) : 32'(cap_i[7:1]);
         issue_park = room && !issue_grant && park_idx >= 0 && hold_count_q < idle_cap;
@@ -279,6 +305,45 @@ module tb_issue_check
       if (ph_i) begin
         for (int s = 0; s < P; s++) under[s] = share_i == 0 || count_old[s] < 32'(share_i);
       end
+
+      // Held back: above a quarter of the cap with no take and no zero
+      // count since the previous epoch began, or above a quarter of the cap
+      // plus the recent takes with half the cap out besides the idle credits
+      reserve = outstanding >= 32'(cap_i) / 2 + hold_count_q;
+      for (int s = 0; s < P; s++) begin
+        seen_now[s] = (take_q && take_src_q == s) || count_old[s] == 0;
+        if (ph_i) begin
+          heavy = count_old[s] > 32'(cap_i) / 4;
+          held[s] = (heavy && !(seen[s] || seen_prev[s]))
+                    || (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve);
+          if (heavy && !(seen[s] || seen_prev[s])) held_quiet++;
+          else if (held[s]) held_reserve++;
+        end
+      end
+      if (issue_grant && held_old[src] && trickle) trickle_grants++;
+      if (ph_i && epoch == EpochSlots - 1) begin
+        if (trickle_cnt == 7) trickle = 1'b1;
+        else if (issue_grant && held_old[src]) trickle = 1'b0;
+        trickle_cnt = (trickle_cnt + 1) % 8;
+      end else if (issue_grant && held_old[src]) begin
+        trickle = 1'b0;
+      end
+      for (int s = 0; s < P; s++) begin
+        int unsigned kept;
+        kept = (ph_i && epoch == EpochSlots - 1) ? took[s] / 2 : took[s];
+        if (take_q && take_src_q == s && kept != 127) kept++;
+        took[s] = kept;
+      end
+      if (ph_i && epoch == EpochSlots - 1) begin
+        foreach (seen[s]) begin
+          seen_prev[s] = seen[s] || seen_now[s];
+          seen[s] = 1'b0;
+        end
+      end else begin
+        foreach (seen[s]) seen[s] = seen[s] || seen_now[s];
+      end
+      if (ph_i) epoch = (epoch + 1) % EpochSlots;
+
       if (!ph_i) begin
         busy_q = outstanding != 0 || take_q;
       end else begin
