@@ -81,6 +81,11 @@ struct Options {
   int resync = 8;      // vector plane: every resync-th meeting sends one absolute word
   int hold_depth = 0;  // refined hold: a held flow may enter a VOMQ of 1 to hold_depth cells
   bool depth_fill = true;  // refined hold only where the port would otherwise go without a grant
+  bool follow = false;     // a flow granted in flight may follow into a VOMQ as deep or deeper
+  int lone_q = 0;          // a lone released flow may enter a VOMQ of up to this many cells
+  bool lone_first = false; // rank pairs without a second released flow ahead of the others
+  bool wait_tie = false;   // break occupancy ties by the VOMQ wait, shortest first
+  bool cells_rank = false; // rank pairs by reported cells, most first, ahead of occupancy
   Sched sched = Sched::FRAME;
   Rank rank = Rank::SHORTEST;
   int warmup = 5000;
@@ -120,6 +125,7 @@ struct Grant {
   int om = 0;
   int cls = 0;
   int q = 0;
+  int64_t t = 0;
 };
 
 struct Count {
@@ -241,6 +247,19 @@ struct Traffic {
   }
 };
 
+// Decisions for the pair of a port's heavy flow while that flow holds a
+// credited cell
+enum HeavyCode {
+  HEAVY_GRANTED,
+  HEAVY_OTHER,
+  HEAVY_OVERRIDE,
+  HEAVY_RULE,
+  HEAVY_HELD,
+  HEAVY_INFLIGHT,
+  HEAVY_FULL,
+  HEAVY_CODES
+};
+
 // Why a port went without a grant, counted over port-slots
 struct Diag {
   int64_t port_slots = 0;
@@ -255,6 +274,7 @@ struct Diag {
   int64_t idle_full = 0;
   int64_t fallback = 0;
   int64_t depth_fill = 0;
+  int64_t heavy[HEAVY_CODES] = {};
   double backlog_sum = 0;
   double credited_sum = 0;
   double outstanding_sum = 0;
@@ -658,6 +678,21 @@ class Fabric {
            step_flows > 0 && step_cells > 0;
   }
 
+  // In-flight follow: the flow of the pair's latest grant in flight, held
+  // at that grant's key, may enter a VOMQ of o cells in slot t
+  bool follow_feasible(int u, int64_t t, int j, int c, int o, int reported) const {
+    int cells = reported;
+    const Grant* last = nullptr;
+    for (const Grant& g : inflight_[u]) {
+      if (!g.vld || g.om != j || g.cls != c) continue;
+      cells--;
+      if (!last) last = &g;
+    }
+    if (!last || last->q < 1 || cells <= 0) return false;
+    if (o < 1 || o > opt_.hold_depth) return false;
+    return t + static_cast<int64_t>(K) * o > last->t + static_cast<int64_t>(K) * last->q;
+  }
+
   // Refined hold: least VOMQ occupancy the flow may enter in slot t, 0 when released
   int depth_step(const Voq& q, int64_t t) const {
     if (q.release <= t) return 0;
@@ -714,6 +749,7 @@ class Fabric {
       std::vector<std::vector<bool>> deep(NUM_CLS, std::vector<bool>(K, false));
       bool any[NUM_CLS] = {false, false, false, false};
       std::vector<std::vector<bool>> ready(NUM_CLS, std::vector<bool>(K, false));
+      std::vector<std::vector<bool>> lone(NUM_CLS, std::vector<bool>(K, false));
       bool seen_reported = false;
       bool seen_ready = false;
       bool seen_rule = false;
@@ -734,6 +770,7 @@ class Fabric {
             }
           }
           ready[c][j] = cells > 0 && flows > 0;
+          lone[c][j] = flows < 2;
           bool ok = cells > 0 && flows > 0 && o < VOMQ_DEPTH;
           if (opt_.rank == Rank::DEPARTURE) {
             ok = o < VOMQ_DEPTH && departure_flow(u, j, c, t + vomq_wait(i, j) + K * o) >= 0;
@@ -742,11 +779,14 @@ class Fabric {
           seen_ready = seen_ready || (cells > 0 && flows > 0);
           loose[c][j] = ok && o <= opt_.fallback_q && (!opt_.fallback_single || cells == 1);
           bool second_flow = opt_.rank == Rank::SECOND_FLOW || opt_.rank == Rank::FALLBACK;
-          if (second_flow && o > 0 && flows < 2) {
+          if (second_flow && o > opt_.lone_q && flows < 2) {
             seen_rule = seen_rule || ok;
             ok = false;
           }
           deep[c][j] = depth_feasible(o, step_flows, step_cells);
+          if (opt_.follow && follow_feasible(u, t, j, c, o, rep.cells + rep.step_cells)) {
+            deep[c][j] = true;
+          }
           if (!opt_.depth_fill && deep[c][j]) ok = true;
           feasible[c][j] = ok;
           any[c] = any[c] || ok;
@@ -765,7 +805,8 @@ class Fabric {
         }
         if (measuring() && (any[0] || any[1] || any[2] || any[3])) diag_.fallback++;
       }
-      if (opt_.age_tick > 0) age_override(u, r, p, ready, &feasible, any);
+      bool overridden = false;
+      if (opt_.age_tick > 0) overridden = age_override(u, r, p, ready, &feasible, any);
       if (opt_.depth_fill) fill_from_depth(deep, feasible, any);
       Grant g;
       // Class 0 strict, then classes 1 to 3 round-robin at equal weights
@@ -786,6 +827,9 @@ class Fabric {
           int j = (tie_ptr_[u][cls] + n) % K;
           if (!feasible[cls][j]) continue;
           int key = opt_.rank == Rank::FIRST_FIT ? 0 : occ_[oidx(r, p, j)];
+          if (opt_.wait_tie) key = key * (K + 1) + vomq_wait(i, j);
+          if (opt_.cells_rank) key += (CNT_SAT - std::min(CNT_SAT, report_reg_[u][j * NUM_CLS + cls].cells)) * 4096;
+          if (opt_.lone_first && !lone[cls][j]) key += 1 << 16;
           if (best < 0 || key < best_key) {
             best = j;
             best_key = key;
@@ -795,6 +839,7 @@ class Fabric {
         g.om = best;
         g.cls = cls;
         g.q = occ_[oidx(r, p, best)];
+        g.t = t;
         if (opt_.rank == Rank::DEPARTURE) {
           int64_t dep = t + vomq_wait(i, best) + K * g.q;
           g.flow = departure_flow(u, best, cls, dep);
@@ -831,12 +876,54 @@ class Fabric {
           d.idle_full++;
         }
       }
+      if (measuring()) diag_heavy(u, t, r, p, g, feasible, overridden);
       if (opt_.attribute) attribute_port(u, t, r, p, g, ready, feasible, seen_reported, seen_ready, seen_rule);
       if (opt_.age_tick > 0 || opt_.waits) age_update(u, t, r, p, ready, g);
       inflight_[u][1] = inflight_[u][0];
       inflight_[u][0] = g;
       grant_bus_[u] = g;
     }
+  }
+
+  // Heavy flow of port u: the hot output, the diagonal or the permutation
+  // destination, in class 1 alone, or -1 for a pattern without one
+  int heavy_dst(int u) const {
+    if (opt_.classes != 1) return -1;
+    const std::string& name = traffic_.name;
+    int i = u / K;
+    int s = u % K;
+    if (name == "hotspot" || name == "diagonal" || name == "unbalanced") return u;
+    if (name == "hotspot_far") return (u + N / 2) % N;
+    if (name == "perm" || name == "permutation") return mod(i - s, K) * K + s;
+    if (name == "transpose") return s * K + i;
+    return -1;
+  }
+
+  // Count the decision for the pair of the port's heavy flow by the first
+  // reason that holds
+  void diag_heavy(int u, int64_t t, int r, int p, const Grant& g,
+                  const std::vector<std::vector<bool>>& feasible, bool overridden) {
+    int v = heavy_dst(u);
+    if (v < 0) return;
+    const Voq& q = voq_[u][vidx(v, 1)];
+    if (q.credited == 0) return;
+    int j = v / K;
+    int o = occ_[oidx(r, p, j)] - (g.vld && g.om == j ? 1 : 0);
+    int code;
+    if (g.vld && g.om == j && g.cls == 1) {
+      code = HEAVY_GRANTED;
+    } else if (overridden) {
+      code = HEAVY_OVERRIDE;
+    } else if (feasible[1][j]) {
+      code = HEAVY_OTHER;
+    } else if (o >= VOMQ_DEPTH) {
+      code = HEAVY_FULL;
+    } else if (q.release <= t ? o > 0 : !depth_ok(q, t, o)) {
+      code = q.release <= t ? HEAVY_RULE : HEAVY_HELD;
+    } else {
+      code = HEAVY_INFLIGHT;
+    }
+    diag_.heavy[code]++;
   }
 
   // Keep the decision of every pair of the port, and count a port-slot with
@@ -997,7 +1084,7 @@ class Fabric {
   static constexpr int AGE_MAX = 3;
   std::vector<AgeState> age_;
 
-  void age_override(int u, int r, int p, const std::vector<std::vector<bool>>& ready,
+  bool age_override(int u, int r, int p, const std::vector<std::vector<bool>>& ready,
                     std::vector<std::vector<bool>>* feasible, bool* any) {
     AgeState& a = age_state(u);
     int pick = -1;
@@ -1008,12 +1095,13 @@ class Fabric {
       int j = a.weighted % K;
       if (ready[c][j] && occ_[oidx(r, p, j)] < VOMQ_DEPTH) pick = c * K + j;
     }
-    if (pick < 0) return;
+    if (pick < 0) return false;
     for (int c = 0; c < NUM_CLS; c++) {
       any[c] = c == pick / K;
       for (int j = 0; j < K; j++) (*feasible)[c][j] = c * K + j == pick;
     }
     if (measuring()) age_grants_++;
+    return true;
   }
 
   void age_update(int u, int64_t t, int r, int p, const std::vector<std::vector<bool>>& ready,
@@ -1633,6 +1721,15 @@ void print_diag(const Result& r) {
       d.granted ? static_cast<double>(d.q_sum) / d.granted : 0.0, d.idle_empty / ps,
       d.idle_uncredited / ps, d.idle_held / ps, d.idle_inflight / ps, d.idle_rule / ps,
       d.idle_full / ps, d.fallback / ps, d.depth_fill / ps, d.backlog_sum / ss, d.credited_sum / ss, d.outstanding_sum / ss);
+  int64_t heavy = 0;
+  for (int64_t x : d.heavy) heavy += x;
+  if (heavy == 0) return;
+  std::printf(
+      "  %-10s heavy flow credited in %.4f of port-slots: granted %.4f, pair lost to another pair %.4f, "
+      "age override %.4f, lone-flow rule %.4f, held %.4f, in flight or not reported %.4f, VOMQ full %.4f\n",
+      r.name.c_str(), heavy / ps, d.heavy[HEAVY_GRANTED] / ps, d.heavy[HEAVY_OTHER] / ps,
+      d.heavy[HEAVY_OVERRIDE] / ps, d.heavy[HEAVY_RULE] / ps, d.heavy[HEAVY_HELD] / ps,
+      d.heavy[HEAVY_INFLIGHT] / ps, d.heavy[HEAVY_FULL] / ps);
 }
 
 // Print the attribution of every run as one table, a column per pattern
@@ -1772,7 +1869,8 @@ const char* kUsage =
     "                  [--attribute] [--idle-limit=N] [--request-window=N] [--source-share=N]\n"
     "                  [--share-soft] [--share-output] [--share-class] [--share-strict0]\n"
     "                  [--share-owed=N] [--share-fair=N] [--share-stale] [--share-class-ptr]\n"
-    "                  [--share-lag=N]\n";
+    "                  [--share-lag=N] [--wait-tie] [--lone-first] [--cells-rank] [--follow]\n"
+    "                  [--lone-q=N]\n";
 
 }  // namespace
 
@@ -1806,6 +1904,11 @@ int main(int argc, char** argv) {
   int resync = 8;
   int hold_depth = 0;
   bool depth_fill = true;
+  bool follow = false;
+  int lone_q = 0;
+  bool lone_first = false;
+  bool wait_tie = false;
+  bool cells_rank = false;
   bool diag = false;
   bool isolation = true;
   Sched only_sched = Sched::FRAME;
@@ -1833,8 +1936,8 @@ int main(int argc, char** argv) {
       classes = 4;
     } else if (!std::strcmp(argv[a], "--harness")) {
       // Patterns and classes as the Verilator harness draws them
-      patterns = {"uniform",     "burst10",  "burst30",    "unbalanced",
-                  "hotspot_far", "om_flows", "permutation"};
+      patterns = {"uniform",     "burst10",  "burst30",     "unbalanced",
+                  "hotspot_far", "om_flows", "permutation", "transpose"};
       classes = 4;
     } else if (!std::strncmp(argv[a], "--fallback-q=", 13)) {
       fallback_q = std::atoi(argv[a] + 13);
@@ -1886,6 +1989,16 @@ int main(int argc, char** argv) {
       }
     } else if (!std::strcmp(argv[a], "--depth-rank")) {
       depth_fill = false;
+    } else if (!std::strcmp(argv[a], "--follow")) {
+      follow = true;
+    } else if (!std::strcmp(argv[a], "--lone-first")) {
+      lone_first = true;
+    } else if (!std::strcmp(argv[a], "--wait-tie")) {
+      wait_tie = true;
+    } else if (!std::strcmp(argv[a], "--cells-rank")) {
+      cells_rank = true;
+    } else if (!std::strncmp(argv[a], "--lone-q=", 9)) {
+      lone_q = std::atoi(argv[a] + 9);
     } else if (!std::strcmp(argv[a], "--fallback-single")) {
       fallback_single = true;
     } else if (!std::strcmp(argv[a], "--no-isolation")) {
@@ -1959,6 +2072,11 @@ int main(int argc, char** argv) {
     o.resync = resync;
     o.hold_depth = hold_depth;
     o.depth_fill = depth_fill;
+    o.follow = follow;
+    o.lone_q = lone_q;
+    o.lone_first = lone_first;
+    o.wait_tie = wait_tie;
+    o.cells_rank = cells_rank;
     for (const std::string& p : patterns) jobs.push_back({o, p, true, Result(), 0});
     if (!isolation) continue;
     jobs.push_back({o, "isolation", true, Result(), 0});
