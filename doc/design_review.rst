@@ -8,8 +8,9 @@ reading of the plan added cases R1 to R5. Rows B1 to B5 come from the
 review of the credit pacing by the egress, before its RTL changed, and
 rows S1 to S12 from the review of the source share of the credit
 schedulers, before its RTL was written. Rows F1 to F6 come from the review
-of the release 2 plan, before its specification, and rows T1 to T6 from the
-review of the time base revision. Each row gives the failing case, its
+of the release 2 plan, before its specification, rows T1 to T6 from the
+review of the time base revision, and row A1 from the review of the
+allocator's ranking among VOMQs of equal occupancy, before its RTL changed. Each row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it. A covering entry marked *planned* names a test that
 is written down in the test plan but not yet run, and the known-issues list
@@ -709,3 +710,26 @@ unknown state, or at a port or output reset of release 2.
      - The assertion stays as a check of the wiring and of the reset value
        of every level. Rows T1 to T3 are covered by the tree itself.
      - The patched copy with a late leaf (row T2)
+   * - A1
+     - A hot spot with every cell in one class on the 16-port fabric at 0.98
+       load: every input sends half its cells to output (u + 8) mod 16 and
+       the rest uniformly. Each input's hot flow is the only flow of its
+       (OM, class) pair, so the second-flow rule keeps it to empty VOMQs.
+       Its IM reaches each VOMQ of the hot OM in the middle of the VOMQ's k
+       slots, after the IMs with longer waits, whose ports entered the
+       VOMQ just served because ties went round-robin. The RTL delivered
+       0.803 to 0.805 of offered on five seeds with drops at the VOQ
+       thresholds, and the model 0.793, where the ideal output-queued
+       switch delivers 1.000. The model's attribution of the hot pair's
+       port-slots: granted 0.41, kept out by the second-flow rule 0.17,
+       held 0.20, lost to another pair 0.16, grants in flight 0.05, age
+       override 0.
+     - major
+     - Among VOMQs of equal occupancy the one with the shortest wait w(i,j)
+       wins, in place of the round-robin tie pointer. The feasibility
+       rules, the holds and the age override stay as they are, so every
+       departure still follows the port's check against the granted q.
+       The model gives 1.0002 on this pattern at 16 and 64 ports.
+     - ``make perf`` (section "One class" of the performance model chapter);
+       ``make throughput MEASURE_PORTS=16`` with every cell in one class
+       (*planned*); ``make unit-slot_alloc``, whose model ranks by the wait.

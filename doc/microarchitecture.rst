@@ -406,9 +406,25 @@ gives the exact rule and the scenario that exercises it.
 
 Among feasible pairs class 0 goes first. Classes 1 to 3 share the rest by
 weighted round-robin with the programmable weights. Within the chosen class
-the OM with the shortest VOMQ wins, and ties go round-robin. The grant
+the OM with the shortest VOMQ wins. Among VOMQs of equal occupancy the one
+with the shortest wait w(i,j) wins, so the port takes the earliest
+departure T + w + k q that its feasible pairs offer. For a port of IM i,
+w(i,j) differs for every OM j, so no tie is left. The grant
 (``grant_t``: OM, class, q) goes out on the grant bus in real slot
 T - ``GRANT_LEAD``, and the allocator adds the cell to VOMQ(r,p,j).
+
+The wait decides which ports fill a VOMQ that its OM has just served. The
+IM with w = k reaches it in the slot of the service, the IM with w = 1 in
+the last slot before the next one. A port that has several flows for the
+OM can enter the VOMQ at any depth, and with the wait it prefers a VOMQ
+that is served soon, so it leaves a VOMQ that was just served to the IMs
+that reach it later. A lone flow, which the rules above keep to empty
+VOMQs, then finds them empty. With ties taken round-robin, ports of the IMs
+with long waits filled those VOMQs first, and a hot spot whose every input
+sends half its load to output (u + N / 2) mod N in one class delivered 0.79
+of offered in the slot-level model at 16 ports, against 1.00 with the wait.
+The ranking only chooses among feasible pairs, so the order argument below
+does not change.
 
 Each flow has the key L = T + k q of its last cell, whose departure from the
 central stage is L + w. The flow is released at slot T' when T' > L. A held
