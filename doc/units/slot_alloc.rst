@@ -99,7 +99,7 @@ pointer is advanced for the decision of T. A weight written in the first
 cycle of that slot therefore already counts for that decision.
 
 The reset is asynchronous and clears every occupancy, the report and
-recent-grant registers, the tie and class pointers, the ages, the designated
+recent-grant registers, the class pointer, the ages, the designated
 pairs with their pointers and the grant bus. After
 reset no grant is valid until the ports report cells.
 
@@ -160,9 +160,11 @@ next class once the weight is used up. A class that wins while the pointer
 is elsewhere takes the pointer and uses its first grant. Class 0 grants
 leave the pointer alone.
 
-Within the class the OM with the smallest q(j) wins. Ties go to the first OM
-at or after the class's tie pointer, which starts at 0 and moves to one past
-the winner after every grant in that class. The grant carries q = q(j), and
+Within the class the OM with the smallest q(j) wins. Among OMs of equal
+q(j) the one with the smallest wait w(i, j) = ((i - j - 1) mod k) + 1 wins,
+that is the OM whose VOMQ at the port's central point is served first. The
+waits of IM i differ for every OM, so the order is total and fixed per IM
+(``IM`` parameter of ``msf_alloc_port``). The grant carries q = q(j), and
 q(j) grows by one.
 
 A port always receives at most one grant per slot. The allocator does not
@@ -198,7 +200,7 @@ designated weighted pair is ready and its VOMQ is below the depth, it
 replaces every pair of classes 1 to 3. The class pick and the ranking then
 run as above, so class 0 still wins over a designated weighted pair, and a
 designated weighted pair wins whenever no class-0 pair is feasible. An
-override grant updates the class and tie pointers like any other grant.
+override grant updates the class pointer like any other grant.
 Only the VOMQ limit and the in-flight subtraction can hold back a designated
 pair. A lone flow granted this way may enter a VOMQ of up to 31 cells and is
 then held for 1 + k q slots by its port.
@@ -275,19 +277,18 @@ register-to-register path.
      - Logic
      - Registers written
    * - phase 0
-     - pair flags, column registers, class and tie pointers, designated
-       pairs
+     - pair flags, column registers, class pointer, designated pairs
      - feasibility of the 4 k pairs, override of the designated pairs, class
        pick, pairwise occupancy ranking, one-hot winner
      - winner, class, valid
    * - phase 1
-     - winner, column registers, class and tie pointers, weights, ages,
-       designated pairs
+     - winner, column registers, class pointer, weights, ages, designated
+       pairs
      - q and OM encoding, column plus winners, row rotation, service of the
        next slot, class pointer arithmetic, ``occ_o`` map, age steps,
        round-robin pick of the next designated pairs
      - grant bus, last grant, pair flags of the next slot, column
-       registers of the next slot, class and tie pointers, ``occ_o``, ages,
+       registers of the next slot, class pointer, ``occ_o``, ages,
        designated pairs
 
 The phase 0 path is the longer one. It starts at a column register and
@@ -295,9 +296,10 @@ runs through the 6-bit comparisons of q(j) against the depth and against
 zero, the AND that forms each feasible bit, the select between the
 second-flow and fallback sets, the select of a designated pair, the k-input
 OR per class, the priority pick over class 0 and the weighted pointer, a four-way multiplexer
-of the chosen class's feasible bits and tie pointer, and the (k - 1)-input
-AND that forms each winner bit, into the winner register. The comparisons
-of the k (k - 1) / 2 OM pairs of a row depend on the column registers only,
+of the chosen class's feasible bits, and the (k - 1)-input AND that forms
+each winner bit, into the winner register. The comparisons of the
+k (k - 1) / 2 OM pairs of a row depend on the column registers and on
+constants of the waits only,
 so they run in parallel with the feasibility and class logic. The in-flight
 subtraction is off the path. In phase 1 each port decider compares the
 next slot's report with the grants that will then be in flight (the

@@ -6,6 +6,7 @@ module msf_alloc_port
     parameter  cfg_t        CFG       = CFG_64,
     parameter  type         cnt_rpt_t = msf_pkg::cnt_rpt_t,
     parameter  type         grant_t   = msf_pkg::grant_t,
+    parameter  int unsigned IM        = 0,
     parameter  int unsigned AGE_TICK  = 16,
     localparam int unsigned OCC_W     = $clog2(CFG.vomq_depth + 1)
 ) (
@@ -39,6 +40,19 @@ module msf_alloc_port
 
   typedef logic [CLS_W-1:0] cls_t;
 
+  // OM pairs whose VOMQ of this IM serves a cell sooner, by the VOMQ wait
+  typedef logic [K-1:0][K-1:0] om_pairs_t;
+
+  function automatic om_pairs_t sooner_table();
+    om_pairs_t tab;
+    for (int unsigned j = 0; j < K; j++) begin
+      for (int unsigned l = 0; l < K; l++) tab[j][l] = vomq_wait(IM, j, K) < vomq_wait(IM, l, K);
+    end
+    return tab;
+  endfunction
+
+  localparam om_pairs_t SOONER = sooner_table();
+
   typedef struct packed {
     logic             vld;
     logic [MOD_W-1:0] om;
@@ -58,7 +72,6 @@ module msf_alloc_port
   pair_t [NUM_CLS-1:0][K-1:0] pair_d;
   logic many_flows_q;
   recent_t recent_q;
-  logic [NUM_CLS-1:0][K-1:0] tie_hi_q;
   cls_t wrr_cls_q;
   logic [7:0] wrr_used_q;
   logic [K-1:0] win_q;
@@ -82,7 +95,6 @@ module msf_alloc_port
   logic [NUM_CLS-1:0] any_cls;
   logic [K-1:0][K-1:0] beats;
   logic [K-1:0] cand;
-  logic [K-1:0] tie_hi;
   logic [K-1:0] win;
   cls_t cls;
   logic vld;
@@ -169,11 +181,11 @@ module msf_alloc_port
     end else begin
       cls = third;
     end
-    cand   = feasible[cls];
-    tie_hi = tie_hi_q[cls];
+    cand = feasible[cls];
   end
 
-  // Rank by occupancy, ties from the round-robin pointer
+  // Rank by occupancy, then by the VOMQ wait. The waits of one IM differ for
+  // every OM, so the order is total and needs no pointer.
   always_comb begin
     beats = '0;
     for (int j = 0; j < K; j++) begin
@@ -182,7 +194,7 @@ module msf_alloc_port
         logic equal;
         less = occ_i[j] < occ_i[l];
         equal = occ_i[j] == occ_i[l];
-        beats[j][l] = less || (equal && (tie_hi[j] || !tie_hi[l]));
+        beats[j][l] = less || (equal && SOONER[j][l]);
         beats[l][j] = !beats[j][l];
       end
     end
@@ -244,14 +256,6 @@ module msf_alloc_port
         wrr_used_d = used[7:0];
       end
     end
-  end
-
-  // Tie pointer moves past the winner
-  logic [K-1:0] above_win;
-
-  always_comb begin
-    above_win = '0;
-    for (int j = 1; j < K; j++) above_win[j] = above_win[j-1] | win_q[j-1];
   end
 
   // Count the reported flows of the next slot
@@ -328,7 +332,6 @@ module msf_alloc_port
       pair_q <= '0;
       many_flows_q <= 1'b0;
       recent_q <= '0;
-      tie_hi_q <= '1;
       wrr_cls_q <= cls_t'(1);
       wrr_used_q <= '0;
       grant_o <= '0;
@@ -339,7 +342,6 @@ module msf_alloc_port
       pair_q <= pair_d;
       many_flows_q <= flow_sum >= FLOW_SUM_W'(FALLBACK_FLOWS);
       recent_q <= '{vld: vld_q, om: om, cls: cls_q, held: q_occ != '0};
-      if (vld_q) tie_hi_q[cls_q] <= above_win;
       wrr_cls_q   <= wrr_cls_d;
       wrr_used_q  <= wrr_used_d;
       grant_o.vld <= vld_q;

@@ -61,6 +61,7 @@ module msf_alloc_slice
         .CFG      (CFG),
         .cnt_rpt_t(cnt_rpt_t),
         .grant_t  (grant_t),
+        .IM       (SLICE),
         .AGE_TICK (AGE_TICK)
     ) u_port (
         .clk_i     (clk_i),

@@ -95,7 +95,6 @@ module tb_slot_alloc
   int rpt_step[P][K][NUM_CLS][HOLD_DEPTH+1];
   int rpt_step_cells[P][K][NUM_CLS];
   mgrant_t recent[P][ALLOC_INFLIGHT];
-  int tie_ptr[P][NUM_CLS];
   int wrr_cls[P];
   int wrr_used[P];
   mgrant_t expect_grant[P];
@@ -200,7 +199,6 @@ module tb_slot_alloc
       weighted_pick[u] = -1;
       strict_ptr[u] = 0;
       weighted_ptr[u] = 0;
-      for (int c = 0; c < NUM_CLS; c++) tie_ptr[u][c] = 0;
       for (int j = 0; j < K; j++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
           rpt_cells[u][j][c] = 0;
@@ -366,20 +364,19 @@ module tb_slot_alloc
         end
       end
 
-      // Shortest VOMQ, ties from the pointer
+      // Shortest VOMQ, ties to the shortest VOMQ wait
       g = '{vld: 1'b0, om: 0, cls: 0, q: 0};
       if (cls >= 0) begin
         best = -1;
         ties = 0;
-        for (int n = 0; n < K; n++) begin
-          int j;
-          j = (tie_ptr[u][cls] + n) % K;
+        for (int j = 0; j < K; j++) begin
           if (!feasible[cls][j]) continue;
           if (best < 0 || occ_m[r][p][j] < occ_m[r][p][best]) begin
             best = j;
             ties = 1;
           end else if (occ_m[r][p][j] == occ_m[r][p][best]) begin
             ties++;
+            if (vomq_wait(i, j, K) < vomq_wait(i, best, K)) best = j;
           end
         end
         if (ties > 1) tie_decisions++;
@@ -387,7 +384,6 @@ module tb_slot_alloc
         g = '{vld: 1'b1, om: best, cls: cls, q: occ_m[r][p][best]};
         occ_m[r][p][best]++;
         if (occ_m[r][p][best] > max_occ) max_occ = occ_m[r][p][best];
-        tie_ptr[u][cls] = (best + 1) % K;
         if (cls != 0) begin
           int used;
           used = ((cls == wrr_cls[u]) ? wrr_used[u] : 0) + 1;
