@@ -339,16 +339,16 @@ module msf_alloc_port
       strict_pick_q <= '0;
       weighted_pick_q <= '0;
     end else if (ph_i) begin
-      pair_q <= pair_d;
+      pair_q       <= pair_d;
       many_flows_q <= flow_sum >= FLOW_SUM_W'(FALLBACK_FLOWS);
-      recent_q <= '{vld: vld_q, om: om, cls: cls_q, held: q_occ != '0};
-      wrr_cls_q   <= wrr_cls_d;
-      wrr_used_q  <= wrr_used_d;
-      grant_o.vld <= vld_q;
-      grant_o.om  <= om;
-      grant_o.cls <= cls_q;
-      grant_o.q   <= Q_W'(q_occ);
-      age_q       <= age_d;
+      recent_q     <= '{vld: vld_q, om: om, cls: cls_q, held: q_occ != '0};
+      wrr_cls_q    <= wrr_cls_d;
+      wrr_used_q   <= wrr_used_d;
+      grant_o.vld  <= vld_q;
+      grant_o.om   <= om;
+      grant_o.cls  <= cls_q;
+      grant_o.q    <= Q_W'(q_occ);
+      age_q        <= age_d;
       if (!strict_keep) strict_pick_q <= strict_next;
       if (!weighted_keep) weighted_pick_q <= weighted_next;
     end
