@@ -9,7 +9,7 @@ review of the credit pacing by the egress, before its RTL changed, and
 rows S1 to S12 from the review of the source share of the credit
 schedulers, before its RTL was written. Rows F1 to F6 come from the review
 of the release 2 plan, before its specification, rows T1 to T6 from the
-review of the time base revision, and row A1 from the review of the
+review of the time base revision, and rows A1 to A4 from the review of the
 allocator's ranking among VOMQs of equal occupancy, before its RTL changed. Each row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it. A covering entry marked *planned* names a test that
@@ -732,4 +732,50 @@ unknown state, or at a port or output reset of release 2.
        The model gives 1.0002 on this pattern at 16 and 64 ports.
      - ``make perf`` (section "One class" of the performance model chapter);
        ``make throughput MEASURE_PORTS=16`` with every cell in one class
-       (*planned*); ``make unit-slot_alloc``, whose model ranks by the wait.
+       (run ``hotspot_1class``); ``make unit-slot_alloc``, whose model ranks
+       by the wait. At 64 ports the RTL has not been run in one class.
+   * - A2
+     - The slot allocator chapter, from which the unit testbench's model is
+       written, still gave the tie pointer: at 16 ports, port IP(1,s) with
+       one cell for OM 1 and one for OM 2 in one class, both VOMQs empty,
+       would be granted OM 1 (w = 4) by the chapter and OM 2 (w = 3) by
+       the revised rule. The performance model chapter had no section for
+       the runs of row A1.
+     - major
+     - The slot allocator chapter states the rule once and drops the tie
+       pointer from the reset, the override and the phase-0 path. The
+       performance model chapter gives the runs with their ``PERF_ARGS``.
+     - ``make unit-slot_alloc`` and ``make unit-slot_alloc64`` (the model
+       ranks by the wait).
+   * - A3
+     - Lone flows whose load is heaviest toward the OM their IM reaches
+       last before each service (``wskew_rev``, port (i,s) to OP(j,s) in
+       proportion to k + 1 - w(i,j), one class). The lighter IMs fill the
+       VOMQ first, as with ties taken round-robin, so the wait gains less
+       there. The model's own diagonal (0.6 to output u and 0.4 to u + 1)
+       in one class also misses, with its loss in the grants in flight and
+       the credits rather than in the ranking.
+     - minor
+     - None. Neither is a pattern of the requirements, and neither loses
+       against the round-robin ties. The figures are in the performance
+       model chapter, and the known-issues list carries both.
+     - ``make perf PERF_ARGS="... --pattern=wskew_rev,diagonal"`` (section
+       "One class").
+   * - A4
+     - The permutation and the transpose in one class, where every port has
+       a single flow: the IM rotation lets two ports of one OM meet one
+       VOMQ within its k slots, so a lone flow that only enters empty VOMQs
+       launches in at most the share of port-slots that the rotation
+       leaves it. Letting the flow follow its grants in flight into VOMQs
+       of one or two cells lifts both permutations in four classes at 64
+       ports, but drops the hot spot in one class at 64 ports to 0.69 to
+       0.73.
+     - major
+     - None in the allocator. The second attempt (in-flight follow) was not
+       built, because of its loss on the hot spot. A rotation under which
+       the ports of one OM meet distinct VOMQs is outside the allocator.
+       The misses are listed.
+     - ``make perf`` with ``--diag`` (the rotation bound line) and
+       ``--follow``, ``--follow-max=1``, ``--follow-fill`` (section
+       "Permutations in one class"); ``make throughput MEASURE_PORTS=16``
+       (runs ``permutation_1class`` and ``transpose_1class``).

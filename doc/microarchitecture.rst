@@ -419,10 +419,13 @@ the last slot before the next one. A port that has several flows for the
 OM can enter the VOMQ at any depth, and with the wait it prefers a VOMQ
 that is served soon, so it leaves a VOMQ that was just served to the IMs
 that reach it later. A lone flow, which the rules above keep to empty
-VOMQs, then finds them empty. With ties taken round-robin, ports of the IMs
-with long waits filled those VOMQs first, and a hot spot whose every input
-sends half its load to output (u + N / 2) mod N in one class delivered 0.79
-of offered in the slot-level model at 16 ports, against 1.00 with the wait.
+VOMQs, then finds them empty more often when its IM reaches them late. With
+ties taken round-robin, ports of the IMs with long waits filled those VOMQs
+first, and a hot spot whose every input sends half its load to output
+(u + N / 2) mod N in one class delivered 0.79 of offered in the slot-level
+model at 16 ports, against 1.00 with the wait. A lone flow at an IM that
+reaches the VOMQs last before their service gains less, and the
+performance model chapter gives such a case.
 The ranking only chooses among feasible pairs, so the order argument below
 does not change.
 

@@ -82,6 +82,8 @@ struct Options {
   int hold_depth = 0;  // refined hold: a held flow may enter a VOMQ of 1 to hold_depth cells
   bool depth_fill = true;  // refined hold only where the port would otherwise go without a grant
   bool follow = false;     // a flow granted in flight may follow into a VOMQ as deep or deeper
+  int follow_max = MAX_DEPTH_STEP;  // deepest VOMQ a follow may enter
+  bool follow_fill = false;         // follow only where the port would go without a grant
   int lone_q = 0;          // a lone released flow may enter a VOMQ of up to this many cells
   bool lone_first = false; // rank pairs without a second released flow ahead of the others
   bool wait_tie = false;   // break occupancy ties by the VOMQ wait, shortest first
@@ -243,6 +245,16 @@ struct Traffic {
     if (name == "unbalanced") return uni(rng) < 0.6 ? u : pick(N);
     if (name == "hotspot_far") return uni(rng) < 0.5 ? (u + N / 2) % N : pick(N);
     if (name == "om_flows") return mod(i + 3, K) * K + pick(K);
+    // Probe: to OP(j, s) in proportion to k + 1 - w(i, j), heaviest where
+    // the IM reaches the VOMQ last before its service
+    if (name == "wskew_rev") {
+      int total = K * (K + 1) / 2;
+      int draw = pick(total);
+      for (int j = 0; j < K; j++) {
+        draw -= K + 1 - vomq_wait(i, j);
+        if (draw < 0) return j * K + s;
+      }
+    }
     return -1;
   }
 };
@@ -275,6 +287,7 @@ struct Diag {
   int64_t fallback = 0;
   int64_t depth_fill = 0;
   int64_t heavy[HEAVY_CODES] = {};
+  double rotation_bound = -1.0;
   double backlog_sum = 0;
   double credited_sum = 0;
   double outstanding_sum = 0;
@@ -427,6 +440,7 @@ class Fabric {
     res.void_rate = grants_ ? static_cast<double>(voids_) / grants_ : 0;
     res.bg_mean_delay = bg_count_ ? static_cast<double>(bg_sum_) / bg_count_ : 0;
     res.diag = diag_;
+    res.diag.rotation_bound = opt_.classes == 1 ? rotation_bound() : -1.0;
     res.attr = attr_;
     res.req_lag_max = req_lag_max_;
     res.crd_lag_max = crd_lag_max_;
@@ -689,7 +703,7 @@ class Fabric {
       if (!last) last = &g;
     }
     if (!last || last->q < 1 || cells <= 0) return false;
-    if (o < 1 || o > opt_.hold_depth) return false;
+    if (o < 1 || o > opt_.hold_depth || o > opt_.follow_max) return false;
     return t + static_cast<int64_t>(K) * o > last->t + static_cast<int64_t>(K) * last->q;
   }
 
@@ -750,6 +764,7 @@ class Fabric {
       bool any[NUM_CLS] = {false, false, false, false};
       std::vector<std::vector<bool>> ready(NUM_CLS, std::vector<bool>(K, false));
       std::vector<std::vector<bool>> lone(NUM_CLS, std::vector<bool>(K, false));
+      std::vector<std::vector<bool>> trail(NUM_CLS, std::vector<bool>(K, false));
       bool seen_reported = false;
       bool seen_ready = false;
       bool seen_rule = false;
@@ -784,9 +799,9 @@ class Fabric {
             ok = false;
           }
           deep[c][j] = depth_feasible(o, step_flows, step_cells);
-          if (opt_.follow && follow_feasible(u, t, j, c, o, rep.cells + rep.step_cells)) {
-            deep[c][j] = true;
-          }
+          bool follows = opt_.follow && follow_feasible(u, t, j, c, o, rep.cells + rep.step_cells);
+          if (follows && !opt_.follow_fill) deep[c][j] = true;
+          trail[c][j] = follows;
           if (!opt_.depth_fill && deep[c][j]) ok = true;
           feasible[c][j] = ok;
           any[c] = any[c] || ok;
@@ -808,6 +823,7 @@ class Fabric {
       bool overridden = false;
       if (opt_.age_tick > 0) overridden = age_override(u, r, p, ready, &feasible, any);
       if (opt_.depth_fill) fill_from_depth(deep, feasible, any);
+      if (opt_.follow_fill) fill_from_depth(trail, feasible, any);
       Grant g;
       // Class 0 strict, then classes 1 to 3 round-robin at equal weights
       int cls = -1;
@@ -897,6 +913,28 @@ class Fabric {
     if (name == "perm" || name == "permutation") return mod(i - s, K) * K + s;
     if (name == "transpose") return s * K + i;
     return -1;
+  }
+
+  // Share of the port-slots of a permutation whose cell could leave its VOMQ
+  // in a service slot that no other port's visit of the same VOMQ reaches,
+  // when every cell enters an empty VOMQ. A lone flow per port can launch in
+  // no more of its slots without entering VOMQs that hold cells.
+  double rotation_bound() const {
+    const std::string& name = traffic_.name;
+    if (name != "perm" && name != "permutation" && name != "transpose") return -1.0;
+    std::vector<std::tuple<int, int, int, int64_t>> reached;
+    int64_t visits = 0;
+    for (int64_t t = 0; t < 64 * static_cast<int64_t>(K) * K; t++) {
+      for (int u = 0; u < N; u++) {
+        int i = u / K;
+        int j = heavy_dst(u) / K;
+        reached.push_back({im_to_cim(opt_.sched, i, u % K, t), cim_to_out(i, t), j, t + vomq_wait(i, j)});
+        visits++;
+      }
+    }
+    std::sort(reached.begin(), reached.end());
+    int64_t distinct = std::unique(reached.begin(), reached.end()) - reached.begin();
+    return static_cast<double>(distinct) / visits;
   }
 
   // Count the decision for the pair of the port's heavy flow by the first
@@ -1730,6 +1768,10 @@ void print_diag(const Result& r) {
       r.name.c_str(), heavy / ps, d.heavy[HEAVY_GRANTED] / ps, d.heavy[HEAVY_OTHER] / ps,
       d.heavy[HEAVY_OVERRIDE] / ps, d.heavy[HEAVY_RULE] / ps, d.heavy[HEAVY_HELD] / ps,
       d.heavy[HEAVY_INFLIGHT] / ps, d.heavy[HEAVY_FULL] / ps);
+  if (d.rotation_bound >= 0) {
+    std::printf("  %-10s lone flows into empty VOMQs: at most %.4f of port-slots by the IM rotation\n",
+                r.name.c_str(), d.rotation_bound);
+  }
 }
 
 // Print the attribution of every run as one table, a column per pattern
@@ -1870,7 +1912,7 @@ const char* kUsage =
     "                  [--share-soft] [--share-output] [--share-class] [--share-strict0]\n"
     "                  [--share-owed=N] [--share-fair=N] [--share-stale] [--share-class-ptr]\n"
     "                  [--share-lag=N] [--wait-tie] [--lone-first] [--cells-rank] [--follow]\n"
-    "                  [--lone-q=N]\n";
+    "                  [--follow-max=N] [--follow-fill] [--lone-q=N]\n";
 
 }  // namespace
 
@@ -1905,6 +1947,8 @@ int main(int argc, char** argv) {
   int hold_depth = 0;
   bool depth_fill = true;
   bool follow = false;
+  int follow_max = MAX_DEPTH_STEP;
+  bool follow_fill = false;
   int lone_q = 0;
   bool lone_first = false;
   bool wait_tie = false;
@@ -1991,6 +2035,12 @@ int main(int argc, char** argv) {
       depth_fill = false;
     } else if (!std::strcmp(argv[a], "--follow")) {
       follow = true;
+    } else if (!std::strcmp(argv[a], "--follow-fill")) {
+      follow = true;
+      follow_fill = true;
+    } else if (!std::strncmp(argv[a], "--follow-max=", 13)) {
+      follow = true;
+      follow_max = std::atoi(argv[a] + 13);
     } else if (!std::strcmp(argv[a], "--lone-first")) {
       lone_first = true;
     } else if (!std::strcmp(argv[a], "--wait-tie")) {
@@ -2073,6 +2123,8 @@ int main(int argc, char** argv) {
     o.hold_depth = hold_depth;
     o.depth_fill = depth_fill;
     o.follow = follow;
+    o.follow_max = follow_max;
+    o.follow_fill = follow_fill;
     o.lone_q = lone_q;
     o.lone_first = lone_first;
     o.wait_tie = wait_tie;
