@@ -16,7 +16,8 @@ table. Every figure on this page names the ``PERF_ARGS`` it was run with.
    * - ``--ports=16``, ``--ports=64``
      - fabric size, 64 by default
    * - ``--harness``
-     - the patterns of the Verilator harness, in all four classes
+     - the patterns of the Verilator harness, in all four classes, or in
+       one class when ``--classes=1`` follows
    * - ``--classes=4``
      - every cell, or every burst, in a random class instead of class 1
    * - ``--rank=NAME``, ``--sched=NAME``
@@ -70,6 +71,16 @@ table. Every figure on this page names the ``PERF_ARGS`` it was run with.
      - under flags a slot old, one source pointer per class with
        ``--share-strict0``, and a count that ends N slots after the
        departure (section "Share in the RTL against the model")
+   * - ``--wait-tie``
+     - among VOMQs of equal occupancy, the one with the shortest VOMQ wait
+       wins, as the RTL ranks, in place of a round-robin pointer
+   * - ``--lone-first``, ``--cells-rank``
+     - ranking candidates: pairs without a second released flow first, or
+       pairs with more reported cells first, ahead of the occupancy
+   * - ``--follow``, ``--lone-q=N``
+     - candidates: the flow of a pair's latest grant in flight, at q of 1 or
+       more, may enter a VOMQ as deep or deeper up to the hold depth bound,
+       and a lone released flow may enter a VOMQ of up to N cells
 
 What the model contains
 -----------------------
@@ -123,7 +134,8 @@ slots are unbounded integers, so the model has no slot counter wrap.
   arrivals, and its delivered over offered and drops are printed beside
   the fabric's.
 
-Traffic runs in class 1 unless ``--harness`` or ``--classes=4`` is given.
+Traffic runs in class 1 unless ``--classes=4``, or ``--harness`` without a
+later ``--classes=1``, is given.
 Every pattern offers 0.98 per port, except the isolation case, which runs
 at 64 ports only.
 
@@ -159,8 +171,8 @@ at 64 ports only.
        uniform (the harness's hotspot)
    * - om_flows (``--harness``)
      - every port of IM i uniformly to the outputs of OM (i + 3) mod k
-   * - permutation (``--harness``)
-     - as perm
+   * - permutation, transpose (``--harness``)
+     - as perm and transpose
 
 Each run has 5,000 warm-up slots and measures 20,000 slots. "deliv/off" is
 cells leaving the outputs over cells offered in the measured slots. "drops"
@@ -182,6 +194,17 @@ flight), "2nd-flow rule" (a launchable lone flow kept out of a non-empty
 VOMQ) or "VOMQ full". "fallback" is the share of port-slots granted through
 the fallback rule below. The backlog and credited cells are per port, the
 outstanding credits per output, all as means over the slots.
+
+In one class, ``--diag`` also follows the heavy flow of every port (the hot
+output, the diagonal output or the permutation's destination) and splits
+the port-slots in which that flow holds a credited cell by the first reason
+that holds: its pair was granted, its pair was feasible but another pair
+won, the age override took the slot, the second-flow rule kept the released
+flow out of a VOMQ that holds cells, the hold kept the flow out of the VOMQ
+it met, or the grants in flight and the report left no cell or flow. For
+the two permutations it adds the share of port-slots whose cell could
+leave, from an empty VOMQ, in a service slot that no other port's visit of
+that VOMQ reaches under the IM rotation.
 
 Plane, hold and IM rotation
 ---------------------------
@@ -1291,6 +1314,382 @@ level. What the RTL still loses against the model lies in held credited
 cells, and no change for it has been found. The 64-port RTL has not been
 run with the probes.
 
+One class
+---------
+
+The patterns of *Split Buffering in Clos-Network Switches* have no classes.
+With every cell in one class, each input's heavy flow is the only flow of
+its (OM, class) pair, so the second-flow rule keeps it to empty VOMQs, and
+the fallback seldom applies because the port reports few flows. Every run
+in this section uses ``--harness --classes=1 --rank=fallback --plane=vector
+--hold-depth=2 --depth-rank '--sched=(s+t+(f^i))' --source-share=8
+--share-soft --share-output --share-strict0 --share-owed=8 --share-fair=8
+--age-override=16 --diag``, with ``--ports=16`` at 16 ports and the further
+``PERF_ARGS`` of its column. The age override is included because the RTL
+has it.
+
+.. list-table:: One class, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Pattern
+     - 16 ports, ties round-robin
+     - 16 ports, ``--wait-tie``
+     - 64 ports, ties round-robin
+     - 64 ports, ``--wait-tie``
+   * - uniform
+     - 0.9996 (0)
+     - 0.9996 (0)
+     - 1.0002 (0)
+     - 1.0002 (0)
+   * - burst10
+     - 0.9889 (0)
+     - 0.9901 (0)
+     - 0.9922 (0)
+     - 0.9926 (0)
+   * - burst30
+     - 0.9792 (1,297)
+     - 0.9810 (958)
+     - 0.9801 (2,992)
+     - 0.9806 (2,478)
+   * - unbalanced
+     - 0.9995 (0)
+     - 0.9995 (0)
+     - 0.9999 (0)
+     - 0.9998 (0)
+   * - hotspot_far
+     - 0.7931 (64,874)
+     - 1.0002 (0)
+     - 0.6715 (411,984)
+     - 1.0002 (0)
+   * - om_flows
+     - 0.9999 (0)
+     - 0.9999 (0)
+     - 1.0001 (0)
+     - 1.0001 (0)
+   * - permutation
+     - 0.8264 (54,424)
+     - 0.8264 (54,424)
+     - 0.8753 (150,578)
+     - 0.8753 (150,578)
+   * - transpose
+     - 0.6059 (123,563)
+     - 0.6059 (123,563)
+     - 0.4704 (664,209)
+     - 0.4704 (664,209)
+
+The heavy-flow line of ``--diag`` attributes the hot spot's loss. With ties
+taken round-robin the hot pair is granted in 0.41 of the port-slots at 16
+ports and 0.23 at 64, while its offered load (the hot half and the uniform
+cells to the same OM) is 0.61 and 0.55 cells per slot.
+
+.. list-table:: hotspot_far in one class, the heavy flow's port-slots by first reason
+   :header-rows: 1
+
+   * - Reason
+     - 16 ports, round-robin
+     - 16 ports, ``--wait-tie``
+     - 64 ports, round-robin
+     - 64 ports, ``--wait-tie``
+   * - pair granted
+     - 0.4137
+     - 0.6128
+     - 0.2297
+     - 0.5508
+   * - pair lost to another pair
+     - 0.1649
+     - 0.0936
+     - 0.0864
+     - 0.1328
+   * - age override
+     - 0.0000
+     - 0.0019
+     - 0.0000
+     - 0.0122
+   * - second-flow rule
+     - 0.1712
+     - 0.2205
+     - 0.0641
+     - 0.2346
+   * - held
+     - 0.1961
+     - 0.0132
+     - 0.5140
+     - 0.0270
+   * - grants in flight or not reported
+     - 0.0541
+     - 0.0263
+     - 0.1058
+     - 0.0159
+   * - VOMQ full
+     - 0.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+
+Each input u of an IM sends its hot half to an output of OM i + k / 2, so
+its IM reaches every VOMQ of that OM with a wait w of k / 2, halfway
+between two services. The IMs with waits from k down to k / 2 + 1 reach the
+VOMQ earlier in the same k slots. With ties taken round-robin their ports,
+whose pairs toward the hot OM hold several flows, entered the VOMQ just
+served as readily as any other, and the hot flow then met a VOMQ with a
+cell. When the fallback let it in at q of 1, it was held for k slots and met
+shallower VOMQs in most of them, which is the large held share. The hot
+spot of ``make perf`` without ``--harness`` (``hotspot``, half of input
+u's load to output u) sends to OM i, whose VOMQs its IM reaches with the
+wait k, first after each service, and it delivers 1.0000 to 1.0002 at
+both sizes with either ranking (``--classes=1 --pattern=hotspot`` without
+``--harness``). The VOMQ depth and the age override play no part, and deeper holds
+(``--hold-depth=4``) move the 16-port figure by less than 0.001. Ranking
+equal occupancies by the wait leaves the VOMQ just served to the IMs that
+reach it later, which lifts the hot spot to 1.0002 at both sizes and
+changes no other pattern by more than 0.002.
+
+.. list-table:: Four classes with ``--wait-tie``, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Pattern
+     - 16 ports, round-robin
+     - 16 ports, ``--wait-tie``
+     - 64 ports, ``--wait-tie``
+   * - uniform
+     - 0.9996 (0)
+     - 0.9996 (0)
+     - 1.0000 (0)
+   * - burst10
+     - 0.9922 (0)
+     - 0.9923 (0)
+     - 0.9923 (0)
+   * - burst30
+     - 0.9695 (3,381)
+     - 0.9694 (3,289)
+     - 0.9651 (23,044)
+   * - unbalanced
+     - 1.0001 (0)
+     - 1.0001 (0)
+     - 1.0000 (0)
+   * - hotspot_far
+     - 0.9996 (0)
+     - 0.9996 (0)
+     - 0.9999 (0)
+   * - om_flows
+     - 1.0000 (0)
+     - 1.0000 (0)
+     - 0.9998 (0)
+   * - permutation
+     - 0.9997 (0)
+     - 0.9997 (0)
+     - 0.8505 (176,027)
+   * - transpose
+     - 0.8734 (36,659)
+     - 0.8734 (36,659)
+     - 0.5049 (620,548)
+
+These runs use the ``PERF_ARGS`` above without ``--classes=1``. At 64 ports
+the ranking with round-robin ties is the "built" row of the candidate table
+above, run without ``--age-override=16``, and the wait moves no pattern by
+more than 0.001 against it. The isolation pair (``--wait-tie`` without
+``--pattern``, isolation included) gives a background mean delay of 15.88
+slots with the hot inputs and 15.83 without (+0.3 %), with no background
+drop.
+
+The wait gains less where the heaviest lone flow of an OM sits at the IM
+that reaches its VOMQs last before each service. In the probe
+``wskew_rev`` (``--pattern=wskew_rev``), port (i,s) sends to OP(j,s) in
+proportion to k + 1 - w(i,j), so every port has k lone flows and every
+output is offered 0.98. The model's own diagonal (``--pattern=diagonal``,
+0.6 to output u and 0.4 to u + 1) in one class misses as well, with its
+loss in the grants in flight and the credits rather than in the ranking.
+Neither is a pattern of the requirements. The runs use the ``PERF_ARGS``
+above without ``--harness --diag``.
+
+.. list-table:: Probes in one class, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Pattern
+     - 16 ports, round-robin
+     - 16 ports, ``--wait-tie``
+     - 64 ports, round-robin
+     - 64 ports, ``--wait-tie``
+   * - wskew_rev
+     - 0.8494 (47,217)
+     - 0.9963 (0)
+     - 0.9020 (111,696)
+     - 0.9288 (69,611)
+   * - diagonal
+     - 0.8968 (32,319)
+     - 0.9250 (23,482)
+     - 0.9289 (89,119)
+     - 0.9526 (59,307)
+
+The RTL with the wait was measured at 16 ports with ``make throughput
+MEASURE_PORTS=16`` on seed 1, whose runs with the suffix ``_1class`` put
+every cell in class 0. The harness's hot spot is the model's hotspot_far.
+On the RTL with ties taken round-robin the same runs gave 0.8041 with
+59,426 drops on the hot spot and 0.9997 with 15 drops on bursts of 10.
+
+.. list-table:: RTL at 16 ports with the wait, delivered over offered (drops)
+   :header-rows: 1
+
+   * - Run
+     - RTL
+     - reference model
+   * - ``hotspot_1class``
+     - 0.9992 (0)
+     - 0.9997 (0)
+   * - ``uniform_1class``
+     - 1.0001 (0)
+     - 1.0001 (0)
+   * - ``unbalanced_1class``
+     - 1.0001 (0)
+     - 1.0001 (0)
+   * - ``om_flows_1class``
+     - 1.0000 (0)
+     - 0.9998 (0)
+   * - ``burst10_1class``
+     - 1.0017 (0)
+     - 1.0014 (0)
+   * - ``permutation_1class``
+     - 0.8291 (51,503)
+     - 1.0000 (0)
+   * - ``transpose_1class``
+     - 0.6009 (125,129)
+     - 1.0000 (0)
+   * - ``hotspot``
+     - 0.9993 (0)
+     - 0.9997 (0)
+   * - ``uniform``
+     - 1.0001 (0)
+     - 1.0001 (0)
+   * - ``unbalanced``
+     - 1.0002 (0)
+     - 1.0001 (0)
+   * - ``om_flows``
+     - 0.9999 (0)
+     - 0.9998 (0)
+   * - ``permutation``
+     - 0.9993 (0)
+     - 1.0000 (0)
+   * - ``transpose``
+     - 0.8880 (27,159)
+     - 1.0000 (0)
+
+The runs in four classes are within 0.0001 of the 16-port figures of the
+verification chapter, and ``burst10`` in four classes gives 1.0020 without
+drops, against 1.0016 there. Bursts of 30 were not run (review finding
+D9). The permutations in one class stay at the rotation bound above. The
+64-port RTL has not been run in one class.
+
+Permutations in one class
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In one class each port of a permutation has one flow, so it has one pair
+and the ranking has no choice to make, so both rankings give the same
+figures. The heavy flow is granted in 0.8098 of the port-slots of the
+permutation and 0.5938 of the transpose at 16 ports, and in 0.8577 and
+0.4609 at 64 ports. The second-flow rule keeps it out of a VOMQ that holds
+a cell in nearly all the rest. The IM rotation decides which VOMQ of its OM a port meets in each
+slot, and a VOMQ serves one cell in every k slots, so two ports of the same
+OM that meet one VOMQ within the same k slots, from an empty VOMQ, want
+the same service slot. Counted over 64 k k slots, the port-slots whose
+cell would have its service slot to itself are 0.8132 of the permutation
+and 0.5938 of the transpose at 16 ports, and 0.8597 and 0.4609 at 64 ports
+(the last ``--diag`` line). The lone flows are granted in that share of
+port-slots, within 0.003, so the allocator leaves almost nothing unused
+that an empty VOMQ could give them. A lone flow can pass the bound only by
+entering VOMQs that hold cells, and each such entry holds it for k slots
+in which it meets mostly shallower VOMQs.
+
+The second attempt therefore let the lone flow in, with three variants.
+``--fallback-flows=1`` lets a port's single flow into a VOMQ of one cell.
+``--follow`` lets the flow of a pair's latest grant in flight, at q of 1 or
+2, enter a VOMQ at that q or deeper up to the hold depth bound without
+waiting for the report to show its hold, which its key allows. The port
+still checks the key at the pick. ``--follow-max=1`` limits that to VOMQs
+of one cell, and ``--follow-fill`` uses it only for a port-slot that would
+otherwise go without a grant. Every row adds ``--wait-tie`` to the
+``PERF_ARGS`` above, and the four-class columns leave out ``--classes=1``.
+
+.. list-table:: Second attempt, delivered over offered
+   :header-rows: 1
+
+   * - Further ``PERF_ARGS``
+     - hotspot_far, one class
+     - unbalanced, one class
+     - permutation, one class
+     - transpose, one class
+     - permutation, four classes
+     - transpose, four classes
+   * - none, 16 ports
+     - 1.0002
+     - 0.9995
+     - 0.8264
+     - 0.6059
+     - 0.9997
+     - 0.8734
+   * - ``--fallback-flows=1``, 16 ports
+     - 1.0141
+     - 1.0151
+     - 0.5051
+     - 0.5103
+     - 0.9995
+     - 0.8908
+   * - ``--follow``, 16 ports
+     - 1.0000
+     - 0.9995
+     - 0.8264
+     - 0.6059
+     - 1.0000
+     - 0.9474
+   * - ``--follow --fallback-flows=1``, 16 ports
+     - 0.7640
+     - 0.7231
+     - 0.5345
+     - 0.4784
+     - 1.0000
+     - 0.9513
+   * - none, 64 ports
+     - 1.0002
+     - 0.9998
+     - 0.8753
+     - 0.4704
+     - 0.8505
+     - 0.5049
+   * - ``--follow``, 64 ports
+     - 0.6955
+     - 1.0000
+     -
+     -
+     - 0.9891
+     - 0.7691
+   * - ``--follow-max=1``, 64 ports
+     - 0.7327
+     -
+     -
+     -
+     - 0.9891
+     - 0.6489
+   * - ``--follow-fill``, 64 ports
+     - 0.6862
+     -
+     -
+     -
+     - 0.8893
+     - 0.7229
+
+Figures above 1 are runs whose backlog from the warm-up drains in the
+window, with drops in the warm-up. A single flow in a VOMQ of one cell
+costs both permutations in one class. The follow lifts the permutations in
+four classes, where each port has a flow per class toward its output, but
+it keeps the hot flow of the one-class hot spot at 64 ports riding VOMQs
+that hold cells, and the held share of its port-slots rises from 0.03 to
+0.61 with ``--follow``. The other patterns of the 64-port rows were not
+run after that loss, and the second attempt was not built in RTL. In four classes each port has up to four flows to its output, one per
+class and each in a pair of its own, so the fallback can hold one flow while
+the others use the slots, and the permutation reaches 0.9997 at 16 ports.
+Lifting the one-class permutations needs an IM rotation under which the
+ports of one OM meet different VOMQs within every k slots, and the rotation
+is part of the schedule, not of the allocator.
+
 Allocator ranking
 -----------------
 
@@ -1306,6 +1705,9 @@ Three allocator rankings are compared. All use the ``im_to_cim`` of
   ``FALLBACK_FLOWS`` of 3 in ``msf_alloc_port``). When no pair passes the
   second-flow rule, a lone flow may enter a VOMQ that holds at most one
   cell, provided the port reports at least three launchable flows in all.
+
+Every ranking here breaks ties of occupancy round-robin. The RTL breaks
+them by the VOMQ wait, which ``--wait-tie`` adds (section "One class").
 
 The second-flow rule alone leaves ports without a grant while they hold
 credited, launchable cells. The harness draws every cell or burst in one
