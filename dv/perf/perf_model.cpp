@@ -81,6 +81,13 @@ struct Options {
   int resync = 8;      // vector plane: every resync-th meeting sends one absolute word
   int hold_depth = 0;  // refined hold: a held flow may enter a VOMQ of 1 to hold_depth cells
   bool depth_fill = true;  // refined hold only where the port would otherwise go without a grant
+  bool follow = false;     // a flow granted in flight may follow into a VOMQ as deep or deeper
+  int follow_max = MAX_DEPTH_STEP;  // deepest VOMQ a follow may enter
+  bool follow_fill = false;         // follow only where the port would go without a grant
+  int lone_q = 0;          // a lone released flow may enter a VOMQ of up to this many cells
+  bool lone_first = false; // rank pairs without a second released flow ahead of the others
+  bool wait_tie = false;   // break occupancy ties by the VOMQ wait, shortest first
+  bool cells_rank = false; // rank pairs by reported cells, most first, ahead of occupancy
   Sched sched = Sched::FRAME;
   Rank rank = Rank::SHORTEST;
   int warmup = 5000;
@@ -120,6 +127,7 @@ struct Grant {
   int om = 0;
   int cls = 0;
   int q = 0;
+  int64_t t = 0;
 };
 
 struct Count {
@@ -237,8 +245,31 @@ struct Traffic {
     if (name == "unbalanced") return uni(rng) < 0.6 ? u : pick(N);
     if (name == "hotspot_far") return uni(rng) < 0.5 ? (u + N / 2) % N : pick(N);
     if (name == "om_flows") return mod(i + 3, K) * K + pick(K);
+    // Probe: to OP(j, s) in proportion to k + 1 - w(i, j), heaviest where
+    // the IM reaches the VOMQ last before its service
+    if (name == "wskew_rev") {
+      int total = K * (K + 1) / 2;
+      int draw = pick(total);
+      for (int j = 0; j < K; j++) {
+        draw -= K + 1 - vomq_wait(i, j);
+        if (draw < 0) return j * K + s;
+      }
+    }
     return -1;
   }
+};
+
+// Decisions for the pair of a port's heavy flow while that flow holds a
+// credited cell
+enum HeavyCode {
+  HEAVY_GRANTED,
+  HEAVY_OTHER,
+  HEAVY_OVERRIDE,
+  HEAVY_RULE,
+  HEAVY_HELD,
+  HEAVY_INFLIGHT,
+  HEAVY_FULL,
+  HEAVY_CODES
 };
 
 // Why a port went without a grant, counted over port-slots
@@ -255,6 +286,8 @@ struct Diag {
   int64_t idle_full = 0;
   int64_t fallback = 0;
   int64_t depth_fill = 0;
+  int64_t heavy[HEAVY_CODES] = {};
+  double rotation_bound = -1.0;
   double backlog_sum = 0;
   double credited_sum = 0;
   double outstanding_sum = 0;
@@ -407,6 +440,7 @@ class Fabric {
     res.void_rate = grants_ ? static_cast<double>(voids_) / grants_ : 0;
     res.bg_mean_delay = bg_count_ ? static_cast<double>(bg_sum_) / bg_count_ : 0;
     res.diag = diag_;
+    res.diag.rotation_bound = opt_.classes == 1 ? rotation_bound() : -1.0;
     res.attr = attr_;
     res.req_lag_max = req_lag_max_;
     res.crd_lag_max = crd_lag_max_;
@@ -658,6 +692,21 @@ class Fabric {
            step_flows > 0 && step_cells > 0;
   }
 
+  // In-flight follow: the flow of the pair's latest grant in flight, held
+  // at that grant's key, may enter a VOMQ of o cells in slot t
+  bool follow_feasible(int u, int64_t t, int j, int c, int o, int reported) const {
+    int cells = reported;
+    const Grant* last = nullptr;
+    for (const Grant& g : inflight_[u]) {
+      if (!g.vld || g.om != j || g.cls != c) continue;
+      cells--;
+      if (!last) last = &g;
+    }
+    if (!last || last->q < 1 || cells <= 0) return false;
+    if (o < 1 || o > opt_.hold_depth || o > opt_.follow_max) return false;
+    return t + static_cast<int64_t>(K) * o > last->t + static_cast<int64_t>(K) * last->q;
+  }
+
   // Refined hold: least VOMQ occupancy the flow may enter in slot t, 0 when released
   int depth_step(const Voq& q, int64_t t) const {
     if (q.release <= t) return 0;
@@ -714,6 +763,8 @@ class Fabric {
       std::vector<std::vector<bool>> deep(NUM_CLS, std::vector<bool>(K, false));
       bool any[NUM_CLS] = {false, false, false, false};
       std::vector<std::vector<bool>> ready(NUM_CLS, std::vector<bool>(K, false));
+      std::vector<std::vector<bool>> lone(NUM_CLS, std::vector<bool>(K, false));
+      std::vector<std::vector<bool>> trail(NUM_CLS, std::vector<bool>(K, false));
       bool seen_reported = false;
       bool seen_ready = false;
       bool seen_rule = false;
@@ -734,6 +785,7 @@ class Fabric {
             }
           }
           ready[c][j] = cells > 0 && flows > 0;
+          lone[c][j] = flows < 2;
           bool ok = cells > 0 && flows > 0 && o < VOMQ_DEPTH;
           if (opt_.rank == Rank::DEPARTURE) {
             ok = o < VOMQ_DEPTH && departure_flow(u, j, c, t + vomq_wait(i, j) + K * o) >= 0;
@@ -742,11 +794,14 @@ class Fabric {
           seen_ready = seen_ready || (cells > 0 && flows > 0);
           loose[c][j] = ok && o <= opt_.fallback_q && (!opt_.fallback_single || cells == 1);
           bool second_flow = opt_.rank == Rank::SECOND_FLOW || opt_.rank == Rank::FALLBACK;
-          if (second_flow && o > 0 && flows < 2) {
+          if (second_flow && o > opt_.lone_q && flows < 2) {
             seen_rule = seen_rule || ok;
             ok = false;
           }
           deep[c][j] = depth_feasible(o, step_flows, step_cells);
+          bool follows = opt_.follow && follow_feasible(u, t, j, c, o, rep.cells + rep.step_cells);
+          if (follows && !opt_.follow_fill) deep[c][j] = true;
+          trail[c][j] = follows;
           if (!opt_.depth_fill && deep[c][j]) ok = true;
           feasible[c][j] = ok;
           any[c] = any[c] || ok;
@@ -765,8 +820,10 @@ class Fabric {
         }
         if (measuring() && (any[0] || any[1] || any[2] || any[3])) diag_.fallback++;
       }
-      if (opt_.age_tick > 0) age_override(u, r, p, ready, &feasible, any);
+      bool overridden = false;
+      if (opt_.age_tick > 0) overridden = age_override(u, r, p, ready, &feasible, any);
       if (opt_.depth_fill) fill_from_depth(deep, feasible, any);
+      if (opt_.follow_fill) fill_from_depth(trail, feasible, any);
       Grant g;
       // Class 0 strict, then classes 1 to 3 round-robin at equal weights
       int cls = -1;
@@ -786,6 +843,9 @@ class Fabric {
           int j = (tie_ptr_[u][cls] + n) % K;
           if (!feasible[cls][j]) continue;
           int key = opt_.rank == Rank::FIRST_FIT ? 0 : occ_[oidx(r, p, j)];
+          if (opt_.wait_tie) key = key * (K + 1) + vomq_wait(i, j);
+          if (opt_.cells_rank) key += (CNT_SAT - std::min(CNT_SAT, report_reg_[u][j * NUM_CLS + cls].cells)) * 4096;
+          if (opt_.lone_first && !lone[cls][j]) key += 1 << 16;
           if (best < 0 || key < best_key) {
             best = j;
             best_key = key;
@@ -795,6 +855,7 @@ class Fabric {
         g.om = best;
         g.cls = cls;
         g.q = occ_[oidx(r, p, best)];
+        g.t = t;
         if (opt_.rank == Rank::DEPARTURE) {
           int64_t dep = t + vomq_wait(i, best) + K * g.q;
           g.flow = departure_flow(u, best, cls, dep);
@@ -831,12 +892,76 @@ class Fabric {
           d.idle_full++;
         }
       }
+      if (measuring()) diag_heavy(u, t, r, p, g, feasible, overridden);
       if (opt_.attribute) attribute_port(u, t, r, p, g, ready, feasible, seen_reported, seen_ready, seen_rule);
       if (opt_.age_tick > 0 || opt_.waits) age_update(u, t, r, p, ready, g);
       inflight_[u][1] = inflight_[u][0];
       inflight_[u][0] = g;
       grant_bus_[u] = g;
     }
+  }
+
+  // Heavy flow of port u: the hot output, the diagonal or the permutation
+  // destination, in class 1 alone, or -1 for a pattern without one
+  int heavy_dst(int u) const {
+    if (opt_.classes != 1) return -1;
+    const std::string& name = traffic_.name;
+    int i = u / K;
+    int s = u % K;
+    if (name == "hotspot" || name == "diagonal" || name == "unbalanced") return u;
+    if (name == "hotspot_far") return (u + N / 2) % N;
+    if (name == "perm" || name == "permutation") return mod(i - s, K) * K + s;
+    if (name == "transpose") return s * K + i;
+    return -1;
+  }
+
+  // Share of the port-slots of a permutation whose cell could leave its VOMQ
+  // in a service slot that no other port's visit of the same VOMQ reaches,
+  // when every cell enters an empty VOMQ. A lone flow per port can launch in
+  // no more of its slots without entering VOMQs that hold cells.
+  double rotation_bound() const {
+    const std::string& name = traffic_.name;
+    if (name != "perm" && name != "permutation" && name != "transpose") return -1.0;
+    std::vector<std::tuple<int, int, int, int64_t>> reached;
+    int64_t visits = 0;
+    for (int64_t t = 0; t < 64 * static_cast<int64_t>(K) * K; t++) {
+      for (int u = 0; u < N; u++) {
+        int i = u / K;
+        int j = heavy_dst(u) / K;
+        reached.push_back({im_to_cim(opt_.sched, i, u % K, t), cim_to_out(i, t), j, t + vomq_wait(i, j)});
+        visits++;
+      }
+    }
+    std::sort(reached.begin(), reached.end());
+    int64_t distinct = std::unique(reached.begin(), reached.end()) - reached.begin();
+    return static_cast<double>(distinct) / visits;
+  }
+
+  // Count the decision for the pair of the port's heavy flow by the first
+  // reason that holds
+  void diag_heavy(int u, int64_t t, int r, int p, const Grant& g,
+                  const std::vector<std::vector<bool>>& feasible, bool overridden) {
+    int v = heavy_dst(u);
+    if (v < 0) return;
+    const Voq& q = voq_[u][vidx(v, 1)];
+    if (q.credited == 0) return;
+    int j = v / K;
+    int o = occ_[oidx(r, p, j)] - (g.vld && g.om == j ? 1 : 0);
+    int code;
+    if (g.vld && g.om == j && g.cls == 1) {
+      code = HEAVY_GRANTED;
+    } else if (overridden) {
+      code = HEAVY_OVERRIDE;
+    } else if (feasible[1][j]) {
+      code = HEAVY_OTHER;
+    } else if (o >= VOMQ_DEPTH) {
+      code = HEAVY_FULL;
+    } else if (q.release <= t ? o > 0 : !depth_ok(q, t, o)) {
+      code = q.release <= t ? HEAVY_RULE : HEAVY_HELD;
+    } else {
+      code = HEAVY_INFLIGHT;
+    }
+    diag_.heavy[code]++;
   }
 
   // Keep the decision of every pair of the port, and count a port-slot with
@@ -997,7 +1122,7 @@ class Fabric {
   static constexpr int AGE_MAX = 3;
   std::vector<AgeState> age_;
 
-  void age_override(int u, int r, int p, const std::vector<std::vector<bool>>& ready,
+  bool age_override(int u, int r, int p, const std::vector<std::vector<bool>>& ready,
                     std::vector<std::vector<bool>>* feasible, bool* any) {
     AgeState& a = age_state(u);
     int pick = -1;
@@ -1008,12 +1133,13 @@ class Fabric {
       int j = a.weighted % K;
       if (ready[c][j] && occ_[oidx(r, p, j)] < VOMQ_DEPTH) pick = c * K + j;
     }
-    if (pick < 0) return;
+    if (pick < 0) return false;
     for (int c = 0; c < NUM_CLS; c++) {
       any[c] = c == pick / K;
       for (int j = 0; j < K; j++) (*feasible)[c][j] = c * K + j == pick;
     }
     if (measuring()) age_grants_++;
+    return true;
   }
 
   void age_update(int u, int64_t t, int r, int p, const std::vector<std::vector<bool>>& ready,
@@ -1633,6 +1759,19 @@ void print_diag(const Result& r) {
       d.granted ? static_cast<double>(d.q_sum) / d.granted : 0.0, d.idle_empty / ps,
       d.idle_uncredited / ps, d.idle_held / ps, d.idle_inflight / ps, d.idle_rule / ps,
       d.idle_full / ps, d.fallback / ps, d.depth_fill / ps, d.backlog_sum / ss, d.credited_sum / ss, d.outstanding_sum / ss);
+  int64_t heavy = 0;
+  for (int64_t x : d.heavy) heavy += x;
+  if (heavy == 0) return;
+  std::printf(
+      "  %-10s heavy flow credited in %.4f of port-slots: granted %.4f, pair lost to another pair %.4f, "
+      "age override %.4f, lone-flow rule %.4f, held %.4f, in flight or not reported %.4f, VOMQ full %.4f\n",
+      r.name.c_str(), heavy / ps, d.heavy[HEAVY_GRANTED] / ps, d.heavy[HEAVY_OTHER] / ps,
+      d.heavy[HEAVY_OVERRIDE] / ps, d.heavy[HEAVY_RULE] / ps, d.heavy[HEAVY_HELD] / ps,
+      d.heavy[HEAVY_INFLIGHT] / ps, d.heavy[HEAVY_FULL] / ps);
+  if (d.rotation_bound >= 0) {
+    std::printf("  %-10s lone flows into empty VOMQs: at most %.4f of port-slots by the IM rotation\n",
+                r.name.c_str(), d.rotation_bound);
+  }
 }
 
 // Print the attribution of every run as one table, a column per pattern
@@ -1772,7 +1911,8 @@ const char* kUsage =
     "                  [--attribute] [--idle-limit=N] [--request-window=N] [--source-share=N]\n"
     "                  [--share-soft] [--share-output] [--share-class] [--share-strict0]\n"
     "                  [--share-owed=N] [--share-fair=N] [--share-stale] [--share-class-ptr]\n"
-    "                  [--share-lag=N]\n";
+    "                  [--share-lag=N] [--wait-tie] [--lone-first] [--cells-rank] [--follow]\n"
+    "                  [--follow-max=N] [--follow-fill] [--lone-q=N]\n";
 
 }  // namespace
 
@@ -1806,6 +1946,13 @@ int main(int argc, char** argv) {
   int resync = 8;
   int hold_depth = 0;
   bool depth_fill = true;
+  bool follow = false;
+  int follow_max = MAX_DEPTH_STEP;
+  bool follow_fill = false;
+  int lone_q = 0;
+  bool lone_first = false;
+  bool wait_tie = false;
+  bool cells_rank = false;
   bool diag = false;
   bool isolation = true;
   Sched only_sched = Sched::FRAME;
@@ -1833,8 +1980,8 @@ int main(int argc, char** argv) {
       classes = 4;
     } else if (!std::strcmp(argv[a], "--harness")) {
       // Patterns and classes as the Verilator harness draws them
-      patterns = {"uniform",     "burst10",  "burst30",    "unbalanced",
-                  "hotspot_far", "om_flows", "permutation"};
+      patterns = {"uniform",     "burst10",  "burst30",     "unbalanced",
+                  "hotspot_far", "om_flows", "permutation", "transpose"};
       classes = 4;
     } else if (!std::strncmp(argv[a], "--fallback-q=", 13)) {
       fallback_q = std::atoi(argv[a] + 13);
@@ -1886,6 +2033,22 @@ int main(int argc, char** argv) {
       }
     } else if (!std::strcmp(argv[a], "--depth-rank")) {
       depth_fill = false;
+    } else if (!std::strcmp(argv[a], "--follow")) {
+      follow = true;
+    } else if (!std::strcmp(argv[a], "--follow-fill")) {
+      follow = true;
+      follow_fill = true;
+    } else if (!std::strncmp(argv[a], "--follow-max=", 13)) {
+      follow = true;
+      follow_max = std::atoi(argv[a] + 13);
+    } else if (!std::strcmp(argv[a], "--lone-first")) {
+      lone_first = true;
+    } else if (!std::strcmp(argv[a], "--wait-tie")) {
+      wait_tie = true;
+    } else if (!std::strcmp(argv[a], "--cells-rank")) {
+      cells_rank = true;
+    } else if (!std::strncmp(argv[a], "--lone-q=", 9)) {
+      lone_q = std::atoi(argv[a] + 9);
     } else if (!std::strcmp(argv[a], "--fallback-single")) {
       fallback_single = true;
     } else if (!std::strcmp(argv[a], "--no-isolation")) {
@@ -1959,6 +2122,13 @@ int main(int argc, char** argv) {
     o.resync = resync;
     o.hold_depth = hold_depth;
     o.depth_fill = depth_fill;
+    o.follow = follow;
+    o.follow_max = follow_max;
+    o.follow_fill = follow_fill;
+    o.lone_q = lone_q;
+    o.lone_first = lone_first;
+    o.wait_tie = wait_tie;
+    o.cells_rank = cells_rank;
     for (const std::string& p : patterns) jobs.push_back({o, p, true, Result(), 0});
     if (!isolation) continue;
     jobs.push_back({o, "isolation", true, Result(), 0});
