@@ -160,9 +160,10 @@ module msf_clos_core
 
   // Counts of the lookups, each reloaded from the slot counter or from the
   // first lookup of its group
+  cyc_t cim_count;
+
   // Only the first count of each group feeds other lookups, so the counts of
   // the rest are left unused.
-  cyc_t cim_count;
   // verilator lint_off UNUSEDSIGNAL
   cyc_t [2:0] shared_count_unused;
   cyc_t [K-1:0] im_count;
