@@ -816,7 +816,9 @@ outstanding count and all P share counts. The cases above run with
   classes. After 500 slots the others' cells that leave the output must be
   at least 0.95 of their offer in each of eight windows of 1,000 slots and
   0.99 over all of them, at a share of 8 and of 0, and with ports 5 and 9
-  both starved at a share of 8,
+  both starved at a share of 8 (measured 1.005, 1.000 and 0.999 over all,
+  0.983 in the worst window of each, with the starved ports holding 36 to
+  50 and 69 to 83 credits),
 * a count left 40 high by cells dropped in the OM at a source that then
   goes quiet, after which its 20 new cells must all leave the output
   within 3,000 slots while 15 other sources offer 0.05 cells per slot
