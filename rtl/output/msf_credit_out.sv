@@ -11,36 +11,36 @@ module msf_credit_out
     localparam int unsigned LANES    = CFG.n,
     localparam int unsigned OUT_W    = 9
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          ph_i,
-    input  logic                                          run_i,
-    input  logic [        7:0]                            cap_i,
-    input  logic [        6:0]                            idle_limit_i,
-    input  logic [        2:0][        7:0]               weight_i,
-    input  logic [  SHARE_W-1:0]                            share_i,
-    input  logic [      P-1:0]                            park_en_i,
-    input  logic [        3:0]                            freed_i,
-    input  logic                                          stop_i,
-    input  pace_t                                         pace_i,
-    input  logic                                          fold_vld_i,
-    input  logic [  MOD_W-1:0]                            fold_im_i,
-    input  logic                                          topup_vld_i,
-    input  logic [  MOD_W-1:0]                            topup_im_i,
-    input  logic [  LANES-1:0][NUM_CLS-1:0][BUDGET_W-1:0] topup_i,
-    input  logic [  MOD_W-1:0]                            hold_im_i,
-    input  logic [  LANES-1:0]                            hold_clr_i,
-    input  logic [  LANES-1:0][  OUT_W-1:0]               ret_i,
-    output logic [NUM_CLS-1:0][      P-1:0][BUDGET_W-1:0] budget_o,
-    output logic [      P-1:0]                            park_pend_o,
-    output logic [      P-1:0]                            hold_o,
-    output logic                                          grant_o,
-    output logic [  CLS_W-1:0]                            grant_cls_o,
-    output logic [  SRC_W-1:0]                            grant_src_o,
-    output logic                                          park_o,
-    output logic [  SRC_W-1:0]                            park_src_o,
-    output logic                                          starved_o,
-    output logic [        8:0]                            outstanding_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           ph_i,
+    input  logic                                           run_i,
+    input  logic  [        7:0]                            cap_i,
+    input  logic  [        6:0]                            idle_limit_i,
+    input  logic  [        2:0][        7:0]               weight_i,
+    input  logic  [SHARE_W-1:0]                            share_i,
+    input  logic  [      P-1:0]                            park_en_i,
+    input  logic  [        3:0]                            freed_i,
+    input  logic                                           stop_i,
+    input  pace_t                                          pace_i,
+    input  logic                                           fold_vld_i,
+    input  logic  [  MOD_W-1:0]                            fold_im_i,
+    input  logic                                           topup_vld_i,
+    input  logic  [  MOD_W-1:0]                            topup_im_i,
+    input  logic  [  LANES-1:0][NUM_CLS-1:0][BUDGET_W-1:0] topup_i,
+    input  logic  [  MOD_W-1:0]                            hold_im_i,
+    input  logic  [  LANES-1:0]                            hold_clr_i,
+    input  logic  [  LANES-1:0][  OUT_W-1:0]               ret_i,
+    output logic  [NUM_CLS-1:0][      P-1:0][BUDGET_W-1:0] budget_o,
+    output logic  [      P-1:0]                            park_pend_o,
+    output logic  [      P-1:0]                            hold_o,
+    output logic                                           grant_o,
+    output logic  [  CLS_W-1:0]                            grant_cls_o,
+    output logic  [  SRC_W-1:0]                            grant_src_o,
+    output logic                                           park_o,
+    output logic  [  SRC_W-1:0]                            park_src_o,
+    output logic                                           starved_o,
+    output logic  [        8:0]                            outstanding_o
 );
 
   localparam int unsigned NumWrr = NUM_CLS - 1;
@@ -66,100 +66,100 @@ module msf_credit_out
   localparam int unsigned TrickleEpochs = 8;
   localparam int unsigned TrickleW = $clog2(TrickleEpochs);
 
-  logic [ NUM_CLS-1:0][    P-1:0][BUDGET_W-1:0] budget_q;
-  logic [ NUM_CLS-1:0][    P-1:0][BUDGET_W-1:0] budget_next;
-  logic [       P-1:0]                          hold_next;
-  logic [       P-1:0]                          park_pend_next;
-  logic [ NUM_CLS-1:0][    P-1:0]               pending;
-  logic [       P-1:0]                          hold_q;
-  logic [       P-1:0]                          park_pend_q;
+  logic [ NUM_CLS-1:0][        P-1:0][BUDGET_W-1:0] budget_q;
+  logic [ NUM_CLS-1:0][        P-1:0][BUDGET_W-1:0] budget_next;
+  logic [       P-1:0]                              hold_next;
+  logic [       P-1:0]                              park_pend_next;
+  logic [ NUM_CLS-1:0][        P-1:0]               pending;
+  logic [       P-1:0]                              hold_q;
+  logic [       P-1:0]                              park_pend_q;
 
-  logic [ NUM_CLS-1:0]                          arb_vld;
-  logic [ NUM_CLS-1:0][SRC_W-1:0]               arb_idx;
-  logic [ NUM_CLS-1:0]                          arb_adv;
-  logic [ NUM_CLS-1:0][    P-1:0]               arb_gnt_unused;
-  logic [       P-1:0]                          park_gnt;
-  logic [ NUM_CLS-1:0]                          cls_any_q;
-  logic [ NUM_CLS-1:0][SRC_W-1:0]               cls_idx_q;
+  logic [ NUM_CLS-1:0]                              arb_vld;
+  logic [ NUM_CLS-1:0][    SRC_W-1:0]               arb_idx;
+  logic [ NUM_CLS-1:0]                              arb_adv;
+  logic [ NUM_CLS-1:0][        P-1:0]               arb_gnt_unused;
+  logic [       P-1:0]                              park_gnt;
+  logic [ NUM_CLS-1:0]                              cls_any_q;
+  logic [ NUM_CLS-1:0][    SRC_W-1:0]               cls_idx_q;
 
-  logic [ NUM_CLS-1:0][    P-1:0]               arb_req;
-  logic [ NUM_CLS-1:0]                          cls_under;
-  logic [ NUM_CLS-1:0]                          cls_under_q;
-  logic [ NUM_CLS-1:0]                          cls_avail;
-  logic [ NUM_CLS-1:0]                          fair_now;
-  logic [ NUM_CLS-1:0]                          cls_fair_q;
-  logic [ NUM_CLS-1:0][SRC_W-1:0]               cand_idx;
-  logic [ NUM_CLS-1:0]                          fair_vld_unused;
-  logic [ NUM_CLS-1:0][SRC_W-1:0]               fair_idx;
-  logic [ NUM_CLS-1:0]                          fair_adv;
-  logic [ NUM_CLS-1:0][    P-1:0]               fair_gnt_unused;
-  logic [ NUM_CLS-1:0][FairW-1:0]               fair_cnt_q;
+  logic [ NUM_CLS-1:0][        P-1:0]               arb_req;
+  logic [ NUM_CLS-1:0]                              cls_under;
+  logic [ NUM_CLS-1:0]                              cls_under_q;
+  logic [ NUM_CLS-1:0]                              cls_avail;
+  logic [ NUM_CLS-1:0]                              fair_now;
+  logic [ NUM_CLS-1:0]                              cls_fair_q;
+  logic [ NUM_CLS-1:0][    SRC_W-1:0]               cand_idx;
+  logic [ NUM_CLS-1:0]                              fair_vld_unused;
+  logic [ NUM_CLS-1:0][    SRC_W-1:0]               fair_idx;
+  logic [ NUM_CLS-1:0]                              fair_adv;
+  logic [ NUM_CLS-1:0][        P-1:0]               fair_gnt_unused;
+  logic [ NUM_CLS-1:0][    FairW-1:0]               fair_cnt_q;
 
-  logic [   CLS_W-1:0]                          wrr_cls_q;
-  logic [         7:0]                          wrr_used_q;
-  logic [ NUM_CLS-1:0]                          keep_turn;
-  logic                                         wrr_more;
-  logic                                         wrr_more_q;
-  logic [   CLS_W-1:0]                          plain_cls;
-  logic [   CLS_W-1:0]                          share_cls;
-  logic [   CLS_W-1:0]                          pick_cls;
-  logic                                         owed_swap;
-  logic                                         owed_debt;
-  logic [   CLS_W-1:0]                          pick_cls_q;
-  logic [   CLS_W-1:0]                          plain_cls_q;
-  logic                                         swap_q;
-  logic                                         debt_q;
-  logic                                         pick_any;
-  logic [ NUM_CLS-1:1][OwedW-1:0]               owed_q;
+  logic [   CLS_W-1:0]                              wrr_cls_q;
+  logic [         7:0]                              wrr_used_q;
+  logic [ NUM_CLS-1:0]                              keep_turn;
+  logic                                             wrr_more;
+  logic                                             wrr_more_q;
+  logic [   CLS_W-1:0]                              plain_cls;
+  logic [   CLS_W-1:0]                              share_cls;
+  logic [   CLS_W-1:0]                              pick_cls;
+  logic                                             owed_swap;
+  logic                                             owed_debt;
+  logic [   CLS_W-1:0]                              pick_cls_q;
+  logic [   CLS_W-1:0]                              plain_cls_q;
+  logic                                             swap_q;
+  logic                                             debt_q;
+  logic                                             pick_any;
+  logic [ NUM_CLS-1:1][    OwedW-1:0]               owed_q;
 
-  logic [    OutW-1:0]                          outstanding_q;
-  logic                                         room;
-  logic                                         issue_grant;
-  logic                                         issue_park;
-  logic [   SRC_W-1:0]                          grant_src;
+  logic [    OutW-1:0]                              outstanding_q;
+  logic                                             room;
+  logic                                             issue_grant;
+  logic                                             issue_park;
+  logic [   SRC_W-1:0]                              grant_src;
 
-  logic [       P-1:0]                          park_req;
-  logic                                         park_vld;
-  logic [   SRC_W-1:0]                          park_idx;
-  logic [HoldCntW-1:0]                          hold_count;
-  logic [HoldCntW-1:0]                          hold_count_q;
-  logic [         6:0]                          idle_cap;
-  logic                                         starved_q;
+  logic [       P-1:0]                              park_req;
+  logic                                             park_vld;
+  logic [   SRC_W-1:0]                              park_idx;
+  logic [HoldCntW-1:0]                              hold_count;
+  logic [HoldCntW-1:0]                              hold_count_q;
+  logic [         6:0]                              idle_cap;
+  logic                                             starved_q;
 
-  logic         [1:0]                           token_q;
-  logic                                         drained_q;
-  logic                                         earn;
+  logic [         1:0]                              token_q;
+  logic                                             drained_q;
+  logic                                             earn;
 
-  logic [    SumW-1:0]                          ret_sum;
-  logic [    SumW-1:0]                          out_rise;
-  logic [    SumW-1:0]                          out_fall;
+  logic [    SumW-1:0]                              ret_sum;
+  logic [    SumW-1:0]                              out_rise;
+  logic [    SumW-1:0]                              out_fall;
 
-  logic [       P-1:0][SHARE_W-1:0]             share_q;
-  logic [       P-1:0][SHARE_W-1:0]             share_next;
-  logic [       P-1:0][SumShareW-1:0]           share_sum;
-  logic [       P-1:0]                          under_q;
-  logic [       P-1:0]                          issue_to;
-  logic [   LANES-1:0][  OUT_W-1:0]             ret_q;
-  logic [   MOD_W-1:0]                          ret_im_q;
-  logic                                         take_q;
-  logic [  PORT_W-1:0]                          take_src_q;
-  logic                                         busy_q;
-  logic [  QuietW-1:0]                          quiet_q;
-  logic                                         share_clear;
-  logic                                         phase_q;
+  logic [       P-1:0][  SHARE_W-1:0]               share_q;
+  logic [       P-1:0][  SHARE_W-1:0]               share_next;
+  logic [       P-1:0][SumShareW-1:0]               share_sum;
+  logic [       P-1:0]                              under_q;
+  logic [       P-1:0]                              issue_to;
+  logic [   LANES-1:0][    OUT_W-1:0]               ret_q;
+  logic [   MOD_W-1:0]                              ret_im_q;
+  logic                                             take_q;
+  logic [  PORT_W-1:0]                              take_src_q;
+  logic                                             busy_q;
+  logic [  QuietW-1:0]                              quiet_q;
+  logic                                             share_clear;
+  logic                                             phase_q;
 
-  logic [ NUM_CLS-1:0][    P-1:0]               offer;
-  logic [       P-1:0]                          held_q;
-  logic [       P-1:0]                          seen_q;
-  logic [       P-1:0]                          seen_prev_q;
-  logic [       P-1:0]                          seen_now;
-  logic [  EpochW-1:0]                          epoch_q;
-  logic [       P-1:0][  TookW-1:0]             took_q;
-  logic [       P-1:0][  TookW-1:0]             took_next;
-  logic [TrickleW-1:0]                          trickle_cnt_q;
-  logic                                         trickle_q;
-  logic                                         epoch_end;
-  logic                                         reserve;
+  logic [ NUM_CLS-1:0][        P-1:0]               offer;
+  logic [       P-1:0]                              held_q;
+  logic [       P-1:0]                              seen_q;
+  logic [       P-1:0]                              seen_prev_q;
+  logic [       P-1:0]                              seen_now;
+  logic [  EpochW-1:0]                              epoch_q;
+  logic [       P-1:0][    TookW-1:0]               took_q;
+  logic [       P-1:0][    TookW-1:0]               took_next;
+  logic [TrickleW-1:0]                              trickle_cnt_q;
+  logic                                             trickle_q;
+  logic                                             epoch_end;
+  logic                                             reserve;
 
   // Flag sources with budget left
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_pend
@@ -729,8 +729,9 @@ module msf_credit_out
   else $error("msf_credit_out: grant over the share while a source under it waits");
 
   a_work_conserving :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ph_i && room && $past(offer != '0) |-> grant_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ph_i && room && $past(
+      offer != '0
+  ) |-> grant_o)
   else $error("msf_credit_out: no credit issued with a request waiting");
 
   a_owed_range :
@@ -742,15 +743,23 @@ module msf_credit_out
 
   for (genvar s = 0; s < P; s++) begin : g_share_chk
     a_share_no_wrap :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $signed(share_sum[s]) < 0 ? share_next[s] == '0
-        : $signed(share_sum[s]) > $signed(SumShareW'(ShareMax)) ? share_next[s] == ShareMax
-        : 32'(share_next[s]) == 32'(share_sum[s]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $signed(
+        share_sum[s]
+    ) < 0 ? share_next[s] == '0 : $signed(
+        share_sum[s]
+    ) > $signed(
+        SumShareW'(ShareMax)
+    ) ? share_next[s] == ShareMax : 32'(share_next[s]) == 32'(share_sum[s]))
     else $error("msf_credit_out: share count of source %0d wraps", s);
 
     a_share_no_clamp :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !share_exact)
-      $signed(share_sum[s]) >= 0 && $signed(share_sum[s]) <= $signed(SumShareW'(ShareMax)))
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !share_exact) $signed(
+        share_sum[s]
+    ) >= 0 && $signed(
+        share_sum[s]
+    ) <= $signed(
+        SumShareW'(ShareMax)
+    ))
     else $error("msf_credit_out: share count of source %0d clamped", s);
   end
 
