@@ -14,8 +14,12 @@ Item                           Best figure and reason
 Throughput, bursts of 30       0.9594 with 51,056 drops at 64 ports and
                                0.9712 with 9,025 at 16, reference 0.9929 and
                                0.9867, which drops too (D9) (``make
-                               throughput``). Credited cells wait in holds
-                               before non-empty VOMQs (:doc:`perf_model`).
+                               throughput``). In one class 0.9789 with 6,248
+                               drops at 16 ports, reference 0.9850 with
+                               4,706 (``make throughput-burst30_1class``),
+                               on the RTL before the ranking by the VOMQ
+                               wait. Credited cells wait in holds before
+                               non-empty VOMQs (:doc:`perf_model`).
 Throughput, bursts of 10       At 16 ports the 20,000-slot window drops
                                cells on two of seeds 1 to 4, 0.9989 with 16
                                drops on seed 2 and 0.9975 with 43 on seed 3
@@ -34,21 +38,40 @@ Egress runs at load 0.95       Single outputs at 1.0148 (r 0.97) and 0.9897
                                It was timed with the VOQ manager before its
                                cell RAM pins were driven from registers, and
                                has not been timed again since.
-Layout                         Nine units pass ``make pnr-unit`` on the
-                               present RTL (:doc:`layout`). ``msf_voq_mgr``
-                               misses setup by 171.4 ps after global routing.
+Layout                         Nine units pass ``make pnr-unit`` with the
+                               earlier port budget of 0.3 of the period per
+                               side (:doc:`layout`). With the budget table
+                               only ``msf_isched_launch`` has been laid out,
+                               and it passes. ``msf_credit_out`` and
+                               ``msf_alloc_port`` have changed and were not
+                               laid out again. ``msf_voq_mgr`` misses setup
+                               by 171.4 ps after global routing.
                                ``msf_isched_ctr`` (39,476 cells) meets setup
                                after global routing with 2.4 ps to spare, but
                                its detailed routing ran out of a 12 GB limit
                                at 70% of the first pass. Two more units run
                                out of memory in detailed routing,
-                               ``msf_om_aq`` was not rerun since
-                               ``syn/pnr/check.py`` learned to read its
-                               router log, and the rest,
-                               ``msf_credit_out`` among them, were not run on
-                               this RTL. The boundary cuts of
-                               ``msf_alloc_occ`` and ``msf_credit_lane`` are
-                               not made.
+                               ``msf_om_aq`` has no finished run, and the
+                               rest were not run on this RTL. The boundary
+                               cuts of ``msf_alloc_occ`` and
+                               ``msf_credit_lane`` are not made.
+Untimed fabric paths           ``make pnr-budgets`` fails: of 11,016
+                               connections of the 16-port fabric, the 3,867
+                               straight between two units or to a fabric
+                               port fit the period, and 7,149 pass through
+                               logic or registers that no unit layout holds.
+                               By module: ``msf_isched_elig`` with its
+                               arbiters 2,912, the lane delays and crossbar
+                               registers of ``msf_clos_core`` 1,328,
+                               ``msf_credit_sched`` 928, the reset from
+                               ``msf_rst_sync`` to the 534 unit instances
+                               534, the ``msf_time_base`` leaves 512,
+                               ``msf_ingress_sched`` 320, the event and
+                               enable logic of ``msf_fabric_cell`` 272,
+                               ``msf_stats`` 171, ``msf_om`` and
+                               ``msf_om_data`` 144, ``msf_slot_alloc`` 28.
+                               The unit layouts therefore do not cover the
+                               16-port fabric.
 CI run time                    The make step of ``.ci/run`` took 2,176 s on
                                eight cores beside other jobs, over the 25
                                minutes asked, on the RTL before the time base
@@ -97,6 +120,23 @@ Item                           Reason
 =============================  =============================================
 Credit pacing unit check       ``make unit-credit_sched`` passes it by 8 cells
                                on its seed and failed it on four of six others.
+``harness-hold-return``        Fails. Its check that a probe cell waited for
+                               a return needs a starved port to hold its
+                               output's whole cap, which the held-back
+                               sources now prevent (longest probe delay 92
+                               cycles). ``harness-hold-return-wrap`` and the
+                               hold case of ``make unit-ingress_sched``
+                               still fire returns, but no test shows a
+                               return that frees an output at its cap.
+One class at 64 ports          Not run on the present RTL. Before the
+                               ranking by the VOMQ wait the hot spot gave
+                               0.6889 with 390,185 drops (``make
+                               throughput-hotspot_1class``), and the model
+                               gives 1.0002 with the wait
+                               (:doc:`perf_model`). Bursts and permutations
+                               in one class were not run at 64 ports.
+Held sources before the fix    The unit case of the starved port was not run
+                               on the RTL before the held-back sources.
 Harness tests at 64 ports      Seed 1 only, outside CI. ``harness-lone-flow-64``
                                not run on the present RTL.
 Coverage at 64 ports           The unit libraries carry no coverage, and the
@@ -156,6 +196,17 @@ Return bound                   A faulty port can return other sources' credits
                                (review row P5).
 Share counts                   A cell lost after the OM leaves its source's
                                count high. No run uses a share of 1.
+Held sources                   Three or more starved ports at one output can
+                               still hold more credits than the others need
+                               until their credit-hold returns. A count
+                               leaked above a quarter of the cap gets one
+                               grant in 512 slots while the output holds
+                               half its cap. No test reaches the count clamp
+                               of 255 of row S6 any more.
+Slot counter                   Every lookup and the time base tree reload
+                               from the one slot counter of the Clos core,
+                               so an upset in it moves the whole fabric's
+                               time base until the next fabric reset.
 Credit delays                  A credit change can wait for every VOQ of its
                                port before it reaches the pick, a field
                                carries only part of a large count, the
@@ -190,7 +241,11 @@ Time base inside units         One leaf drives a unit's whole ``tb_i`` net,
 Unit outputs through logic     Some leave no flop (``make pnr-outputs``),
                                among them ``rx_req_o``, ``rx_req_inc_o`` and
                                ``inc_o`` of ``msf_isched_ctr``,
-                               because a flop would move a hand-over.
+                               because a flop would move a hand-over. Each
+                               has a split share in ``syn/budgets.tsv``,
+                               taken from its structure, not from a timing
+                               run. The registered-output share of 0.15
+                               left ``msf_isched_launch`` 42.9 ps.
 Synthesis margins              Several designs meet the clock by a few tens
                                of picoseconds or less (:doc:`timing`), taken
                                without wires. Leaf models can be
@@ -214,8 +269,19 @@ Permutations                   The permutation of finding D1 and the
                                throughput-transpose HARNESS_ARGS=+load=0.90``),
                                and the shift from input p to output p + 2
                                delivers 0.967 at 0.98 with drops, a pattern
-                               that no make target runs. They are not
-                               requirement figures.
+                               that no make target runs. In one class the
+                               permutation gives 0.8291 with 51,503 drops
+                               and the transpose 0.6009 with 125,129 at 16
+                               ports (``make throughput-permutation_1class``,
+                               ``make throughput-transpose_1class``),
+                               because each port has one lone flow and the
+                               IM rotation gives it its own service slot in
+                               only 0.81 and 0.59 of its slots
+                               (:doc:`perf_model`, section "Permutations in
+                               one class"). They are not requirement
+                               figures. The skewed probe ``wskew_rev`` and
+                               the model's diagonal also lose cells in one
+                               class in the model.
 Diagonal in the model          Drops in the slot-level model (``make perf``,
                                :doc:`perf_model`), not explained.
 Gate-level cell models         ``make gate`` uses primitives from the Liberty

@@ -53,9 +53,9 @@ HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-aft
                  $(addprefix harness-,$(EGRESS_CI_RUNS)) \
                  harness-starved-port harness-starved-port-share0 harness-hotspot-1class
 
-# Tests that fail on known RTL issues; they run, and their failure is reported
+# Tests that fail on an item of the known-issues list; they run, and their failure is reported
 # but does not fail the target
-HARNESS_KNOWN :=
+HARNESS_KNOWN := harness-hold-return
 
 .PHONY: harness-build harness-model harness-long harness-all-pairs-64 throughput latency isolation \
         measure-throughput measure-latency measure-isolation

@@ -69,10 +69,13 @@ doc/timing.rst and doc/layout.rst.
   interrupt. The same RTL builds 16 ports (`CFG_16`) and the proof size
   (`CFG_PROOF`).
 - Clos core with the IM rotation (s + t + (f xor i)), every stage a
-  permutation in every slot.
+  permutation in every slot, and select lookups that reload their count
+  from the one slot counter in every cycle, so a lookup released late
+  follows the schedule again within a few cycles.
 - Slot allocator with exact VOMQ occupancy, class 0 strict and classes 1 to
-  3 weighted, shortest VOMQ first, and an age override that bounds the wait
-  of a ready pair while its VOMQs are not full.
+  3 weighted, shortest VOMQ first and among equal ones the shortest wait
+  to its service, and an age override that bounds the wait of a ready pair
+  while its VOMQs are not full.
 - Hold-down per flow at the ingress, refined so that a lone flow can follow
   into a short VOMQ.
 - End-to-end credits, at most 128 per output, with idle credits, on a
@@ -82,24 +85,32 @@ doc/timing.rst and doc/layout.rst.
   finds a bank by construction.
 - Credits paced by each egress port, so an output runs at the rate its port
   takes, and a rejoin lead after an egress stall.
-- A soft credit share per source at every output (`CREDIT_SHARE`).
-- A time base carried from the Clos core to a register of every unit
-  through a registered tree of at most eight loads per register, reset so
-  that every leaf shows the core's count from the first cycle.
+- A soft credit share per source at every output (`CREDIT_SHARE`), and
+  held-back sources: a source that holds over a quarter of an output's cap
+  gets no more of its credits while its cells stop reaching the egress or
+  the output holds half its cap.
+- A time base carried from the slot counter of the Clos core to a register
+  of every unit through a registered tree of at most eight loads per
+  register, reset so that every leaf shows the core's count from the first
+  cycle.
 - SECDED on every cell memory, routing fields stored twice, and a sequence
   check per (source, class) at the egress.
 
 ## Measured results
 
 Throughput is delivered over offered cells in 20,000 slots after warm-up at
-0.98 load, on seed 1. The bursts are warmed for 60,000 slots and the other
+0.98 load, on seed 1, with classes drawn from 0 to 3 per cell and again
+with every cell in one class, as *Split Buffering in Clos-Network Switches*
+runs its patterns. The bursts are warmed for 60,000 slots and the other
 patterns for 2,000, and every run checks that the reference model's backlog
 is stationary over its window. doc/verification.rst gives the method, the
 reference model's figures beside the fabric's, and the patterns that are
-not requirement figures. The throughput runs used the RTL before the time
-base tree and the registered outputs of the VOQ manager and the counter
-store, changes that leave every delivered cell and its cycle as they were
-on the runs compared there. A miss is marked, and its
+not requirement figures. The 16-port throughput, latency and isolation
+figures are of the present allocator and credit scheduler, except for the
+held-back sources, which were measured by the unit test and the 16-port
+runs named in doc/units/credit_sched.rst. The 64-port figures are of the
+RTL before the ranking of equal VOMQ occupancies by the wait and the
+held-back sources, and have not been repeated. A miss is marked, and its
 figure and reason are in doc/known_issues.rst.
 
 | Figure | Target | 64 ports | 16 ports | Measured by |
@@ -108,11 +119,17 @@ figure and reason are in doc/known_issues.rst.
 | zero-load latency after a quiet period | at most 80 cycles | 48 to 62 cycles | 48 to 54 cycles | `make latency` |
 | isolation, background mean delay | within 10%, no loss | ratio 1.001, no loss | ratio 1.001, no loss | `make isolation` |
 | uniform | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
-| diagonal 0.6 | within 1%, no drops | 1.0005, no drops | 1.0003, no drops | `make throughput` |
-| hot spot | within 1%, no drops | 1.0006, no drops | 0.9992, no drops | `make throughput` |
+| diagonal 0.6 | within 1%, no drops | 1.0005, no drops | 1.0002, no drops | `make throughput` |
+| hot spot | within 1%, no drops | 1.0006, no drops | 0.9993, no drops | `make throughput` |
 | flows into one OM | within 1%, no drops | 1.0002, no drops | 0.9999, no drops | `make throughput` |
 | ON-OFF bursts of 10 | within 1%, no drops | 0.9980, no drops | miss | `make throughput` |
 | ON-OFF bursts of 30 | within 1%, no drops | miss | miss | `make throughput` |
+| uniform, one class | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
+| diagonal 0.6, one class | within 1%, no drops | 1.0001, no drops | 1.0001, no drops | `make throughput` |
+| hot spot, one class | within 1%, no drops | not run | HOTSPOT16 | `make harness-hotspot-1class` |
+| flows into one OM, one class | within 1%, no drops | 1.0001, no drops | 1.0000, no drops | `make throughput` |
+| ON-OFF bursts of 10, one class | within 1%, no drops | not run | 1.0017, no drops | `make throughput` |
+| ON-OFF bursts of 30, one class | within 1%, no drops | not run | miss | `make throughput` |
 
 Under egress backpressure each port's `tready` is drawn at random for each
 cycle on a fraction r of cycles, with uniform load L on every input. At 16
@@ -137,16 +154,24 @@ Verification and implementation:
 | proofs at k = n = m = 2 | permutations, conservation, order | permutations unbounded, conservation and order bounded (doc/verification.rst) | `make formal` |
 | CI | every check passes, about 25 minutes on 8 cores | checks pass, run time miss | `.ci/run` |
 | leaf size | under 40,000 cells | every leaf, largest 29,391 cells | `make synth` |
-| synthesis timing | 480 MHz at the slow corner | every unit meets it (doc/timing.rst) | `make synth` |
+| synthesis timing | 480 MHz at the slow corner | every unit met it (doc/timing.rst); `msf_credit_out`, `msf_alloc_port` and the Clos core not synthesized since their last change | `make synth` |
 | 16-port fabric timing | 480 MHz at the slow corner | miss at one endpoint | `make synth-unit-msf_fabric_cell_16` |
 | layout | routed, no DRC, no negative slack at WC and BC | 9 of 31 units pass, miss | `make pnr` |
+| port budgets of the 16-port fabric | every path between units timed within the period | 7,149 of 11,016 connections untimed, miss | `make pnr-budgets` |
 | gate-level test from X | control outputs known after reset, cells correct | pass | `make gate` |
 
-The CI run, the gate-level test and the synthesis of `msf_voq_mgr` and of
+The gate-level test and the synthesis of `msf_voq_mgr` and of
 `msf_ingress_sched`, whose leaf `msf_isched_req` is the largest, used the
 RTL before the time base tree and the registered outputs of the VOQ manager
 and the counter store, and have not been repeated on the present RTL.
 
-Layout runs unit by unit at `CFG_64` from one config (syn/pnr/config.mk)
-and one SDC (syn/constraints.sdc). The 16-port fabric is covered by the
-same unit runs, because a flat layout of it does not fit the build machine.
+Layout runs unit by unit at `CFG_64` from one config (syn/pnr/config.mk),
+one SDC (syn/constraints.sdc) and one table of port budgets
+(syn/budgets.tsv), because a flat layout of the 16-port fabric does not fit
+the build machine. The unit runs do not cover the 16-port fabric.
+`make pnr-budgets` finds every connection straight between two units
+within the period, but 7,149 of the 11,016 connections pass through logic
+or registers that no unit holds, the reset from the synchronizer among
+them, and no layout times them. The layout results of doc/layout.rst were
+taken with the earlier uniform budget of 0.3 of the period per side, except
+for `msf_isched_launch`.
