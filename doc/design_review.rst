@@ -748,7 +748,8 @@ unknown state, or at a port or output reset of release 2.
        The model gives 1.0002 on this pattern at 16 and 64 ports.
      - ``make perf`` (section "One class" of the performance model chapter);
        ``make throughput MEASURE_PORTS=16`` with every cell in one class
-       (run ``hotspot_1class``); ``make unit-slot_alloc``, whose model ranks
+       (run ``hotspot_1class``) and ``harness-hotspot-1class``; ``make
+       unit-slot_alloc``, whose model ranks
        by the wait. At 64 ports the RTL has not been run in one class.
    * - A2
      - The slot allocator chapter, from which the unit testbench's model is
@@ -834,7 +835,8 @@ Credits held by a starved source
        starved ports at one output can still take more than the others
        need.
      - ``make unit-credit_sched`` (starved source with sparse others, at
-       share 8 and 0); ``harness-starved-port`` (*planned*)
+       share 8 and 0); ``harness-starved-port`` and
+       ``harness-starved-port-share0``
    * - H2
      - A count left 33 or more high by cells dropped in the OM makes its
        source heavy, and quiet once it sends nothing. Held back, it gets

@@ -314,7 +314,9 @@ high, and low at all other times, in reset too.
      - [7:0] credited cells outstanding per output, 1 to 128. A write is
        refused with ``pslverr_o`` when the field, after the byte strobes, is
        0 or above 128. Bits [31:8] are reserved, so a write of 0x180 sets
-       128. Lowering the cap takes back no credit already issued.
+       128. Lowering the cap takes back no credit already issued. A source
+       that holds more than a quarter of the cap is held back at that
+       output (Credit scheduler chapter, section Held sources).
    * - 0x0018
      - ``IDLE_LIMIT``
      - RW
@@ -367,7 +369,8 @@ high, and low at all other times, in reset too.
        of an output's credits is served after the sources under it (Credit
        scheduler chapter, section Issuing credits); 0 turns the share off,
        and so in effect does a value above ``CREDIT_CAP`` plus 4; a change
-       applies from the next slot
+       applies from the next slot. The held-back sources of that section
+       apply whatever this value is.
    * - 0x0040
      - ``PORT_EN_IN_LO``
      - RW

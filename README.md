@@ -126,7 +126,7 @@ figure and reason are in doc/known_issues.rst.
 | ON-OFF bursts of 30 | within 1%, no drops | miss | miss | `make throughput` |
 | uniform, one class | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
 | diagonal 0.6, one class | within 1%, no drops | 1.0001, no drops | 1.0001, no drops | `make throughput` |
-| hot spot, one class | within 1%, no drops | not run | HOTSPOT16 | `make harness-hotspot-1class` |
+| hot spot, one class | within 1%, no drops | not run | 0.9992, no drops | `make harness-hotspot-1class` |
 | flows into one OM, one class | within 1%, no drops | 1.0001, no drops | 1.0000, no drops | `make throughput` |
 | ON-OFF bursts of 10, one class | within 1%, no drops | not run | 1.0017, no drops | `make throughput` |
 | ON-OFF bursts of 30, one class | within 1%, no drops | not run | miss | `make throughput` |
