@@ -168,12 +168,14 @@ port cannot take fill their ingress VOQs and are dropped there by the
 thresholds, like any congestion. A single (source, destination, class) flow
 can also be held below its offer when other inputs load its OM, although
 neither its input nor its output is congested, and its excess is then
-dropped at its VOQ threshold. At 16 ports a flow offered 0.7 cells per
-slot, beside 0.6 from every other input into the other outputs, delivered
-0.62 to 0.91 of its offer, least for an IM i and OM j with VOMQ wait
-w(i, j) = 1 (microarchitecture chapter, section Slot schedule). The most such a flow got was about 0.82, 0.62
-and 0.40 cells per slot beside 0.3, 0.6 and 0.9 (harness runs outside the
-make targets). The Output module chapter, section
+dropped at its VOQ threshold. At 16 ports, on the RTL before the ranking of
+equal VOMQ occupancies by the wait, a flow offered 0.7 cells per slot,
+beside 0.6 from every other input into the other outputs, delivered 0.62
+to 0.91 of its offer, least for an IM i and OM j with VOMQ wait w(i, j) = 1
+(microarchitecture chapter, section Slot schedule), and at most about
+0.82, 0.62 and 0.40 cells per slot beside 0.3, 0.6 and 0.9. No make target
+runs this case, and it has not been measured on the present RTL. The
+Output module chapter, section
 Throughput under egress backpressure, gives the figures that the fabric
 meets under backpressure, and how soon an output is back at its rate after
 a stall.

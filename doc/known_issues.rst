@@ -220,7 +220,9 @@ Lone flows held back           A flow whose OM other inputs load is held
                                below its offer and dropped at its VOQ
                                threshold, with neither its input nor its
                                output congested (:doc:`interface`, section
-                               Cells).
+                               Cells). No make target runs the case, and its
+                               figures are of the RTL before the ranking by
+                               the VOMQ wait.
 Events that count once         Same-cycle ingress events merge, and the VOQ
                                manager's correction count saturates at 15.
 ``a_iuse_before_ret``          Checks the picker against its own signal.
@@ -265,8 +267,9 @@ Permutations                   The permutation of finding D1 and the
                                throughput``, :doc:`verification`). At 16
                                ports the permutation of finding D1 does not,
                                but the transpose loses cells at load 0.90
-                               too, with 0.957 of offered (``make
-                               throughput-transpose HARNESS_ARGS=+load=0.90``),
+                               too, with 0.956 of offered and 5,153 drops
+                               (``make throughput-transpose
+                               HARNESS_ARGS=+load=0.90``),
                                and the shift from input p to output p + 2
                                delivers 0.967 at 0.98 with drops, a pattern
                                that no make target runs. In one class the
