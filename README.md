@@ -106,11 +106,11 @@ patterns for 2,000, and every run checks that the reference model's backlog
 is stationary over its window. doc/verification.rst gives the method, the
 reference model's figures beside the fabric's, and the patterns that are
 not requirement figures. The 16-port throughput, latency and isolation
-figures are of the present allocator and credit scheduler, except for the
-held-back sources, which were measured by the unit test and the 16-port
-runs named in doc/units/credit_sched.rst. The 64-port figures are of the
-RTL before the ranking of equal VOMQ occupancies by the wait and the
-held-back sources, and have not been repeated. A miss is marked, and its
+figures were measured on the present allocator before the held-back
+sources of the credit scheduler were added, and the hot spot in one class
+at 16 ports on the present RTL. The 64-port figures are of the RTL before
+the ranking of equal VOMQ occupancies by the wait and the held-back
+sources, and have not been repeated. A miss is marked, and its
 figure and reason are in doc/known_issues.rst.
 
 | Figure | Target | 64 ports | 16 ports | Measured by |
