@@ -88,7 +88,8 @@ set_load 4 [all_outputs]
 # A row that names no port of the design stops the run, so that a renamed
 # port cannot fall back to the default unnoticed.
 foreach {port share} $shares {
-  if {[catch {get_ports -quiet [list $port "$port\[*\]"]} bits] || [llength $bits] == 0} {
+  set bits [get_ports -quiet $port]
+  if {[llength $bits] == 0} {
     error "constraints: no port $port for its budget row"
   }
   set delay [expr {(1 - $share) * $clk_period}]
