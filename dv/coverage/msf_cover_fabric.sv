@@ -9,6 +9,7 @@ module msf_cover_fabric
 ) (
     input logic                                           clk_i,
     input logic                                           rst_ni,
+    input logic                                           rst_n,
     input logic           [    P-1:0]                     s_axis_tvalid_i,
     input logic           [    P-1:0]                     s_axis_tready_o,
     input logic           [    P-1:0][S_TUSER_W-1:0]      s_axis_tuser_i,
@@ -230,25 +231,25 @@ module msf_cover_fabric
 
   // Ingress receiver
   cp_bad_dst :
-  cover property (@(posedge clk_i) in_any.bad_dst);
+  cover property (@(posedge clk_i) rst_n && in_any.bad_dst);
   cp_bad_cls :
-  cover property (@(posedge clk_i) in_any.bad_cls);
+  cover property (@(posedge clk_i) rst_n && in_any.bad_cls);
   cp_malformed :
-  cover property (@(posedge clk_i) in_any.malformed);
+  cover property (@(posedge clk_i) rst_n && in_any.malformed);
   cp_reserved_good :
-  cover property (@(posedge clk_i) rsvd_good != '0);
+  cover property (@(posedge clk_i) rst_n && rsvd_good != '0);
   cp_one_beat :
-  cover property (@(posedge clk_i) one_beat != '0);
+  cover property (@(posedge clk_i) rst_n && one_beat != '0);
   cp_three_beat :
-  cover property (@(posedge clk_i) in_third != '0);
+  cover property (@(posedge clk_i) rst_n && in_third != '0);
   cp_rx_resume :
-  cover property (@(posedge clk_i) resumed != '0);
+  cover property (@(posedge clk_i) rst_n && resumed != '0);
   cp_in_valid_gap :
-  cover property (@(posedge clk_i) in_gap != '0);
+  cover property (@(posedge clk_i) rst_n && in_gap != '0);
 
   // Egress
   cp_eg_ready_mid :
-  cover property (@(posedge clk_i) eg_stall_mid != '0);
+  cover property (@(posedge clk_i) rst_n && eg_stall_mid != '0);
 
   // Reset
   cp_reset_loaded :
@@ -262,63 +263,63 @@ module msf_cover_fabric
   cp_cap_change :
   cover property (@(posedge clk_i) rst_ni && cfg.credit_cap != cap_q && (vomq_loaded || om_loaded));
   cp_cap_starved :
-  cover property (@(posedge clk_i) cap_starved);
+  cover property (@(posedge clk_i) rst_n && cap_starved);
   cp_off_plan :
   cover property (@(posedge clk_i) rst_ni && off_plan && !off_plan_q);
   cp_rejoin_plan :
   cover property (@(posedge clk_i) rst_ni && !off_plan && off_plan_q);
   cp_req_resync_race :
-  cover property (@(posedge clk_i) (req_abs & req_inc_q) != '0);
+  cover property (@(posedge clk_i) rst_n && (req_abs & req_inc_q) != '0);
   cp_crd_resync_race :
-  cover property (@(posedge clk_i) (crd_abs & crd_inc_q) != '0);
+  cover property (@(posedge clk_i) rst_n && (crd_abs & crd_inc_q) != '0);
 
   // Allocator and VOMQs
   cp_queued_grant :
-  cover property (@(posedge clk_i) queued_grant);
+  cover property (@(posedge clk_i) rst_n && queued_grant);
   cp_vomq_full :
-  cover property (@(posedge clk_i) vomq_full);
+  cover property (@(posedge clk_i) rst_n && vomq_full);
   cp_slot_wrap_loaded :
   cover property (@(posedge clk_i) rst_ni && tb.slot < slot_q && vomq_loaded);
   cp_void_sent :
-  cover property (@(posedge clk_i) in_any.void_sent);
+  cover property (@(posedge clk_i) rst_n && in_any.void_sent);
   cp_void_drop :
-  cover property (@(posedge clk_i) om_any.void_drop != '0);
+  cover property (@(posedge clk_i) rst_n && om_any.void_drop != '0);
   cp_out_disabled_loaded :
   cover property (@(posedge clk_i) rst_ni && out_disabled_loaded);
 
   // Congestion drops
   cp_thr_drop :
-  cover property (@(posedge clk_i) in_any.thr_drop);
+  cover property (@(posedge clk_i) rst_n && in_any.thr_drop);
   cp_full_drop :
-  cover property (@(posedge clk_i) in_any.full_drop);
+  cover property (@(posedge clk_i) rst_n && in_any.full_drop);
 
   // Registers
   cp_pslverr :
-  cover property (@(posedge clk_i) psel_i && penable_i && pready_o && pslverr_o);
+  cover property (@(posedge clk_i) rst_n && psel_i && penable_i && pready_o && pslverr_o);
   cp_irq :
   cover property (@(posedge clk_i) rst_ni && irq_o && !irq_q);
   cp_stat_read :
-  cover property (@(posedge clk_i) stat_rd);
+  cover property (@(posedge clk_i) rst_n && stat_rd);
 
   // Errors, corrected and uncorrectable
   cp_ecc_corr :
-  cover property (@(posedge clk_i) in_any.ecc_corr || cp_any.ecc_corr || om_any.ecc_corr != '0);
+  cover property (@(posedge clk_i) rst_n && (in_any.ecc_corr || cp_any.ecc_corr || om_any.ecc_corr != '0));
   cp_ecc_uncorr :
-  cover property (@(posedge clk_i) in_any.ecc_uncorr || cp_any.ecc_uncorr || om_any.ecc_uncorr != '0);
+  cover property (@(posedge clk_i) rst_n && (in_any.ecc_uncorr || cp_any.ecc_uncorr || om_any.ecc_uncorr != '0));
   cp_hdr_drop :
-  cover property (@(posedge clk_i) in_any.hdr_drop || cp_any.hdr_drop || om_any.hdr_drop != '0 || eg_any.hdr_drop);
+  cover property (@(posedge clk_i) rst_n && (in_any.hdr_drop || cp_any.hdr_drop || om_any.hdr_drop != '0 || eg_any.hdr_drop));
   cp_q_mismatch :
-  cover property (@(posedge clk_i) in_any.q_mismatch || om_any.q_mismatch != '0);
+  cover property (@(posedge clk_i) rst_n && (in_any.q_mismatch || om_any.q_mismatch != '0));
   cp_plane_err :
-  cover property (@(posedge clk_i) in_any.plane_err || om_any.plane_err != '0);
+  cover property (@(posedge clk_i) rst_n && (in_any.plane_err || om_any.plane_err != '0));
   cp_fatal :
-  cover property (@(posedge clk_i) in_any.fatal || om_any.fatal);
+  cover property (@(posedge clk_i) rst_n && (in_any.fatal || om_any.fatal));
   cp_seq_gap :
-  cover property (@(posedge clk_i) eg_any.seq_gap);
+  cover property (@(posedge clk_i) rst_n && eg_any.seq_gap);
   cp_seq_repeat :
-  cover property (@(posedge clk_i) eg_any.seq_repeat);
+  cover property (@(posedge clk_i) rst_n && eg_any.seq_repeat);
   cp_err_marked :
-  cover property (@(posedge clk_i) eg_any.err_marked);
+  cover property (@(posedge clk_i) rst_n && eg_any.err_marked);
 
 endmodule
 
