@@ -9,7 +9,7 @@ review of the credit pacing by the egress, before its RTL changed, and
 rows S1 to S12 from the review of the source share of the credit
 schedulers, before its RTL was written. Rows F1 to F6 come from the review
 of the release 2 plan, before its specification, rows T1 to T6 from the
-review of the time base revision, and rows A1 to A4 from the review of the
+review of the time base revision, and rows A1 to A5 from the review of the
 allocator's ranking among VOMQs of equal occupancy, before its RTL changed.
 Row H1 records a fault of the credit scheduler seen at the ports of the
 16-port fabric and the rule that mends it, and rows H2 to H4 come from the
@@ -796,6 +796,21 @@ unknown state, or at a port or output reset of release 2.
        ``--follow``, ``--follow-max=1``, ``--follow-fill`` (section
        "Permutations in one class"); ``make throughput MEASURE_PORTS=16``
        (runs ``permutation_1class`` and ``transpose_1class``).
+   * - A5
+     - The permutation and the transpose in four classes: each port's flows
+       to its one output are lone in their pairs. After a fallback grant at
+       q of 1 the report cannot show the new hold for two decisions, so the
+       grants in flight take the pair's flow count and the flow waits,
+       although its key admits it at q of 1 or 2. The model gives 0.8505
+       and 0.5049 at 64 ports and 0.9997 and 0.8734 at 16.
+     - major
+     - At a port whose report shows cells for one OM alone, the flow of a
+       pair's latest grant in flight at q0 of 1 or 2 may enter a VOMQ of q0
+       to 2 cells. The model gives 0.9891 and 0.7691 at 64 ports and 1.0000
+       and 0.9474 at 16, and no other pattern moves by more than 0.0012.
+     - ``make perf`` with ``--follow-one-om`` (section "Permutations in one
+       class"); ``make unit-slot_alloc``; ``make throughput
+       MEASURE_PORTS=16`` (*planned*).
 
 Credits held by a starved source
 --------------------------------
