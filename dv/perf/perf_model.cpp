@@ -84,6 +84,7 @@ struct Options {
   bool follow = false;     // a flow granted in flight may follow into a VOMQ as deep or deeper
   int follow_max = MAX_DEPTH_STEP;  // deepest VOMQ a follow may enter
   bool follow_fill = false;         // follow only where the port would go without a grant
+  bool follow_one_om = false;       // follow only at a port whose reported cells are all for one OM
   int lone_q = 0;          // a lone released flow may enter a VOMQ of up to this many cells
   bool lone_first = false; // rank pairs without a second released flow ahead of the others
   bool wait_tie = false;   // break occupancy ties by the VOMQ wait, shortest first
@@ -768,6 +769,16 @@ class Fabric {
       bool seen_reported = false;
       bool seen_ready = false;
       bool seen_rule = false;
+      int oms_reported = 0;
+      for (int j = 0; j < K; j++) {
+        bool has = false;
+        for (int c = 0; c < NUM_CLS; c++) {
+          const Count& rep = report_reg_[u][j * NUM_CLS + c];
+          has = has || rep.cells > 0 || rep.step_cells > 0;
+        }
+        oms_reported += has;
+      }
+      bool one_om = oms_reported == 1;
       for (int c = 0; c < NUM_CLS; c++) {
         for (int j = 0; j < K; j++) {
           const Count& rep = report_reg_[u][j * NUM_CLS + c];
@@ -799,7 +810,8 @@ class Fabric {
             ok = false;
           }
           deep[c][j] = depth_feasible(o, step_flows, step_cells);
-          bool follows = opt_.follow && follow_feasible(u, t, j, c, o, rep.cells + rep.step_cells);
+          bool follows = opt_.follow && (!opt_.follow_one_om || one_om) &&
+                         follow_feasible(u, t, j, c, o, rep.cells + rep.step_cells);
           if (follows && !opt_.follow_fill) deep[c][j] = true;
           trail[c][j] = follows;
           if (!opt_.depth_fill && deep[c][j]) ok = true;
@@ -1912,7 +1924,7 @@ const char* kUsage =
     "                  [--share-soft] [--share-output] [--share-class] [--share-strict0]\n"
     "                  [--share-owed=N] [--share-fair=N] [--share-stale] [--share-class-ptr]\n"
     "                  [--share-lag=N] [--wait-tie] [--lone-first] [--cells-rank] [--follow]\n"
-    "                  [--follow-max=N] [--follow-fill] [--lone-q=N]\n";
+    "                  [--follow-max=N] [--follow-fill] [--follow-one-om] [--lone-q=N]\n";
 
 }  // namespace
 
@@ -1949,6 +1961,7 @@ int main(int argc, char** argv) {
   bool follow = false;
   int follow_max = MAX_DEPTH_STEP;
   bool follow_fill = false;
+  bool follow_one_om = false;
   int lone_q = 0;
   bool lone_first = false;
   bool wait_tie = false;
@@ -2035,6 +2048,9 @@ int main(int argc, char** argv) {
       depth_fill = false;
     } else if (!std::strcmp(argv[a], "--follow")) {
       follow = true;
+    } else if (!std::strcmp(argv[a], "--follow-one-om")) {
+      follow = true;
+      follow_one_om = true;
     } else if (!std::strcmp(argv[a], "--follow-fill")) {
       follow = true;
       follow_fill = true;
@@ -2125,6 +2141,7 @@ int main(int argc, char** argv) {
     o.follow = follow;
     o.follow_max = follow_max;
     o.follow_fill = follow_fill;
+    o.follow_one_om = follow_one_om;
     o.lone_q = lone_q;
     o.lone_first = lone_first;
     o.wait_tie = wait_tie;
