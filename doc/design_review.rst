@@ -788,12 +788,16 @@ unknown state, or at a port or output reset of release 2.
        ports, but drops the hot spot in one class at 64 ports to 0.69 to
        0.73.
      - major
-     - None in the allocator. The second attempt (in-flight follow) was not
-       built, because of its loss on the hot spot. A rotation under which
-       the ports of one OM meet distinct VOMQs is outside the allocator.
-       The misses are listed.
+     - None in the allocator for one class. The in-flight follow at every
+       port was not built, because of its loss on the hot spot. Kept to
+       ports with one OM (row A5) it loses nothing, but in one class it
+       changes nothing either, because a port's single flow never enters a
+       VOMQ that holds cells. A rotation under which the ports of one OM
+       meet distinct VOMQs is outside the allocator. The misses are
+       listed.
      - ``make perf`` with ``--diag`` (the rotation bound line) and
-       ``--follow``, ``--follow-max=1``, ``--follow-fill`` (section
+       ``--follow``, ``--follow-max=1``, ``--follow-fill``,
+       ``--follow-one-om`` (section
        "Permutations in one class"); ``make throughput MEASURE_PORTS=16``
        (runs ``permutation_1class`` and ``transpose_1class``).
    * - A5
@@ -809,8 +813,10 @@ unknown state, or at a port or output reset of release 2.
        to 2 cells. The model gives 0.9891 and 0.7691 at 64 ports and 1.0000
        and 0.9474 at 16, and no other pattern moves by more than 0.0012.
      - ``make perf`` with ``--follow-one-om`` (section "Permutations in one
-       class"); ``make unit-slot_alloc``; ``make throughput
-       MEASURE_PORTS=16`` (*planned*).
+       class"); ``make unit-slot_alloc``, whose model has the rule;
+       ``make throughput MEASURE_PORTS=16`` (permutation 1.0002 and
+       transpose 0.9479 with 12,280 drops). At 64 ports the RTL has not
+       been run.
 
 Credits held by a starved source
 --------------------------------

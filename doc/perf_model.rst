@@ -1572,9 +1572,20 @@ On the RTL with ties taken round-robin the same runs gave 0.8041 with
    * - ``transpose``
      - 0.8880 (27,159)
      - 1.0000 (0)
+   * - ``permutation``, with the follow
+     - 1.0002 (0)
+     - 1.0000 (0)
+   * - ``transpose``, with the follow
+     - 0.9479 (12,280)
+     - 1.0000 (0)
+   * - ``hotspot_1class``, with the follow
+     - 0.9993 (0)
+     - 0.9997 (0)
 
-The runs in four classes are within 0.0001 of the 16-port figures of the
-verification chapter, and ``burst10`` in four classes gives 1.0020 without
+The rows without the follow were run on the RTL with the wait alone, the
+last three on the RTL with the in-flight follow of the next section as
+well. The runs in four classes are within 0.0001 of the 16-port figures of
+the verification chapter, and ``burst10`` in four classes gives 1.0020 without
 drops, against 1.0016 there. Bursts of 30 were not run (review finding
 D9). The permutations in one class stay at the rotation bound above. The
 64-port RTL has not been run in one class.
@@ -1605,8 +1616,9 @@ The second attempt therefore let the lone flow in, with three variants.
 2, enter a VOMQ at that q or deeper up to the hold depth bound without
 waiting for the report to show its hold, which its key allows. The port
 still checks the key at the pick. ``--follow-max=1`` limits that to VOMQs
-of one cell, and ``--follow-fill`` uses it only for a port-slot that would
-otherwise go without a grant. Every row adds ``--wait-tie`` to the
+of one cell, ``--follow-fill`` uses it only for a port-slot that would
+otherwise go without a grant, and ``--follow-one-om`` only at a port whose
+report shows cells for one OM alone, as at every port of a permutation. Every row adds ``--wait-tie`` to the
 ``PERF_ARGS`` above, and the four-class columns leave out ``--classes=1``.
 
 .. list-table:: Second attempt, delivered over offered
@@ -1675,6 +1687,20 @@ otherwise go without a grant. Every row adds ``--wait-tie`` to the
      -
      - 0.8893
      - 0.7229
+   * - ``--follow-one-om``, 16 ports
+     - 1.0001
+     - 0.9996
+     - 0.8264
+     - 0.6059
+     - 1.0000
+     - 0.9474
+   * - ``--follow-one-om``, 64 ports
+     - 1.0011
+     - 0.9999
+     - 0.8753
+     - 0.4704
+     - 0.9891
+     - 0.7691
 
 Figures above 1 are runs whose backlog from the warm-up drains in the
 window, with drops in the warm-up. A single flow in a VOMQ of one cell
@@ -1682,8 +1708,21 @@ costs both permutations in one class. The follow lifts the permutations in
 four classes, where each port has a flow per class toward its output, but
 it keeps the hot flow of the one-class hot spot at 64 ports riding VOMQs
 that hold cells, and the held share of its port-slots rises from 0.03 to
-0.61 with ``--follow``. The other patterns of the 64-port rows were not
-run after that loss, and the second attempt was not built in RTL. In four classes each port has up to four flows to its output, one per
+0.61 with ``--follow``. The other patterns of those 64-port rows were not
+run after that loss.
+
+At a port with one OM no other pair could use the slots of a hold, and
+the hot spot's ports have cells for every OM, so ``--follow-one-om`` keeps
+the gain of the follow on the permutations in four classes and leaves the
+hot spot alone. In one class it changes nothing, because a port's single
+flow is never granted into a VOMQ that holds cells, so it never has a hold
+to follow. Its other patterns at 64 ports, four classes and then one
+class: uniform 1.0000 and 1.0002, burst10 0.9924 and 0.9926, burst30
+0.9651 and 0.9805, unbalanced 1.0001 and 0.9999, hotspot_far 0.9999 (four
+classes), om_flows 0.9998 and 1.0001, all within 0.0002 of the rows with
+``--wait-tie`` alone, and the isolation pair gives 15.89 and 15.84 slots
+(+0.3 %) with no background drop. At 16 ports no other pattern moves by more
+than 0.0008. The RTL has this variant, as the microarchitecture states it. In four classes each port has up to four flows to its output, one per
 class and each in a pair of its own, so the fallback can hold one flow while
 the others use the slots, and the permutation reaches 0.9997 at 16 ports.
 Lifting the one-class permutations needs an IM rotation under which the

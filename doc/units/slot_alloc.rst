@@ -135,6 +135,18 @@ A pair is also feasible for a held flow when all of the following hold:
 * the reported ``step_cells`` of (j, c) exceed the port's grants to (j, c)
   in the last two decisions.
 
+At a port whose report shows cells or ``step_cells`` for exactly one OM, a
+pair is also feasible for a held flow when all of the following hold:
+
+* the latest of the port's grants to (j, c) in the last two decisions
+  carried q0 of 1 or 2,
+* q(j) is at least q0 and at most ``HOLD_DEPTH``,
+* the reported cells and ``step_cells`` of (j, c) together exceed the
+  port's grants to (j, c) in the last two decisions.
+
+The report does not show the hold of those grants yet, and the key of the
+granted flow admits it at any q of at least q0 for the next k - 1 slots.
+
 Such a pair joins the pairs of the first rule set, so the fallback below is
 not used while it exists. The port checks the hold-down rule again against
 the granted q and launches a void if no flow qualifies, so a stale report

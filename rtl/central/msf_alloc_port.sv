@@ -57,7 +57,7 @@ module msf_alloc_port
     logic             vld;
     logic [MOD_W-1:0] om;
     cls_t             cls;
-    logic             held;  // granted with q above zero, so the flow is held
+    logic [1:0]       depth;  // q of the grant, saturating at 3
   } recent_t;
 
   // Report of a pair less the grants in flight, evaluated a slot ahead
@@ -67,6 +67,10 @@ module msf_alloc_port
     logic step_one;  // a held flow admissible at one cell
     logic step_two;  // a held flow admissible at two cells
   } pair_t;
+
+  function automatic logic [1:0] depth_of(input logic [OCC_W-1:0] q);
+    return (q > OCC_W'(3)) ? 2'd3 : q[1:0];
+  endfunction
 
   pair_t [NUM_CLS-1:0][K-1:0] pair_q;
   pair_t [NUM_CLS-1:0][K-1:0] pair_d;
@@ -101,27 +105,54 @@ module msf_alloc_port
   logic [MOD_W-1:0] om;
   logic [OCC_W-1:0] q_occ;
 
+  // Find a port whose report shows cells for one OM alone
+  logic [K-1:0] om_cells;
+  logic one_om;
+
+  always_comb begin
+    for (int j = 0; j < K; j++) begin
+      om_cells[j] = 1'b0;
+      for (int c = 0; c < NUM_CLS; c++) begin
+        om_cells[j] = om_cells[j] || cnt_i[j][c].cells != '0 || cnt_i[j][c].step_cells != '0;
+      end
+    end
+    one_om = om_cells != '0 && (om_cells & (om_cells - K'(1))) == '0;
+  end
+
   // Take the next slot's report less the grants that will then be in
   // flight: the decision of this slot and the one before it. Evaluating the
   // counts here keeps them out of the occupancy path and stores four bits
   // per pair in place of the ten-bit report.
+  //
+  // The report does not show the hold of a grant in flight yet. At a port
+  // with one OM, admit the flow of the pair's latest grant at q of 1 or 2
+  // again from that q, as its key allows. The port checks the key at the
+  // pick.
   always_comb begin
     for (int c = 0; c < NUM_CLS; c++) begin
       for (int j = 0; j < K; j++) begin
         logic [1:0] cells_used;
         logic [1:0] flows_used;
+        logic [1:0] last_depth;
+        logic [2:0] cells_all;
         logic hit_now;
         logic hit_last;
+        logic follow;
         hit_now = vld_q && cls_q == cls_t'(c) && win_q[j];
         hit_last = recent_q.vld && recent_q.om == MOD_W'(j) && recent_q.cls == cls_t'(c);
         cells_used = {1'b0, hit_now} + {1'b0, hit_last};
-        flows_used = {1'b0, hit_now && q_occ != '0} + {1'b0, hit_last && recent_q.held};
+        flows_used = {1'b0, hit_now && q_occ != '0} + {1'b0, hit_last && recent_q.depth != '0};
+        last_depth = hit_now ? depth_of(q_occ) : (hit_last ? recent_q.depth : 2'd0);
+        cells_all = {1'b0, cnt_i[j][c].cells} + {1'b0, cnt_i[j][c].step_cells};
+        follow = one_om && cells_all > {1'b0, cells_used};
         pair_d[c][j].ready = cnt_i[j][c].cells > cells_used && cnt_i[j][c].flows > flows_used;
         pair_d[c][j].second = cnt_i[j][c].flows > flows_used + 2'd1;
-        pair_d[c][j].step_one = cnt_i[j][c].step_cells > cells_used &&
-                                cnt_i[j][c].step_flows[1] > flows_used;
-        pair_d[c][j].step_two = cnt_i[j][c].step_cells > cells_used &&
-                                cnt_i[j][c].step_flows[HOLD_DEPTH] > flows_used;
+        pair_d[c][j].step_one = (cnt_i[j][c].step_cells > cells_used &&
+                                 cnt_i[j][c].step_flows[1] > flows_used) ||
+                                (follow && last_depth == 2'd1);
+        pair_d[c][j].step_two = (cnt_i[j][c].step_cells > cells_used &&
+                                 cnt_i[j][c].step_flows[HOLD_DEPTH] > flows_used) ||
+                                (follow && (last_depth == 2'd1 || last_depth == 2'd2));
       end
     end
   end
@@ -341,7 +372,7 @@ module msf_alloc_port
     end else if (ph_i) begin
       pair_q       <= pair_d;
       many_flows_q <= flow_sum >= FLOW_SUM_W'(FALLBACK_FLOWS);
-      recent_q     <= '{vld: vld_q, om: om, cls: cls_q, held: q_occ != '0};
+      recent_q     <= '{vld: vld_q, om: om, cls: cls_q, depth: depth_of(q_occ)};
       wrr_cls_q    <= wrr_cls_d;
       wrr_used_q   <= wrr_used_d;
       grant_o.vld  <= vld_q;

@@ -145,6 +145,7 @@ module tb_slot_alloc
   int max_wait[2];
   int victim_grants[4];
   int held_rule_grants;
+  int follow_grants;
   int held_picks;
 
   // Schedule written out from the slot schedule table: port s of IM i
@@ -245,6 +246,9 @@ module tb_slot_alloc
       bit any[NUM_CLS];
       bit any_strict;
       bit fell_back;
+      bit follow_only[NUM_CLS][K];
+      bit one_om;
+      int oms_with_cells;
       int port_flows;
       bit blocked;
       int cls;
@@ -264,6 +268,14 @@ module tb_slot_alloc
       blocked = 1'b0;
 
       // Feasible pairs after the grants in flight
+      oms_with_cells = 0;
+      for (int j = 0; j < K; j++) begin
+        bit has;
+        has = 1'b0;
+        for (int c = 0; c < NUM_CLS; c++) has |= rpt_cells[u][j][c] > 0 || rpt_step_cells[u][j][c] > 0;
+        if (has) oms_with_cells++;
+      end
+      one_om = oms_with_cells == 1;
       port_flows = 0;
       for (int c = 0; c < NUM_CLS; c++) begin
         for (int j = 0; j < K; j++) port_flows += rpt_flows[u][j][c];
@@ -279,15 +291,21 @@ module tb_slot_alloc
           int step_cells;
           bit raw_flows_ok;
           bit held;
+          int last_q;
+          int all_cells;
           cells = rpt_cells[u][j][c];
           flows = rpt_flows[u][j][c];
           q = occ_m[r][p][j];
           step_flows = (q >= 1 && q <= HOLD_DEPTH) ? rpt_step[u][j][c][q] : 0;
           step_cells = rpt_step_cells[u][j][c];
-          for (int h = 0; h < ALLOC_INFLIGHT; h++) begin
+          last_q = 0;
+          all_cells = rpt_cells[u][j][c] + rpt_step_cells[u][j][c];
+          for (int h = ALLOC_INFLIGHT - 1; h >= 0; h--) begin
             if (recent[u][h].vld && recent[u][h].om == j && recent[u][h].cls == c) begin
               cells--;
               step_cells--;
+              all_cells--;
+              last_q = recent[u][h].q;
               if (recent[u][h].q > 0) begin
                 flows--;
                 step_flows--;
@@ -296,6 +314,11 @@ module tb_slot_alloc
           end
           ready[c][j] = cells > 0 && flows > 0;
           held = step_flows > 0 && step_cells > 0;
+          // At a port with one OM, the flow of the latest grant in flight
+          // may follow at its q or deeper
+          follow_only[c][j] = !held && one_om && last_q >= 1 && q >= last_q && q <= HOLD_DEPTH &&
+                              all_cells > 0;
+          if (follow_only[c][j]) held = 1'b1;
           feasible[c][j] = (ready[c][j] && q < DEPTH && (q == 0 || flows >= 2)) || held;
           lone[c][j] = ready[c][j] && q <= LONE_Q_MAX && port_flows >= FALLBACK_FLOWS;
           any_strict |= feasible[c][j];
@@ -401,6 +424,7 @@ module tb_slot_alloc
         class_grants[cls]++;
         if (g.q > 0) held_grants++;
         if (g.q > 0 && g.q <= HOLD_DEPTH && rpt_step[u][best][cls][g.q] > 0) held_rule_grants++;
+        if (follow_only[cls][best] && !override_hit) follow_grants++;
         if (override_hit) begin
           override_grants[cls==0?0 : 1]++;
           if (g.q >= 2) deep_override_grants[cls==0?0 : 1]++;
@@ -891,8 +915,8 @@ module tb_slot_alloc
         override_grants[0], override_grants[1], deep_override_grants[0], deep_override_grants[1],
         max_wait[0], max_wait[1], STRICT_BOUND, WEIGHTED_BOUND, victim_grants[0], victim_grants[1],
         victim_grants[2], victim_grants[3]);
-    $display("tb_slot_alloc:   held-flow rule grants %0d, held flows picked by the ports %0d",
-             held_rule_grants, held_picks);
+    $display("tb_slot_alloc:   held-flow rule grants %0d (%0d by the in-flight follow), held flows picked by the ports %0d",
+             held_rule_grants, follow_grants, held_picks);
     if (errors != 0) $fatal(1, "FAIL tb_slot_alloc: %0d mismatches in %s", errors, name);
   endfunction
 
@@ -927,6 +951,7 @@ module tb_slot_alloc
     max_wait = '{default: 0};
     victim_grants = '{default: 0};
     held_rule_grants = 0;
+    follow_grants = 0;
     held_picks = 0;
     $display("tb_slot_alloc: seed 0x%08h, %0d ports, k = %0d, slot counter starts at %0d", SEED, P,
              K, START_SLOT);
