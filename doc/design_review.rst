@@ -9,8 +9,10 @@ review of the credit pacing by the egress, before its RTL changed, and
 rows S1 to S12 from the review of the source share of the credit
 schedulers, before its RTL was written. Rows F1 to F6 come from the review
 of the release 2 plan, before its specification, rows T1 to T6 from the
-review of the time base revision, and rows A1 to A5 from the review of the
+review of the time base revision, and rows A1 to A4 from the review of the
 allocator's ranking among VOMQs of equal occupancy, before its RTL changed.
+Row A5 gives the in-flight follow at ports with one OM, and rows A6 to A9
+come from the review of that rule before it was taken into the design.
 Row H1 records a fault of the credit scheduler seen at the ports of the
 16-port fabric and the rule that mends it, and rows H2 to H4 come from the
 review of that rule before its RTL was built. Each row gives the failing case, its
@@ -808,7 +810,8 @@ unknown state, or at a port or output reset of release 2.
        although its key admits it at q of 1 or 2. The model gives 0.8505
        and 0.5049 at 64 ports and 0.9997 and 0.8734 at 16.
      - major
-     - At a port whose report shows cells for one OM alone, the flow of a
+     - At a port whose report shows cells or ``step_cells`` for exactly one
+       OM, the flow of a
        pair's latest grant in flight at q0 of 1 or 2 may enter a VOMQ of q0
        to 2 cells. The model gives 0.9891 and 0.7691 at 64 ports and 1.0000
        and 0.9474 at 16, and no other pattern moves by more than 0.0012.
@@ -817,6 +820,61 @@ unknown state, or at a port or output reset of release 2.
        ``make throughput MEASURE_PORTS=16`` (permutation 1.0002 and
        transpose 0.9479 with 12,280 drops). At 64 ports the RTL has not
        been run.
+   * - A6
+     - The follow counts the cells of the pair, not of the flow it follows.
+       At 64 ports, port IP(0,0) has cells for OM 5 alone: pair (5,1)
+       holds F1 with 3 cells and F2 with 1, and pair (5,2) the lone flow
+       F3. At slot 98 (q(5) of 2) the second-flow rule grants (5,1) and F1
+       takes it with key 114. At slot 99 (q of 1) the fallback grants (5,1)
+       and F2 leaves with key 107. At slot 100 (q of 1) the follow admits
+       (5,1) on F1's cells, which turns off the fallback that would have
+       sent F3, and F1 fails its key, so the port launches a void. Slots
+       101, 103, 104 and 106 go the same way, up to five voids in eight
+       slots. Order is kept.
+     - minor
+     - None in the RTL. The follow could be kept to a pair that reports a
+       single flow (``flows`` plus ``step_flows`` of ``HOLD_DEPTH`` of
+       one), which is the case of the permutations. The model follows the
+       flow of the grant and so does not show the case, and it counts
+       0.0000 voids per slot on the permutations and at most 0.0003 on the
+       other patterns. The known-issues list carries it.
+     - Not covered by a test. ``make perf`` with ``--follow-one-om`` (void
+       rate).
+   * - A7
+     - The condition of a port with one OM was written two ways, cells for
+       one OM alone in this chapter, the microarchitecture chapter and the
+       performance model chapter, and cells or ``step_cells`` for exactly
+       one OM in the slot allocator chapter. A port with released cells for
+       OM 2 and a held flow of OM 5 would follow under the one and not the
+       other.
+     - minor
+     - Every chapter states cells or ``step_cells`` for exactly one OM,
+       which is the rule of the RTL and of the model option.
+     - ``make unit-slot_alloc`` (its model takes the same condition)
+   * - A8
+     - The rule was justified by k of at least 4. The order argument holds
+       for every k, because T > T0 and q is at least q0, so the rule looked
+       unsound in ``CFG_PROOF`` (k of 2), which has it as every
+       configuration does. The key was also said to admit the flow only for
+       k - 1 slots, where it admits it in every later slot.
+     - minor
+     - Both statements corrected in the microarchitecture and slot
+       allocator chapters.
+     - ``make unit-slot_alloc``; the key check at the pick is the same as
+       for every held flow
+   * - A9
+     - The rule was kept to ports with one OM on the ground that no other
+       pair could use the slots of a hold. In the permutation in four
+       classes every class of the port's OM sees the same q, so a follow
+       of one class takes the slot of another class's fallback (case of
+       A6). The follow also raises the override grants of the model at 64
+       ports from 56 to 1,649 on the permutation and from 29 to 4,075 on
+       the transpose.
+     - minor
+     - The ground is removed. The rule is kept to ports with one OM because
+       of the loss of the unrestricted follow on the hot spot in one class
+       (row A4).
+     - ``make perf`` with ``--follow-one-om``
 
 Credits held by a starved source
 --------------------------------

@@ -220,6 +220,15 @@ Credit delays                  A credit change can wait for every VOQ of its
 Allocator wait bounds          Full VOMQs lie outside them, the per-flow
                                bound is argued only, and ``HOLD_DEPTH``, the
                                lone-flow limits and the age tick are fixed.
+Follow in a pair of two flows  At a port with cells for one OM, the
+                               in-flight follow counts the cells of the
+                               pair, so in a pair of two or more flows it
+                               can take a slot for a flow whose key does
+                               not yet admit it, and the port launches a
+                               void where the fallback would have sent a
+                               cell (design review row A6). Shown by
+                               reasoning only; no test or model run shows
+                               it.
 Lone flows held back           A flow whose OM other inputs load is held
                                below its offer and dropped at its VOQ
                                threshold, with neither its input nor its

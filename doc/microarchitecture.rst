@@ -405,18 +405,18 @@ and ``HOLD_DEPTH``, ``step_flows[q]`` less the port's grants to (j, c) with q
 of one or more in the last ``ALLOC_INFLIGHT`` decisions is above zero, and
 ``step_cells`` less all its grants to (j, c) in those decisions is above
 zero. The report does not yet show the hold of a grant in flight, so at a
-port whose report shows cells for one OM alone, a pair is also feasible
+port whose report shows cells or ``step_cells`` for exactly one OM, a pair
+is also feasible
 for held flows when its latest grant in the last ``ALLOC_INFLIGHT``
 decisions carried q0 of 1 to ``HOLD_DEPTH``, q of VOMQ(r,p,j) is between
 q0 and ``HOLD_DEPTH``, and its cells and ``step_cells``, less all its
 grants in those decisions, are above zero. The flow of that grant has the
-key T0 + k q0 with T0 one or two slots before T, and T + k q > T0 + k q0
-for every q of at least q0 because k is at least 4. The port checks the
-key at the pick as for every held flow, so a wrong guess costs a void. The
-rule is kept to ports with one OM, where no other pair can use the slots
-of a hold. At other ports a lone flow that keeps following stays in VOMQs
-that hold cells and meets shallower ones (hot spot in one class at 64
-ports, performance model chapter). When no pair of a port
+key T0 + k q0 with T0 one or two slots before T, so T + k q > T0 + k q0
+for every q of at least q0, whatever k is. The port checks the key at the
+pick as for every held flow, so a wrong guess costs a void. The rule is
+kept to ports with one OM, because at other ports a lone flow that keeps
+following stays in VOMQs that hold cells and meets shallower ones (hot
+spot in one class at 64 ports, performance model chapter). When no pair of a port
 passes either rule set, a lone flow may still enter a VOMQ of at most one
 cell, provided the port reports at least three launchable flows.
 

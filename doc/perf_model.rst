@@ -1618,7 +1618,9 @@ waiting for the report to show its hold, which its key allows. The port
 still checks the key at the pick. ``--follow-max=1`` limits that to VOMQs
 of one cell, ``--follow-fill`` uses it only for a port-slot that would
 otherwise go without a grant, and ``--follow-one-om`` only at a port whose
-report shows cells for one OM alone, as at every port of a permutation. Every row adds ``--wait-tie`` to the
+report shows cells or ``step_cells`` for exactly one OM, as at every port
+of a permutation. The model follows the flow of the grant in flight, where
+the RTL counts the cells of the pair (design review row A6). Every row adds ``--wait-tie`` to the
 ``PERF_ARGS`` above, and the four-class columns leave out ``--classes=1``.
 
 .. list-table:: Second attempt, delivered over offered
@@ -1711,8 +1713,7 @@ that hold cells, and the held share of its port-slots rises from 0.03 to
 0.61 with ``--follow``. The other patterns of those 64-port rows were not
 run after that loss.
 
-At a port with one OM no other pair could use the slots of a hold, and
-the hot spot's ports have cells for every OM, so ``--follow-one-om`` keeps
+The hot spot's ports have cells for every OM, so ``--follow-one-om`` keeps
 the gain of the follow on the permutations in four classes and leaves the
 hot spot alone. In one class it changes nothing, because a port's single
 flow is never granted into a VOMQ that holds cells, so it never has a hold

@@ -145,7 +145,10 @@ pair is also feasible for a held flow when all of the following hold:
   port's grants to (j, c) in the last two decisions.
 
 The report does not show the hold of those grants yet, and the key of the
-granted flow admits it at any q of at least q0 for the next k - 1 slots.
+granted flow admits it at any q of at least q0 in every later slot. The
+count of the last condition is taken over the pair, so in a pair of two or
+more flows the follow can be granted for a flow whose key does not yet
+admit it, and the port then launches a void (design review row A6).
 
 Such a pair joins the pairs of the first rule set, so the fallback below is
 not used while it exists. The port checks the hold-down rule again against
