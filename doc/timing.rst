@@ -293,22 +293,34 @@ you should read a small margin from models as unconfirmed.
 Results
 -------
 
-Not every row is of the present RTL. ``msf_stats``, ``msf_egress``,
-``msf_om``, ``msf_credit_out``, ``msf_time_tree``, ``msf_time_base`` and the
-blocks of the port scheduler other than ``msf_isched_ctr`` and
-``msf_isched_req`` were synthesized on RTL that is the present one for
-them. ``msf_voq_mgr``, ``msf_ingress_sched``, ``msf_isched_ctr`` and
-``msf_isched_req`` were synthesized before the VOQ manager's cell RAM pins
-were driven from registers and the counter store's snapshot outputs were
-registered, and have not been synthesized again since. ``msf_regs``,
-``msf_credit_sched`` and ``msf_clos_core`` were synthesized with every RAM
-write pin launched on the falling edge, and the other designs with an
-earlier write launch, which is the only difference from the present RTL
-for them. The 16-port fabric row is described in section Time base of the
-16-port fabric. Cells include the flops of small memories and the
-buffers that ABC and ``insbuf`` place, and exclude the macros. Slack is the
-worst setup slack over all groups in ps. A failing endpoint is counted once
-per distinct module below the top.
+Not every row is of the present RTL. The rows of ``msf_credit_sched``,
+``msf_credit_out``, ``msf_slot_alloc``, ``msf_alloc_slice``,
+``msf_alloc_port``, ``msf_clos_core``, ``msf_clos_sel_lookup``,
+``msf_time_tree`` and ``msf_time_base`` are of the present RTL. So are
+those of ``msf_stats``, ``msf_egress``, ``msf_om`` and the blocks of the
+port scheduler other than ``msf_isched_ctr`` and ``msf_isched_req``, whose
+RTL has not changed since they were synthesized. The other rows were not
+synthesized again and are of earlier RTL:
+
+* ``msf_voq_mgr``, ``msf_ingress_sched``, ``msf_isched_ctr`` and
+  ``msf_isched_req`` were synthesized before the VOQ manager's cell RAM
+  pins were driven from registers and the counter store's snapshot outputs
+  were registered.
+* ``msf_regs`` was synthesized with every RAM write pin launched on the
+  falling edge, which is the only difference from the present RTL for it.
+* ``msf_ingress_rx``, ``msf_vomq_bank``, ``msf_stats_acc``,
+  ``msf_clos_xbar``, ``msf_clos_xbar_slice``, ``msf_clos_lane_dly``,
+  ``msf_alloc_occ``, ``msf_voq_table``, ``msf_credit_lane``,
+  ``msf_credit_apply``, ``msf_credit_build`` and the blocks below
+  ``msf_om`` were synthesized with an earlier write launch, which is the only
+  difference from the present RTL for them.
+* The 16-port fabric was synthesized before every change named above and
+  is described in section Time base of the 16-port fabric.
+
+Cells include the flops of small memories and the buffers that ABC and
+``insbuf`` place, and exclude the macros. Slack is the worst setup slack
+over all groups in ps. A failing endpoint is counted once per distinct
+module below the top.
 
 .. list-table:: Designs at 2,083 ps, slow corner
    :header-rows: 1
@@ -335,18 +347,17 @@ per distinct module below the top.
      - 0
      - ``make synth-unit-msf_stats``
    * - ``msf_clos_core``
-     - 1,537,569
-     - 141,835
+     - 1,537,658
+     - 141,847
      - none
      - 1,179.8 (in2reg)
      - 0
-     - ``make synth-unit-msf_clos_core``, through models of its leaves,
-       and again with ``make sta-hier DESIGN=msf_clos_core``
+     - ``make synth-unit-msf_clos_core``, through models of its leaves
    * - ``msf_slot_alloc``
-     - 339,342
-     - 25,353
+     - 344,021
+     - 23,369
      - none
-     - 539.7 (in2reg)
+     - 364.1 (in2reg)
      - 0
      - ``make synth-unit-msf_slot_alloc``
    * - ``msf_ingress_rx``
@@ -392,10 +403,10 @@ per distinct module below the top.
      - 0
      - ``make synth-unit-msf_om``
    * - ``msf_credit_sched``
-     - 799,841
-     - 107,439
+     - 853,519
+     - 112,647
      - 336 x ``fakeregfile_32x46``
-     - 107.7 (in2reg)
+     - 166.4 (in2reg)
      - 0
      - ``make synth-unit-msf_credit_sched``
    * - ``msf_stats_acc``
@@ -406,8 +417,8 @@ per distinct module below the top.
      - 0
      - ``make synth-unit-msf_stats_acc``
    * - ``msf_clos_sel_lookup``
-     - 62
-     - 18
+     - 75
+     - 21
      - none
      - 1,223.5 (reg2out)
      - 0
@@ -427,10 +438,10 @@ per distinct module below the top.
      - 0
      - ``make synth-unit-msf_clos_lane_dly``
    * - ``msf_alloc_slice``
-     - 42,437
-     - 3,166
+     - 42,703
+     - 2,918
      - none
-     - 614.3 (in2reg)
+     - 604.1 (in2reg)
      - 0
      - ``make synth-unit-msf_alloc_slice``
    * - ``msf_voq_table``
@@ -539,10 +550,10 @@ per distinct module below the top.
      - 0
      - ``make synth-unit-msf_credit_build``
    * - ``msf_credit_out``
-     - 24,704
-     - 1,976
+     - 31,891
+     - 2,626
      - none
-     - 192.1 (in2out)
+     - 186.4 (in2out)
      - 0
      - ``make synth-unit-msf_credit_out``
    * - ``msf_clos_xbar_slice``
@@ -560,10 +571,10 @@ per distinct module below the top.
      - 0
      - ``make synth-unit-msf_alloc_occ``
    * - ``msf_alloc_port``
-     - 3,686
-     - 299
+     - 3,928
+     - 268
      - none
-     - 157.0 (in2reg)
+     - 233.7 (in2reg)
      - 0
      - ``make synth-unit-msf_alloc_port``
    * - ``msf_isched_cred``
@@ -644,10 +655,10 @@ per distinct module below the top.
      - 0
      - ``make synth-unit-msf_isched_phase``
    * - ``msf_time_tree``
-     - 755
+     - 752
      - 352
      - none
-     - 1,290.0 (reg2out)
+     - 1,198.0 (in2reg)
      - 0
      - ``make synth-unit-msf_time_tree``
    * - ``msf_time_base``
@@ -667,7 +678,7 @@ per distinct module below the top.
        leaves
 
 Every leaf is under the budget of 40,000 cells. The largest is
-``msf_isched_req`` with 29,391 cells, and the ``leaf`` lines of each
+``msf_credit_out`` with 31,891 cells, and the ``leaf`` lines of each
 summary give the rest. ``msf_clos_lane_dly`` is small at its defaults and
 ``msf_clos_sel_lookup`` with its rotation table, and both are timed at
 their full size inside ``msf_clos_core``.
