@@ -177,7 +177,8 @@ Second reading of the plan
        not launched for ``CREDIT_HOLD_TIME`` slots and requests them again,
        so the output serves the other sources meanwhile.
      - ``harness-hold-return``, ``harness-hold-return-wrap``,
-       ``harness-starvation``; ``make unit-ingress_sched`` (hold case)
+       ``harness-hold-return-held``, ``harness-starvation``; ``make
+       unit-ingress_sched`` (hold case)
    * - R2
      - Cell-by-cell credits interleave jumbo packets of 144 cells, so the
        packet build would need a reassembly memory far beyond the cap.

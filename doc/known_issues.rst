@@ -129,8 +129,10 @@ Credit pacing unit check       ``make unit-credit_sched`` passes it by 8 cells
                                sources now prevent (longest probe delay 92
                                cycles). ``harness-hold-return-wrap`` and the
                                hold case of ``make unit-ingress_sched``
-                               still fire returns, but no test shows a
-                               return that frees an output at its cap.
+                               still fire returns, and
+                               ``harness-hold-return-held`` shows a return
+                               that frees an output held at its cap by four
+                               starved ports.
 One class at 64 ports          Not run on the present RTL. Before the
                                ranking by the VOMQ wait the hot spot gave
                                0.6889 with 390,185 drops (``make

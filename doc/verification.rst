@@ -437,6 +437,17 @@ does not fail the target. Remove it from the list once it passes.
      - as ``harness-hold-return`` without the check that a probe cell
        waited, with more than 4,096 credits returned by one (source, output,
        class) by estimate
+   * - ``harness-hold-return-held``
+     - yes
+     - ``IDLE_LIMIT`` 0 and ``CREDIT_HOLD_TIME`` 1,024. Ports 0 to 3 of IM 1
+       fill their line rate with class 0 to OMs 0 and 1 and hold 48
+       class-3 cells each for output 5P/8, while input P - 1 sends one
+       class-1 cell to that output every 100 slots
+     - no class-3 cell delivered while the streams run, the first probe cell
+       delivered no earlier than ``CREDIT_HOLD_TIME`` after the class-3
+       cells were queued and before the streams stop, every probe cell
+       within one return period, lone cells within 80 cycles and the cap-1
+       probe afterwards
    * - ``harness-quiet-resume``
      - yes
      - uniform 0.9 for 1,500 slots, then one flow per input sends a cell,
@@ -660,6 +671,103 @@ are returned before they fill the cap, so the probe cells are rarely held
 back, and the test skips the check that one of them waited. It therefore
 cannot show at the ports that the class-3 cells were credited at all, and
 rests on ``harness-hold-return`` for that.
+
+``harness-hold-return-held`` builds the case under the held-back sources of
+the credit scheduler chapter (section "Held sources"), which no longer let
+one starved port hold an output's whole cap. A source is never held back
+while it holds a quarter of ``CREDIT_CAP`` or less, so a starved port keeps
+collecting credits of the output until it holds ``CREDIT_CAP`` / 4 + 1 of
+them, 33 at the reset cap of 128. Beyond that it is held back once it is
+quiet, and at once while the output holds half the cap besides its idle
+credits. Three starved ports can therefore take 99 credits, fewer than the
+cap, but four can take 132. The test starves four ports. Each of them is a
+candidate until it holds 33, so the output issues one credit per slot until
+it reaches its cap, by these rules some 130 slots after the class-3 cells
+are queued, and every credit then sits at a class-3 VOQ that cannot launch. The trickle
+grant that the output offers its held-back sources every 512 slots also
+needs room under the cap, so it frees nothing.
+
+The starved ports are ports 0 to 3 of IM 1 (inputs 4 to 7 at 16 ports).
+Ports 0 and 1 stream class 0 to the outputs of OM 0, and ports 2 and 3 to
+those of OM 1, which no other input uses, behind a stall of 400 slots as in
+``harness-hold-return``. Two ports of one IM enter the same VOMQ at least k
+slots apart, by which time the first cell has left, so the streams always
+meet empty VOMQs and the class-0 pair of each port is feasible in every
+decision. Each port then queues 48 class-3 cells for output 5P/8.
+
+The test writes ``IDLE_LIMIT`` 0 before it enables the fabric, so no idle
+credit is parked while the streams run. Otherwise every source would hold
+one for the held output, and because the output marks itself starved in its
+credit words while it is at its cap with a candidate, the ports would return
+the idle credits unused for ``IDLE_RET_TIME``, which also frees the cap.
+Without idle credits only a credit-hold return can free a credit of the held
+output while the streams run, and the reserve of the held rule is the
+outstanding count alone. ``IDLE_LIMIT`` is set back to 64 after the streams.
+
+Input P - 1 sends one class-1 cell to the held output every 100 slots, from
+300 slots after the class-3 cells are queued, when the cap is full. The
+sweep returns a VOQ's credits no earlier than ``CREDIT_HOLD_TIME`` slots
+after its first credit, so the first probe cell must not leave before
+``CREDIT_HOLD_TIME`` slots after the class-3 cells were queued. It must
+also leave before the streams stop, because the class-3 cells then launch
+and free credits themselves. Every class-3 VOQ that holds credits when a
+probe cell arrives had its first credit before, so it returns them within
+one return period, computed as for ``harness-hold-return``, and the returned
+credits reach the probe flow within a few grants, because classes 1 and 3
+take turns. Every probe cell must therefore leave within one period and 200
+slots of path, 2,960 cycles at 16 ports with ``CREDIT_HOLD_TIME`` 1,024.
+After the streams the test runs the lone cells and the cap-1 probe of
+``harness-hold-return`` and the statistics reconciliation, so a credit lost
+or gained in a return fails it.
+
+The table gives the first probe cell, and the longest probe delay against
+its bound, at the test's hold time of 1,024 and at others (``make
+harness-hold-return-held``, with ``HARNESS_ARGS=+hold=N`` for the others,
+seed 1, 16 ports). Every figure is in cycles, and the first cell's delivery
+is counted from the queueing of the class-3 cells.
+The first probe cell leaves shortly after the first possible return at
+every hold time, and with ``+hold=65535`` it waits until the streams stop,
+so the test fails. With ``HARNESS_ARGS=+starved=3`` only three ports are
+starved. They queue their cells together and share the output's grants, so
+the reserve is set before any of them holds 33 and they can hold at most 99
+credits between them. The first probe cell then leaves 86 cycles after it
+arrives, and the test fails as well.
+
+.. list-table:: Probe delays of ``harness-hold-return-held``
+   :header-rows: 1
+
+   * - ``CREDIT_HOLD_TIME``
+     - First probe cell delay
+     - First probe cell delivered (least)
+     - Longest probe delay (bound)
+     - Result
+   * - 512
+     - 558
+     - 1,158 (1,024)
+     - 918 (1,936)
+     - pass
+   * - 1,024
+     - 1,582
+     - 2,182 (2,048)
+     - 2,048 (2,960)
+     - pass
+   * - 2,048
+     - 3,630
+     - 4,230 (4,096)
+     - 3,854 (5,008)
+     - pass
+   * - 65,535
+     - 8,280
+     - 8,880, after the streams stopped
+     - 8,280 (131,854)
+     - fail
+
+The test sees a return only through the probe flow's wait. It does not count
+the returned credits or show which VOQ returned them, and it holds one
+output with idle credits turned off, so a return at an output that also has
+idle credits parked is not tested. The case of review row R1, one starved
+port that holds an output's whole cap, cannot arise under the held rule,
+and ``harness-hold-return``, which needs it, stays a known failure.
 
 Quiet flow test
 ~~~~~~~~~~~~~~~
@@ -2242,6 +2350,12 @@ at 64 ports than at 16. The table gives what changes at 64 ports.
        + 64 = 1,344 slots and the probe bound 5,776 cycles. The plane loop
        of the RTL is at most 54 slots at k = 8 (revised plane chapter,
        section "Loop bound"), inside the 64 slots that the period allows.
+   * - ``harness-hold-return-held-64``
+     - none
+     - The starved ports are inputs 8 to 11, output 40 is held and the
+       probe comes from input 63. With NV = 256 the return period is 1,024
+       + 2 x 256 + 256 + 64 = 1,856 slots and the probe bound 4,112 cycles.
+       The streams last 4,000 slots, as at 16 ports.
    * - ``harness-hold-return-wrap-64``
      - none
      - The stream lasts 24,000 slots. The period is 1 + 512 + 64 = 577 slots
@@ -2316,6 +2430,12 @@ every counter over APB and takes 9,800 of its cycles.
      - 416 s
      - 385 s
      - 56 MB
+   * - ``harness-hold-return-held-64``
+     - pass
+     - 30,900
+     - 367 s
+     - 366 s
+     - 59 MB
    * - ``harness-hold-return-wrap-64``
      - pass
      - 71,430
@@ -2464,6 +2584,11 @@ that the tests check beyond the scoreboard.
      - longest delay of the 62 probe cells
      - 1,500 cycles
      - at least 512, at most 5,776
+   * - ``harness-hold-return-held-64``
+     - first of the 37 probe cells, delivered after the class-3 cells were
+       queued, and the longest probe delay
+     - 2,654 and 2,374 cycles
+     - at least 2,048, at most 4,112
    * - ``harness-hold-return-wrap-64``
      - longest delay of the 237 probe cells
      - 862 cycles
@@ -2529,7 +2654,9 @@ RTL before the Clos core looked its selects up three cycles ahead. That
 change left the cells of three 16-port runs byte-identical at the ports
 (Clos core chapter, section Verification). On the present RTL every
 target but ``harness-lone-flow-64`` passes, and that one has not been run
-on it.
+on it. ``harness-hold-return-held-64`` was added later and run on the
+present RTL only, where its lone cells took at most 62 cycles and the
+shortest cap-1 gap was 62 cycles.
 
 Lint and elaboration at 64 ports
 --------------------------------

@@ -49,7 +49,7 @@ HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-aft
                  harness-idle-class harness-egress-stall harness-starvation harness-random \
                  harness-vomq-race harness-slot-wrap harness-resync-race harness-return-wrap \
                  harness-output-disable harness-lone-flow harness-hold-return harness-hold-return-wrap \
-                 harness-quiet-resume harness-vomq-full harness-full-drop harness-long \
+                 harness-hold-return-held harness-quiet-resume harness-vomq-full harness-full-drop harness-long \
                  $(addprefix harness-,$(EGRESS_CI_RUNS)) \
                  harness-starved-port harness-starved-port-share0 harness-hotspot-1class
 

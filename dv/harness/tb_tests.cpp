@@ -1522,6 +1522,152 @@ bool test_hold_return(Env& env, const Args& args) { return run_hold_return(env, 
 // the plane counters of the return wrap
 bool test_hold_return_wrap(Env& env, const Args& args) { return run_hold_return(env, args, true); }
 
+// Credit-hold return with the held-back sources in place. Four inputs each hold class-3 credits
+// of one output behind their own class-0 streams. A source is never held back at a quarter of the
+// cap or less, so four of them fill the cap between them, and only a return can serve the probe.
+bool test_hold_return_held(Env& env, const Args& args) {
+  const int cap = static_cast<int>(args.num("cap", 128));
+  const int hold = static_cast<int>(args.num("hold", 1024));
+  const int starved = static_cast<int>(args.num("starved", 4));
+  const int held_cells = static_cast<int>(args.num("held", cap / 4 + 16));
+  const int64_t stall = args.num("stall", 400);
+  const int64_t settle = args.num("settle", 400);
+  const int64_t slots = args.num("slots", 4000);
+  const int64_t first_probe = args.num("first_probe", 300);
+  const int64_t probe_gap = args.num("probe_gap", 100);
+
+  // Place the starved inputs in IM 1, two per stream OM, and the held output beyond those OMs.
+  // Two ports of one IM never meet the same VOMQ within k slots, so the streams find empty
+  // VOMQs and every decision of a starved input can grant class 0.
+  constexpr int kOut = kPorts * 5 / 8;
+  constexpr int kProbe = kPorts - 1;
+  auto starved_input = [](int s) { return kModule + s; };
+  auto stream_om = [](int s) { return s / 2; };
+  if (starved < 1 || starved > std::min(4, kModule) || stream_om(starved - 1) >= kOut / kModule)
+    throw Fatal("+starved must be 1 to 4 and leave the held output's OM free of streams");
+
+  // Bound the probe wait by one return period. A starved VOQ holding credits when a probe cell
+  // arrives had its first credit before, and the sweep returns them less than CREDIT_HOLD_TIME
+  // + 2 NV slots (+ NV on a multiple of NV) after that. 64 slots cover the plane loop of the
+  // return and the new credit, and 200 slots the probe cell's own path.
+  constexpr int kVoqs = kPorts * kClasses;
+  const int64_t period = hold + 2 * kVoqs + (hold % kVoqs == 0 ? kVoqs : 0) + 64;
+  const int64_t bound = 2 * (period + 200);
+
+  env.power_on();
+  env.write_reg(reg::CREDIT_CAP, static_cast<uint32_t>(cap));
+  env.model.set_credit_cap(cap);
+  env.write_reg(reg::CREDIT_HOLD_TIME, static_cast<uint32_t>(hold));
+  env.write_reg(reg::IDLE_LIMIT, 0);
+  env.enable();
+  env.note("CREDIT_CAP %d, CREDIT_HOLD_TIME %d, IDLE_LIMIT 0", cap, hold);
+  env.note("%d starved inputs can take up to %d x %d = %d credits of output %d against its cap of %d", starved,
+           starved, cap / 4 + 1, starved * (cap / 4 + 1), kOut, cap);
+
+  // Saturate every starved input with class 0 spread over the outputs of its stream OM
+  bool stream_on = true;
+  std::vector<int64_t> stream_count(starved, 0);
+  env.set_generator([&](int64_t) {
+    if (!stream_on) return;
+    for (int s = 0; s < starved; ++s) {
+      const int input = starved_input(s);
+      if (env.queued(input) < 2)
+        env.send(input, tuser_of(stream_om(s) * kModule + stream_count[s]++ % kModule, 0), Kind::Good, 1);
+    }
+  });
+
+  // Stall the stream outputs first, so that a backlog of class-0 cells builds at every input
+  const int stream_outputs = (stream_om(starved - 1) + 1) * kModule;
+  env.note("inputs %d to %d: class 0 at full rate to outputs 0 to %d, stalled for %lld slots", starved_input(0),
+           starved_input(starved - 1), stream_outputs - 1, static_cast<long long>(stall));
+  for (int d = 0; d < stream_outputs; ++d) env.stall_egress(d, true);
+  env.run_slots(stall);
+  for (int d = 0; d < stream_outputs; ++d) env.stall_egress(d, false);
+  env.run_slots(settle);
+
+  // Queue the class-3 cells behind the streams
+  env.note("inputs %d to %d: %d class-3 cells each to output %d inside the streams", starved_input(0),
+           starved_input(starved - 1), held_cells, kOut);
+  const int64_t held_begin = env.cycle();
+  for (int s = 0; s < starved; ++s)
+    for (int n = 0; n < held_cells; ++n) env.send(starved_input(s), tuser_of(kOut, 3), Kind::Good, 2);
+
+  // Send one probe cell every probe_gap slots from first_probe on, once the cap is full
+  env.note("input %d: one class-1 cell to output %d every %lld slots from slot %lld", kProbe, kOut,
+           static_cast<long long>(probe_gap), static_cast<long long>(first_probe));
+  env.run_slots(first_probe);
+  uint32_t first_id = 0;
+  for (int64_t done = first_probe; done < slots; done += probe_gap) {
+    const uint32_t id = env.send(kProbe, tuser_of(kOut, 1), Kind::Good, 3);
+    if (done == first_probe) first_id = id;
+    env.run_slots(std::min(probe_gap, slots - done));
+    if ((done + probe_gap) / 1000 != done / 1000)
+      env.note("  %lld slots, %lld delivered", static_cast<long long>(done + probe_gap),
+               static_cast<long long>(env.delivered_total));
+  }
+  stream_on = false;
+  const int64_t stream_end = env.cycle();
+  env.note("streams stopped");
+  env.drain(6000);
+  env.write_reg(reg::CREDIT_HOLD_TIME, 4096);
+  env.write_reg(reg::IDLE_LIMIT, 64);
+  env.write_reg(reg::CREDIT_CAP, 128);
+  env.model.set_credit_cap(128);
+
+  // Check that the class-3 cells stayed at their inputs for the whole stream
+  int64_t early = 0;
+  for (const auto& cell : env.cells)
+    if (cell.epoch == env.epoch && cell.tag == 2 && cell.state == State::Delivered && cell.out_cycle < stream_end) early++;
+  env.note("class-3 cells delivered while the streams ran: %lld", static_cast<long long>(early));
+  if (early) env.error("class-3 cells launched while class 0 took their inputs' launch slots, so no credit was held");
+  check_tagged(env, 2, "class-3 cells");
+
+  // No return can come before CREDIT_HOLD_TIME slots after the class-3 cells were queued, so the
+  // first probe cell must not leave before then. If it does, the cap was never full. If it leaves
+  // only after the streams stop, the class-3 cells freed its credit and no return did.
+  const CellRec& first = env.cells[first_id];
+  if (first.state == State::Delivered) {
+    const int64_t after_held = first.out_cycle - held_begin;
+    env.note("first probe cell: delay %lld cycles, delivered %lld cycles after the class-3 cells were queued (least %lld)",
+             static_cast<long long>(first.out_cycle - first.in_cycle), static_cast<long long>(after_held),
+             static_cast<long long>(2 * int64_t{hold}));
+    if (first.out_cycle >= stream_end)
+      env.error("first probe cell not delivered until the streams stopped, so no return freed output " +
+                std::to_string(kOut) + " from its cap during the run");
+    else if (after_held < 2 * int64_t{hold})
+      env.error("first probe cell delivered " + std::to_string(after_held) +
+                " cycles after the class-3 cells were queued, before any hold return, so output " +
+                std::to_string(kOut) + " was not held at its cap");
+  }
+
+  // Check every probe cell against one return period
+  int64_t worst = 0;
+  int64_t waited = 0;
+  int64_t count = 0;
+  for (const auto& cell : env.cells) {
+    if (cell.epoch != env.epoch || cell.tag != 3 || cell.state != State::Delivered) continue;
+    const int64_t delay = cell.out_cycle - cell.in_cycle;
+    count++;
+    worst = std::max(worst, delay);
+    if (delay >= hold) waited++;
+  }
+  env.note("probe flow %d -> %d: %lld cells, %lld waited half of CREDIT_HOLD_TIME or more, longest delay %lld cycles (bound %lld)",
+           kProbe, kOut, static_cast<long long>(count), static_cast<long long>(waited), static_cast<long long>(worst),
+           static_cast<long long>(bound));
+  if (worst > bound)
+    env.error("probe cell waited " + std::to_string(worst) + " cycles for output " + std::to_string(kOut) +
+              ", so the held credits were not returned within " + std::to_string(bound));
+  check_tagged(env, 3, "probe cells");
+  check_tagged(env, 1, "class-0 streams");
+
+  // Check that every output's outstanding credits are back at the idle level
+  check_lone_cells(env, 4, "after the hold returns");
+  probe_credits(env, args, 5);
+  env.note("reading statistics");
+  env.reconcile(false);
+  return true;
+}
+
 // A flow quiet for a while and then resumed must not be held on the key of its last cell
 bool test_quiet_resume(Env& env, const Args& args) {
   const int64_t load_slots = args.num("slots", 1500);
@@ -2338,6 +2484,7 @@ const std::vector<TestEntry>& test_list() {
       {"vomq_race", test_vomq_race},       {"slot_wrap", test_slot_wrap},     {"resync_race", test_resync_race},
       {"return_wrap", test_return_wrap},   {"output_disable", test_output_disable},
       {"lone_flow", test_lone_flow},       {"hold_return", test_hold_return}, {"hold_return_wrap", test_hold_return_wrap},
+      {"hold_return_held", test_hold_return_held},
       {"quiet_resume", test_quiet_resume},     {"vomq_full", test_vomq_full},
       {"full_drop", test_full_drop},
       {"egress_rate", test_egress_rate},   {"egress_isolation", test_egress_isolation},
