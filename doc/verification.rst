@@ -636,11 +636,14 @@ the time is a multiple of NV), where NV is the number of VOQs of a port (64
 at 16 ports). The test adds 64 slots of plane loop to that period and allows
 every probe cell two periods and 200 slots of path, 3,472 cycles at 16
 ports. Without returns the probe cells would wait until the 6,000-slot
-stream ends. On seed 1 at 16 ports the longest probe delay is 1,144
-cycles, against 11,970 cycles with ``+hold=65535``, where no return falls
-inside the run. The test also fails when no probe cell waited at least half of
+stream ends. The test also fails when no probe cell waited at least half of
 ``CREDIT_HOLD_TIME``, because the output was then never held at its cap and
-no return was needed.
+no return was needed. With the held-back sources of the credit scheduler
+that is what happens now. The class-3 source is held back once it holds a
+quarter of the cap, the output never reaches its cap, and the longest probe
+delay on seed 1 at 16 ports is 92 cycles, so the test fails and is listed
+in :doc:`known_issues`. ``harness-hold-return-held`` below reaches the cap
+with four starved sources.
 
 After the stream the test restores ``CREDIT_CAP`` 128 and
 ``CREDIT_HOLD_TIME`` 4,096. It sends one lone cell to every output after 400
