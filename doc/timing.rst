@@ -293,29 +293,12 @@ you should read a small margin from models as unconfirmed.
 Results
 -------
 
-Not every row is of the present RTL. The rows of ``msf_credit_sched``,
-``msf_credit_out``, ``msf_slot_alloc``, ``msf_alloc_slice``,
-``msf_alloc_port``, ``msf_clos_core``, ``msf_clos_sel_lookup``,
-``msf_time_tree`` and ``msf_time_base`` are of the present RTL. So are
-those of ``msf_stats``, ``msf_egress``, ``msf_om`` and the blocks of the
-port scheduler other than ``msf_isched_ctr`` and ``msf_isched_req``, whose
-RTL has not changed since they were synthesized. The other rows were not
-synthesized again and are of earlier RTL:
-
-* ``msf_voq_mgr``, ``msf_ingress_sched``, ``msf_isched_ctr`` and
-  ``msf_isched_req`` were synthesized before the VOQ manager's cell RAM
-  pins were driven from registers and the counter store's snapshot outputs
-  were registered.
-* ``msf_regs`` was synthesized with every RAM write pin launched on the
-  falling edge, which is the only difference from the present RTL for it.
-* ``msf_ingress_rx``, ``msf_vomq_bank``, ``msf_stats_acc``,
-  ``msf_clos_xbar``, ``msf_clos_xbar_slice``, ``msf_clos_lane_dly``,
-  ``msf_alloc_occ``, ``msf_voq_table``, ``msf_credit_lane``,
-  ``msf_credit_apply``, ``msf_credit_build`` and the blocks below
-  ``msf_om`` were synthesized with an earlier write launch, which is the only
-  difference from the present RTL for them.
-* The 16-port fabric was synthesized before every change named above and
-  is described in section Time base of the 16-port fabric.
+The rows of ``msf_vomq_bank``, ``msf_voq_table``, ``msf_credit_lane``,
+``msf_credit_apply``, ``msf_credit_build`` and the blocks below ``msf_om``
+were synthesized with an earlier write launch of their RAM wrappers, which
+changes no logic but the edge of the write pins. The 16-port fabric was
+synthesized before the changes of this release and is described in section
+Time base of the 16-port fabric. Every other row is of the present RTL.
 
 Cells include the flops of small memories and the buffers that ABC and
 ``insbuf`` place, and exclude the macros. Slack is the worst setup slack
@@ -368,17 +351,17 @@ module below the top.
      - 0
      - ``make synth-unit-msf_ingress_rx``
    * - ``msf_voq_mgr``
-     - 19,818
-     - 2,539
+     - 21,353
+     - 3,149
      - 12 x ``fakeram7_256x256``, 24 x ``fakeregfile_128x64``
      - 43.9 (reg2reg)
      - 0
      - ``make synth-unit-msf_voq_mgr``
    * - ``msf_ingress_sched``
-     - 159,146
-     - 16,016
+     - 159,248
+     - 16,007
      - 22 x ``fakeregfile_128x64``, 53 x ``fakeregfile_32x46``
-     - 3.8 (in2reg)
+     - 1.9 (in2reg)
      - 0
      - ``make synth-unit-msf_ingress_sched``
    * - ``msf_egress``
@@ -459,10 +442,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_isched_elig``
    * - ``msf_isched_ctr``
-     - 28,028
-     - 3,553
+     - 32,151
+     - 4,513
      - 2 x ``fakeregfile_128x64``, 21 x ``fakeregfile_32x46``
-     - 46.3 (in2out)
+     - 108.6 (in2out)
      - 0
      - ``make synth-unit-msf_isched_ctr``
    * - ``msf_isched_plane_rx``
@@ -473,10 +456,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_isched_plane_rx``
    * - ``msf_isched_req``
-     - 28,326
-     - 2,521
+     - 24,536
+     - 1,552
      - 21 x ``fakeregfile_32x46``
-     - 129.8 (in2reg)
+     - 87.7 (in2reg)
      - 0
      - ``make synth-unit-msf_isched_req``
    * - ``msf_isched_launch``
