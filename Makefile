@@ -44,6 +44,7 @@ record = mkdir -p $(RESULTS)/$(1) && echo $(3) > $(RESULTS)/$(1)/$(2)
 verdict = $$( [ $$status -eq 0 ] && echo pass || echo fail )
 
 UNIT_TESTS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
+UNIT_WHOLE := $(filter-out credit_sched,$(UNIT_TESTS))
 
 ELAB_TOPS ?= msf_fabric_cell_16
 export ELAB_TOPS
@@ -93,24 +94,27 @@ lint:
 
 # Unit tests -----------------------------------------------------------------
 # Start the longest builds first so that no core idles at the end
-UNIT_ORDER := ingress_sched om clos_core credit_sched voq_mgr regs
+UNIT_ORDER := credit_sched ingress_sched om clos_core voq_mgr regs
 UNIT_LIST := $(filter $(UNIT_TESTS),$(UNIT_ORDER)) $(filter-out $(UNIT_ORDER),$(UNIT_TESTS))
 
 unit-tests: $(addprefix unit-,$(UNIT_LIST))
 
 UNIT_DIR = $(BUILD)/unit_$(1)$(COV_SUFFIX)
 
+# Verilate and compile the testbench of unit $(1), with the build log in its folder
+unit_build = $(VERILATOR) --cc --exe --main $(VFLAGS_MODEL) $(COV_VFLAGS) -Mdir $(call UNIT_DIR,$(1)) -o sim \
+  -f dv/unit/$(1)/tb.f --top-module tb_$(1) > $(call UNIT_DIR,$(1))/build.log 2>&1 && \
+  echo "unit $(1): verilated in $$(( $$(date +%s) - start )) s" && \
+  $(MAKE) --no-print-directory -C $(call UNIT_DIR,$(1)) -f Vtb_$(1).mk $(SUBMAKE_JOBS) \
+    OPT_FAST=$(call unit_opt,$(1)) OPT_SLOW=-O0 OPT_GLOBAL=-O2 sim >> $(call UNIT_DIR,$(1))/build.log 2>&1
+
 # Only a test that built and then ran reports running, which the mutant runs rely on
-$(addprefix unit-,$(UNIT_TESTS)): unit-%: $(COV_VLT)
+$(addprefix unit-,$(UNIT_WHOLE)): unit-%: $(COV_VLT)
 	@echo "unit $*: building"
 	@mkdir -p $(call UNIT_DIR,$*) $(COV_DIR)/dat
 	@rm -f $(COV_DIR)/dat/unit_$*.dat
-	@status=0; start=$$(date +%s); \
-	if $(VERILATOR) --cc --exe --main $(VFLAGS_MODEL) $(COV_VFLAGS) -Mdir $(call UNIT_DIR,$*) -o sim \
-	  -f dv/unit/$*/tb.f --top-module tb_$* > $(call UNIT_DIR,$*)/build.log 2>&1 && \
-	  echo "unit $*: verilated in $$(( $$(date +%s) - start )) s" && \
-	  $(MAKE) --no-print-directory -C $(call UNIT_DIR,$*) -f Vtb_$*.mk $(SUBMAKE_JOBS) \
-	    OPT_FAST=$(call unit_opt,$*) OPT_SLOW=-O0 OPT_GLOBAL=-O2 sim >> $(call UNIT_DIR,$*)/build.log 2>&1; then \
+	+@status=0; start=$$(date +%s); \
+	if $(call unit_build,$*); then \
 	  echo "unit $*: built in $$(( $$(date +%s) - start )) s"; \
 	  echo "unit $*: running"; \
 	  run_start=$$(date +%s); \
@@ -123,6 +127,48 @@ $(addprefix unit-,$(UNIT_TESTS)): unit-%: $(COV_VLT)
 	$(call record,unit,$*,$(verdict)); \
 	echo "unit $*: $(verdict)"; exit $$status
 
+# The credit scheduler testbench runs its cases in parts (+part=), side by
+# side from one build, longest first. Each part records
+# unit/credit_sched-PART, and unit/credit_sched passes once every part has
+# passed, every case has run once and every share and held-back case has
+# been reached (dv/unit/credit_sched/reached.awk).
+CREDIT_SCHED_PARTS := starved-pair starved8 starved0 held leak pacing wrap plane random class policy
+CREDIT_SCHED_TARGETS := $(addprefix unit-credit_sched-,$(CREDIT_SCHED_PARTS))
+CREDIT_SCHED_DIR := $(call UNIT_DIR,credit_sched)
+
+.PHONY: unit-build-credit_sched $(CREDIT_SCHED_TARGETS)
+
+# A failed build fails the whole test, since no part can run
+unit-build-credit_sched: $(COV_VLT)
+	@echo "unit credit_sched: building$(if $(COV_ON),, without coverage)"
+	@mkdir -p $(CREDIT_SCHED_DIR)
+	+@start=$$(date +%s); \
+	if $(call unit_build,credit_sched); then \
+	  echo "unit credit_sched: built in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  tail -40 $(CREDIT_SCHED_DIR)/build.log; \
+	  $(call record,unit,credit_sched,fail); echo "unit credit_sched: fail"; exit 1; \
+	fi
+
+$(CREDIT_SCHED_TARGETS): unit-credit_sched-%: unit-build-credit_sched
+	@echo "unit credit_sched-$*: running"
+	@mkdir -p $(COV_DIR)/dat
+	@rm -f $(COV_DIR)/dat/unit_credit_sched-$*.dat $(CREDIT_SCHED_DIR)/run-$*.log
+	@status=0; run_start=$$(date +%s); \
+	( cd $(CREDIT_SCHED_DIR) && ./sim +part=$* +verilator+seed+1 +verilator+rand+reset+2 \
+	    $(call cov_file,unit_credit_sched-$*) 2>&1 | tee run-$*.log | grep -E "^(tb_credit_sched: case|PASS|FAIL)|Error|fatal"; \
+	  test $${PIPESTATUS[0]} -eq 0 && grep -q "^PASS" run-$*.log ) || status=1; \
+	echo "unit credit_sched-$*: ran in $$(( $$(date +%s) - run_start )) s"; \
+	$(call record,unit,credit_sched-$*,$(verdict)); \
+	echo "unit credit_sched-$*: $(verdict)"; exit $$status
+
+unit-credit_sched: $(CREDIT_SCHED_TARGETS)
+	@status=0; \
+	awk -v parts=$(words $(CREDIT_SCHED_PARTS)) -f dv/unit/credit_sched/reached.awk \
+	  $(foreach part,$(CREDIT_SCHED_PARTS),$(CREDIT_SCHED_DIR)/run-$(part).log) || status=1; \
+	$(call record,unit,credit_sched,$(verdict)); \
+	echo "unit credit_sched: $(verdict)"; exit $$status
+
 -include dv/harness/harness.mk
 
 test: unit-tests $(HARNESS_TESTS)
@@ -134,7 +180,8 @@ $(COV_DIR)/exclusions.vlt: dv/coverage/exclusions.tsv dv/coverage/report.py $(wi
 	@python3 dv/coverage/report.py --vlt $@
 
 # Runs every unit and harness test on the coverage builds, then reports
-COV_RUNS = $(addprefix unit_,$(UNIT_TESTS)) $(addprefix harness_,$(HARNESS_COV_TESTS))
+COV_RUNS = $(addprefix unit_,$(UNIT_WHOLE)) $(addprefix unit_credit_sched-,$(CREDIT_SCHED_PARTS)) \
+           $(addprefix harness_,$(HARNESS_COV_TESTS))
 
 coverage: unit-tests $(HARNESS_TESTS)
 	@python3 dv/coverage/report.py --out $(COV_DIR) --results $(RESULTS)/coverage \
@@ -152,6 +199,17 @@ elab:
 MUTANT_OUT := $(abspath $(BUILD))/mutants
 
 $(foreach row,$(MUTANT_ROWS),$(eval mutant-$(firstword $(subst :, ,$(row))): $(lastword $(subst :, ,$(row)))))
+
+# A mutant builds its test without coverage. Under make ci the unmutated
+# credit scheduler is built that way once, ahead of its mutants, so that
+# their builds find the unchanged objects in the compiler cache.
+ifneq ($(COV_ON),)
+$(foreach row,$(filter %:unit-credit_sched,$(MUTANT_ROWS)),$(eval mutant-$(firstword $(subst :, ,$(row))): mutant-base-credit_sched))
+endif
+
+.PHONY: mutant-base-credit_sched
+mutant-base-credit_sched:
+	+@$(MAKE) --no-print-directory COVERAGE=0 unit-build-credit_sched
 
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
 	+@MUTANT_RESULTS=$(RESULTS)/mutant bash dv/mutants/run.sh $(MUTANT_OUT) one $*
@@ -177,10 +235,15 @@ formal:
 endif
 
 # Everything CI runs. The harness build starts first because it is the
-# longest single job, and the long harness runs start as soon as it is done.
+# longest single job. Elaboration, the long harness runs and the harness
+# tests of HARNESS_FIRST, which run two minutes or more, start as soon as it
+# is done, longest first.
 # The mutants of a unit start as soon as its test passes, ahead of the short
 # harness runs that fill the end.
-ci: $(HARNESS_BIN) harness-long elab lint unit-tests mutants test coverage formal
+HARNESS_FIRST := harness-egress-isolation harness-starved-port harness-starved-port-share0 \
+                 harness-egress-r090-l095 harness-lone-flow harness-egress-r097-l095 harness-egress-r097-l090
+
+ci: $(HARNESS_BIN) elab harness-long $(HARNESS_FIRST) lint unit-tests mutants test coverage formal
 
 # Hold back the checks that need no model build until the coverage
 # exclusions exist, so that the harness and unit builds take the first job
@@ -194,6 +257,7 @@ endif
 # List the checks that CI must find in build/results, one GROUP/NAME a line.
 # Formal tasks come from FORMAL_TASKS in dv/formal/formal.mk.
 CI_CHECKS = $(addprefix lint/,$(LINT_TOPS)) lint/waivers elab/elab $(addprefix unit/,$(UNIT_TESTS)) \
+            $(addprefix unit/credit_sched-,$(CREDIT_SCHED_PARTS)) \
             $(patsubst harness-%,harness/%,$(HARNESS_TESTS)) $(addprefix mutant/,$(MUTANT_IDS)) \
             coverage/line coverage/branch coverage/points \
             $(if $(FORMAL_TASKS),$(addprefix formal/,$(FORMAL_TASKS)),formal/formal)

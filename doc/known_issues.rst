@@ -74,10 +74,12 @@ Untimed fabric paths           ``make pnr-budgets`` fails: of 11,016
                                16-port fabric.
 CI run time                    The make step of ``.ci/run`` took 2,805 s on
                                eight cores, beside a few 16-port harness runs,
-                               over the 30 minutes asked. ``make
-                               unit-credit_sched`` alone runs 820 s, and its
-                               mutant row as long again. On two cores it took
-                               5,950 s on an earlier RTL, inside the
+                               over the 30 minutes asked. That run had the
+                               credit scheduler test in one simulation
+                               (820 s), which its mutant M33 ran again. The
+                               test now runs in eleven parts side by side,
+                               and CI has not been timed since. On two cores
+                               it took 5,950 s on an earlier RTL, inside the
                                120-minute limit but close to it.
 =============================  =============================================
 

@@ -1438,8 +1438,9 @@ Coverage
 Verilator line, branch and user coverage (``--coverage-line
 --coverage-user``), runs the unit tests and the harness tests of ``make
 test`` on those builds, and reports from the merged database. ``make ci``
-builds every model the same way and runs its tests and mutants on those
-builds, so CI builds each model once. The coverage builds are kept apart from
+builds every testbench the same way and runs its tests on those builds, so
+CI builds each testbench once with coverage. The mutants build their own
+copies without coverage (see `CI run time`_). The coverage builds are kept apart from
 the plain ones (``build/unit_<name>_cov`` and ``build/verif/obj16_cov``), and
 every run writes its database to ``build/coverage/dat/<run>.dat``.
 
@@ -3045,17 +3046,35 @@ CI run time
 ``.ci/run`` takes its parallelism from the machine (``make -k -j$(nproc)
 ci``). Every Verilator model is verilated in the slot of its target and
 compiled on the free slots of the same job server, so the ``-j`` value
-bounds every compiler process. The 16-port harness model is built first,
-and the six runs of ``harness-long`` run side by side once it is done.
+bounds every compiler process. The 16-port harness model is built first.
+Its generated files are compiled one by one (``--output-groups 0``) rather
+than in ``HARNESS_JOBS`` large groups, so that its compile can take every
+free slot. Elaboration, the six runs of ``harness-long`` and the harness
+tests of ``HARNESS_FIRST`` start once it is done, longest first.
 Elaboration waits for the harness build, because Yosys on the 16-port
-fabric needs about 5 GB and the harness verilation about 4 GB. A mutant
-builds its test without coverage, because only its verdict is read. The
-credit scheduler and output module testbenches are verilated with
-``--unroll-count 1``, which cuts the credit scheduler model from 171 MB of
-C++ to 53 MB. On a fresh clone with an empty ``HOME`` CI passes 82 checks
-with the 7 listed mutant survivors, on eight cores on the RTL before the
-time base tree, and on two cores (``taskset -c 0,1``) on an earlier RTL.
-Its run time misses the 25 minutes asked (:doc:`known_issues`).
+fabric needs about 5 GB and the harness verilation about 4 GB.
+
+The credit scheduler test runs as eleven parts side by side
+(:doc:`units/credit_sched`). A mutant builds its test without coverage,
+because only its verdict is read, and runs every part of it. Under ``make
+ci`` the unmutated credit scheduler is also built without coverage once
+(``mutant-base-credit_sched``), ahead of its mutants, so that their builds
+take the unchanged objects from the compiler cache. The credit scheduler and
+output module testbenches are verilated with ``--unroll-count 1``, which
+cuts the credit scheduler model from 171 MB of C++ to 53 MB.
+
+On a fresh clone with an empty ``HOME`` CI passes 82 checks with the 7
+listed mutant survivors, on eight cores on the RTL before the time base
+tree, and on two cores (``taskset -c 0,1``) on an earlier RTL. The last run
+before the credit scheduler test was split took 2,805 s in its make step on
+eight cores, over the half hour asked (:doc:`known_issues`). Its longest
+chain was the credit scheduler: its coverage build (627 s), its run (820 s)
+and then its surviving mutant M33, which built the model again without
+coverage and ran the whole test (1,352 s). The harness build took 1,536 s,
+of which 1,030 s went to the compile, whose four large groups of generated
+files could use no more than four slots, and the harness runs ended 2,250 s
+after the start. CI
+has not been run since the split.
 
 The top level also carries ``a_time_base_leaves``, which compares every
 leaf of the time base tree with the Clos core's counter in every cycle. It

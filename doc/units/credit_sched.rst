@@ -824,13 +824,81 @@ outstanding count and all P share counts. The cases above run with
   within 3,000 slots while 15 other sources offer 0.05 cells per slot
   each.
 
-The run fails unless every share case above is reached: grants over the
+The test fails unless every share case above is reached: grants over the
 share, grants decided by it, class 0 over it ahead of weighted classes,
 picks past it, slots taken from the class in turn and grants to a class
 owed its turn, falls by take reports and returns, clears, an issue in the
 cycle of a clear and a clamp. It also fails unless the starved cases hold
 a source back for quiet and for the reserve, pass over a request of a
 held-back source and make a trickle grant.
+
+Parts
+~~~~~
+
+The scenarios above are 19 cases, and every case begins with a reset of the
+unit and of the testbench model. The cases run in the parts below, which
+make runs side by side from one build. ``make unit-credit_sched-PART`` runs
+one part and records ``unit/credit_sched-PART``. ``make unit-credit_sched``
+runs every part and then passes only if every part passed, every case ran
+in exactly one part, and each share and held-back case above was reached in
+some part, which ``dv/unit/credit_sched/reached.awk`` adds up from the run
+logs. The arbiter check and the lane store cases run in every part. You can
+run all cases in one simulation with ``./sim +part=all`` in
+``build/unit_credit_sched``.
+
+A case takes the settings and the random state that it had when all cases
+ran in one simulation (the table ``CaseSeed``), so a part run alone drives
+the same stimulus, and every case reports the same figures as in that
+simulation. Because the cases up to the random traffic run in order within
+their part, the check that the share stays idle is made at the end of each
+of them.
+
+.. list-table:: Parts of ``make unit-credit_sched``
+   :header-rows: 1
+
+   * - Part
+     - Cases
+     - Run time
+   * - ``starved-pair``
+     - ports 5 and 9 starved at a share of 8
+     - 97 s
+   * - ``starved8``
+     - port 5 starved at a share of 8
+     - 75 s
+   * - ``starved0``
+     - port 5 starved at a share of 0
+     - 74 s
+   * - ``held``
+     - count 40 high at a quiet source, random traffic with the share
+     - 66 s
+   * - ``leak``
+     - count 20 high in class 2 and in class 0
+     - 64 s
+   * - ``pacing``
+     - egress pacing
+     - 49 s
+   * - ``wrap``
+     - bound wrap, cap 32 flow
+     - 43 s
+   * - ``plane``
+     - idle parking, faulty words, idle-credited drop and return race,
+       range checks, two fields of one group and corrected words, idle
+       limit
+     - 42 s
+   * - ``random``
+     - random traffic with the share off
+     - 41 s
+   * - ``class``
+     - class pair
+     - 32 s
+   * - ``policy``
+     - class policy and stopped output, directed share cases, saturation
+     - 31 s
+
+The run times were measured with ``make unit-credit_sched`` on one core,
+without coverage, while the machine ran other jobs (load about 11 on eight
+cores). The parts took 614 s together, against 826 s for the single
+simulation measured the same way beforehand (load about 8).
 
 Timing
 ------

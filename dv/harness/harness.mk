@@ -33,8 +33,10 @@ HARNESS_COV_SV := $(if $(COV_ON),$(wildcard dv/coverage/*.sv))
 HARNESS_DEPS := $(HARNESS_CPP) $(HARNESS_COV_SV) $(COV_VLT) $(wildcard dv/harness/*.h dv/harness/*.vlt dv/model/*.h) \
                 $(wildcard rtl/*.f rtl/*/*.sv)
 HARNESS_MODEL_VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -O2
+# Compile each generated file alone instead of in HARNESS_JOBS large groups,
+# so that under make -jN the compile spreads over every free job slot
 HARNESS_VFLAGS := --cc --exe $(HARNESS_MODEL_VFLAGS) $(COV_VFLAGS) $(if $(HARNESS_LIB_UNITS),-Werror-USERFATAL) \
-                  --build-jobs $(HARNESS_JOBS) --prefix Vfabric \
+                  --build-jobs $(HARNESS_JOBS) --output-groups 0 --prefix Vfabric \
                   -CFLAGS "-std=c++20 -DTB_PORTS=$(HARNESS_PORTS) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/harness"
 HARNESS_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 

@@ -1660,33 +1660,146 @@ module tb_credit_sched;
     share_exact = 1'b1;
   endtask
 
+  // Cases of the run, in their order. Each starts with a reset of its own.
+  typedef enum int {
+    CASE_PLANE,
+    CASE_RANGE,
+    CASE_TWO_FIELDS,
+    CASE_BOUND_WRAP,
+    CASE_IDLE_LIMIT,
+    CASE_POLICY,
+    CASE_CAP32,
+    CASE_PACING,
+    CASE_RANDOM,
+    CASE_SHARE,
+    CASE_SATURATION,
+    CASE_CLASS_PAIR,
+    CASE_LEAK2,
+    CASE_LEAK0,
+    CASE_STARVED8,
+    CASE_STARVED0,
+    CASE_STARVED_PAIR,
+    CASE_HELD_LEAK,
+    CASE_RANDOM_SHARE,
+    CASE_COUNT
+  } case_e;
+
+  // Each case starts from the random state that it had when every case ran
+  // in one simulation, so that a part run alone sees the same stimulus
+  localparam logic [63:0] CaseSeed[CASE_COUNT] = '{
+      64'h9E37_79B9_7F4A_7C15,
+      64'hD607_9136_73B7_5635,
+      64'hA9F5_619A_FB61_ADDF,
+      64'hB4F3_3EE2_A719_DAA3,
+      64'hFA01_73E5_904C_79EC,
+      64'h7A2B_419D_AF67_1DFD,
+      64'h9371_CAC6_FA1B_1108,
+      64'h44CC_CA97_5DC3_EEE1,
+      64'h0AB0_4A67_74D9_B572,
+      64'h6545_2E3C_E6EC_5D89,
+      64'hC02C_1E21_7826_1FA2,
+      64'h4B96_660B_DBDB_4F19,
+      64'h94A8_7783_12B7_B11D,
+      64'h68CC_D3D5_1807_8838,
+      64'h9CA5_4DA5_7ABB_110A,
+      64'h166D_81B3_ED74_7EA2,
+      64'h56A4_664F_A58E_FA33,
+      64'h78CD_5E18_3085_1CA8,
+      64'hF744_957A_B160_FCEB
+  };
+
+  // Parts that make runs side by side, each a list of cases in run order
+  function automatic bit in_part(input string part, input case_e c);
+    case (part)
+      "all": return 1'b1;
+      "plane": return c inside {CASE_PLANE, CASE_RANGE, CASE_TWO_FIELDS, CASE_IDLE_LIMIT};
+      "wrap": return c inside {CASE_BOUND_WRAP, CASE_CAP32};
+      "policy": return c inside {CASE_POLICY, CASE_SHARE, CASE_SATURATION};
+      "pacing": return c == CASE_PACING;
+      "random": return c == CASE_RANDOM;
+      "class": return c == CASE_CLASS_PAIR;
+      "leak": return c inside {CASE_LEAK2, CASE_LEAK0};
+      "starved8": return c == CASE_STARVED8;
+      "starved0": return c == CASE_STARVED0;
+      "starved-pair": return c == CASE_STARVED_PAIR;
+      "held": return c inside {CASE_HELD_LEAK, CASE_RANDOM_SHARE};
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Settings that a case finds when the cases before it have run
+  task automatic case_settings(input logic [7:0] cap, input logic [6:0] idle,
+                               input logic [7:0] interval, input logic [2:0][7:0] weight,
+                               input logic [7:0] share_value);
+    cfg.credit_cap = cap;
+    cfg.idle_limit = idle;
+    cfg.resync_interval = interval;
+    cfg.credit_weight = weight;
+    share = share_value;
+    share_exact = 1'b1;
+    stop_out = '0;
+    policy_log_out = N;
+  endtask
+
+  // The cases of the part run one after another, each in its own process
+  // once it has the turn
+  string part;
+  case_e turn = CASE_COUNT;
+  bit all_done = 1'b0;
+  int unsigned cases_run = 0;
+  int unsigned quiet_before;
+  int unsigned reserve_before;
+  int unsigned wait_before;
+  int unsigned trickle_before;
+
+  function automatic void pass_turn(input int after);
+    for (int c = after + 1; c < CASE_COUNT; c++) begin
+      if (in_part(part, case_e'(c))) begin
+        turn = case_e'(c);
+        return;
+      end
+    end
+    turn = CASE_COUNT;
+    all_done = 1'b1;
+  endfunction
+
+  function automatic void case_start(input case_e c);
+    $display("tb_credit_sched: case %s", c.name());
+    rng_state = CaseSeed[c];
+    quiet_before = u_dut.g_out[0].u_out.u_issue_check.held_quiet;
+    reserve_before = u_dut.g_out[0].u_out.u_issue_check.held_reserve;
+    wait_before = u_dut.g_out[0].u_out.u_issue_check.held_waits;
+    trickle_before = u_dut.g_out[0].u_out.u_issue_check.trickle_grants;
+  endfunction
+
+  function automatic void case_end(input case_e c);
+    // add up the held-back counts of the starved cases
+    if (c inside {CASE_STARVED8, CASE_STARVED0, CASE_STARVED_PAIR, CASE_HELD_LEAK}) begin
+      held_quiet_seen += u_dut.g_out[0].u_out.u_issue_check.held_quiet - quiet_before;
+      held_reserve_seen += u_dut.g_out[0].u_out.u_issue_check.held_reserve - reserve_before;
+      held_wait_seen += u_dut.g_out[0].u_out.u_issue_check.held_waits - wait_before;
+      trickle_seen += u_dut.g_out[0].u_out.u_issue_check.trickle_grants - trickle_before;
+    end
+
+    // The cases up to the random traffic run with the share off and give
+    // the grants they gave before it existed. A part runs its cases in
+    // order, so the counts must still be zero.
+    if (c <= CASE_RANDOM) begin
+      if (tally(tally_over) != 0 || tally(tally_swap) != 0 || tally(tally_fair) != 0) begin
+        $fatal(1, "the share acted while it was off");
+      end
+    end
+    cases_run++;
+    pass_turn(c);
+  endfunction
+
   int unsigned srcs[NUM_CLS][$];
   int unsigned first_class0;
 
   initial begin
-    $display("tb_credit_sched: start");
-    cfg = '0;
-    cfg.fabric_en = 1'b1;
-    share = 8'd0;
-    cfg.credit_cap = 8'd128;
-    cfg.idle_limit = 7'd64;
-    cfg.resync_interval = 8'd4;
-    cfg.credit_weight = {8'd1, 8'd1, 8'd1};
-    cfg.port_en_in = '1;
-    cfg.port_en_out = '1;
-    {load_pct, req_err_pct, crd_drop_pct, ret_pct} = '0;
-    {err_sent, err_seen, corr_sent, corr_seen, grants_seen, parks_seen} = '0;
-    {words_checked, abs_checked, same_group_words} = '0;
-    fault_kind = F_NONE;
-    fault_all = 1'b0;
-    traffic_on = 1'b0;
-    {token_checks, token_empty_slots} = '0;
-    foreach (eg_ready_pct[d]) eg_ready_pct[d] = 100;
-    foreach (eg_drained[d]) eg_drained[d] = 0;
-    foreach (out_issued[d]) out_issued[d] = 0;
-    flow_cells = 0;
-    stop_out = '0;
-    policy_log_out = N;
+    wait (turn == CASE_PLANE);
+    case_start(CASE_PLANE);
+    case_settings(8'd128, 7'd64, 8'd4, {8'd1, 8'd1, 8'd1}, 8'd0);
     do_reset();
 
     // Idle credits park at every source up to half the cap
@@ -1719,6 +1832,13 @@ module tb_credit_sched;
     // Idle-credited drop, return race and range checks
     drop_idle_cell(1, 2);
     return_race(4, 1);
+    case_end(CASE_PLANE);
+  end
+
+  initial begin
+    wait (turn == CASE_RANGE);
+    case_start(CASE_RANGE);
+    case_settings(8'd128, 7'd64, 8'd4, {8'd1, 8'd1, 8'd1}, 8'd0);
 
     // A field carries 15 at most, so five idle credits keep the outstanding
     // count low enough for one field to pass it
@@ -1737,6 +1857,13 @@ module tb_credit_sched;
     sum_bound();
     share_exact = 1'b1;
     cfg.credit_cap = 8'd128;
+    case_end(CASE_RANGE);
+  end
+
+  initial begin
+    wait (turn == CASE_TWO_FIELDS);
+    case_start(CASE_TWO_FIELDS);
+    case_settings(8'd128, 7'd64, 8'd4, {8'd1, 8'd1, 8'd1}, 8'd0);
 
     // Two fields of one word on one counter, without absolute words to repair
     cfg.idle_limit = 7'd0;
@@ -1761,13 +1888,25 @@ module tb_credit_sched;
     $display("tb_credit_sched: %0d words with one bit flipped corrected and applied", corr_sent);
     settle("corrected words", 200);
     cfg.resync_interval = 8'd4;
+    case_end(CASE_TWO_FIELDS);
+  end
 
-    // Returned bound across the 12-bit wrap, without idle credits
+  // Returned bound across the 12-bit wrap, without idle credits
+  initial begin
+    wait (turn == CASE_BOUND_WRAP);
+    case_start(CASE_BOUND_WRAP);
+    case_settings(8'd128, 7'd0, 8'd4, {8'd1, 8'd1, 8'd1}, 8'd0);
     do_reset();
     bound_wrap(9, 6, 1);
     cfg.idle_limit = 7'd64;
+    case_end(CASE_BOUND_WRAP);
+  end
 
-    // Idle limit below half the cap
+  // Idle limit below half the cap
+  initial begin
+    wait (turn == CASE_IDLE_LIMIT);
+    case_start(CASE_IDLE_LIMIT);
+    case_settings(8'd128, 7'd64, 8'd4, {8'd1, 8'd1, 8'd1}, 8'd0);
     cfg.idle_limit = 7'd5;
     do_reset();
     run_slots(300);
@@ -1778,6 +1917,13 @@ module tb_credit_sched;
       if (holders != 5) $fatal(1, "output %0d holds %0d idle credits, want 5", d, holders);
     end
     settle("idle limit", 200);
+    case_end(CASE_IDLE_LIMIT);
+  end
+
+  initial begin
+    wait (turn == CASE_POLICY);
+    case_start(CASE_POLICY);
+    case_settings(8'd128, 7'd5, 8'd4, {8'd1, 8'd1, 8'd1}, 8'd0);
 
     // Class policy, weights and round-robin over sources
     cfg.idle_limit = 7'd64;
@@ -1828,8 +1974,14 @@ module tb_credit_sched;
       end
     end
     settle("stop", 2000);
+    case_end(CASE_POLICY);
+  end
 
-    // A cap of 32, and a source without an idle credit still moves
+  // A cap of 32, and a source without an idle credit still moves
+  initial begin
+    wait (turn == CASE_CAP32);
+    case_start(CASE_CAP32);
+    case_settings(8'd128, 7'd64, 8'd4, {8'd1, 8'd1, 8'd1}, 8'd0);
     cfg.credit_cap = 8'd32;
     do_reset();
     run_slots(400);
@@ -1844,11 +1996,17 @@ module tb_credit_sched;
              wait_cells[60][3][2]);
     end
     settle("cap 32 flow", 1500);
+    case_end(CASE_CAP32);
+  end
 
-    // Credits follow a slow egress
-    // Outputs 0 to 2 drain at 30, 60 and 90 percent against 0.88 cells per
-    // slot offered, so their credits must settle at the drain rate, while
-    // the others run unpaced.
+  // Credits follow a slow egress
+  // Outputs 0 to 2 drain at 30, 60 and 90 percent against 0.88 cells per
+  // slot offered, so their credits must settle at the drain rate, while
+  // the others run unpaced.
+  initial begin
+    wait (turn == CASE_PACING);
+    case_start(CASE_PACING);
+    case_settings(8'd32, 7'd64, 8'd4, {8'd1, 8'd1, 8'd1}, 8'd0);
     cfg.credit_cap = 8'd128;
     do_reset();
     eg_ready_pct[0] = 30;
@@ -1891,8 +2049,14 @@ module tb_credit_sched;
     settle("egress pacing", 3000);
     $display("tb_credit_sched: pacing tokens checked %0d times, empty in %0d", token_checks,
              token_empty_slots);
+    case_end(CASE_PACING);
+  end
 
-    // Random traffic with corrupted and lost words, returns, stops and cap changes
+  // Random traffic with corrupted and lost words, returns, stops and cap changes
+  initial begin
+    wait (turn == CASE_RANDOM);
+    case_start(CASE_RANDOM);
+    case_settings(8'd128, 7'd64, 8'd4, {8'd1, 8'd1, 8'd1}, 8'd0);
     cfg.credit_cap = 8'd128;
     cfg.credit_weight = {8'd2, 8'd5, 8'd1};
     cfg.resync_interval = 8'd3;
@@ -1926,38 +2090,14 @@ module tb_credit_sched;
     if (corr_seen != corr_sent)
       $fatal(1, "corrected words counted %0d, injected %0d", corr_seen, corr_sent);
     $display("tb_credit_sched: %0d discarded and %0d corrected words counted", err_seen, corr_seen);
+    case_end(CASE_RANDOM);
+  end
 
-    // The cases above run with the share off and give the grants they gave
-    // before it existed. The cases below run with the share of 8.
-    if (tally(tally_over) != 0 || tally(tally_swap) != 0 || tally(tally_fair) != 0) begin
-      $fatal(1, "the share acted while it was off");
-    end
-    share_cases();
-    share_saturation();
-    share_class_pair();
-    share_leak(2);
-    share_leak(0);
-
-    // Starved ports at the reset values, and with the share off
-    held_quiet_seen = u_dut.g_out[0].u_out.u_issue_check.held_quiet;
-    held_reserve_seen = u_dut.g_out[0].u_out.u_issue_check.held_reserve;
-    held_wait_seen = u_dut.g_out[0].u_out.u_issue_check.held_waits;
-    trickle_seen = u_dut.g_out[0].u_out.u_issue_check.trickle_grants;
-    starved_source(8'd8, 1);
-    starved_source(8'd0, 1);
-    starved_source(8'd8, 2);
-    held_leak();
-    held_quiet_seen = u_dut.g_out[0].u_out.u_issue_check.held_quiet - held_quiet_seen;
-    held_reserve_seen = u_dut.g_out[0].u_out.u_issue_check.held_reserve - held_reserve_seen;
-    held_wait_seen = u_dut.g_out[0].u_out.u_issue_check.held_waits - held_wait_seen;
-    trickle_seen = u_dut.g_out[0].u_out.u_issue_check.trickle_grants - trickle_seen;
-    $display("tb_credit_sched: held back for quiet %0d and for the reserve %0d source-slots, %0d requests passed over, %0d trickle grants",
-             held_quiet_seen, held_reserve_seen, held_wait_seen, trickle_seen);
-    if (held_quiet_seen == 0 || held_reserve_seen == 0 || held_wait_seen == 0 || trickle_seen == 0) begin
-      $fatal(1, "a held-back case was never reached");
-    end
-
-    // Random traffic with the share, changed to 0, 1 and back under traffic
+  // Random traffic with the share, changed to 0, 1 and back under traffic
+  initial begin
+    wait (turn == CASE_RANDOM_SHARE);
+    case_start(CASE_RANDOM_SHARE);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
     share = 8'd8;
     cfg.credit_cap = 8'd128;
     cfg.credit_weight = {8'd2, 8'd5, 8'd1};
@@ -1990,6 +2130,117 @@ module tb_credit_sched;
       $fatal(1, "plane errors counted %0d, injected %0d", err_seen, err_sent);
     if (corr_seen != corr_sent)
       $fatal(1, "corrected words counted %0d, injected %0d", corr_seen, corr_sent);
+    case_end(CASE_RANDOM_SHARE);
+  end
+
+  // Share cases, each its own process
+  initial begin
+    wait (turn == CASE_SHARE);
+    case_start(CASE_SHARE);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd2, 8'd5, 8'd1}, 8'd0);
+    share_cases();
+    case_end(CASE_SHARE);
+  end
+
+  initial begin
+    wait (turn == CASE_SATURATION);
+    case_start(CASE_SATURATION);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    share_saturation();
+    case_end(CASE_SATURATION);
+  end
+
+  initial begin
+    wait (turn == CASE_CLASS_PAIR);
+    case_start(CASE_CLASS_PAIR);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    share_class_pair();
+    case_end(CASE_CLASS_PAIR);
+  end
+
+  initial begin
+    wait (turn == CASE_LEAK2);
+    case_start(CASE_LEAK2);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    share_leak(2);
+    case_end(CASE_LEAK2);
+  end
+
+  initial begin
+    wait (turn == CASE_LEAK0);
+    case_start(CASE_LEAK0);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    share_leak(0);
+    case_end(CASE_LEAK0);
+  end
+
+  // Starved ports at the reset values, and with the share off
+  initial begin
+    wait (turn == CASE_STARVED8);
+    case_start(CASE_STARVED8);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    starved_source(8'd8, 1);
+    case_end(CASE_STARVED8);
+  end
+
+  initial begin
+    wait (turn == CASE_STARVED0);
+    case_start(CASE_STARVED0);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    starved_source(8'd0, 1);
+    case_end(CASE_STARVED0);
+  end
+
+  initial begin
+    wait (turn == CASE_STARVED_PAIR);
+    case_start(CASE_STARVED_PAIR);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
+    starved_source(8'd8, 2);
+    case_end(CASE_STARVED_PAIR);
+  end
+
+  initial begin
+    wait (turn == CASE_HELD_LEAK);
+    case_start(CASE_HELD_LEAK);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    held_leak();
+    case_end(CASE_HELD_LEAK);
+  end
+
+
+  initial begin
+    $display("tb_credit_sched: start");
+    cfg = '0;
+    cfg.fabric_en = 1'b1;
+    share = 8'd0;
+    cfg.credit_cap = 8'd128;
+    cfg.idle_limit = 7'd64;
+    cfg.resync_interval = 8'd4;
+    cfg.credit_weight = {8'd1, 8'd1, 8'd1};
+    cfg.port_en_in = '1;
+    cfg.port_en_out = '1;
+    {load_pct, req_err_pct, crd_drop_pct, ret_pct} = '0;
+    {err_sent, err_seen, corr_sent, corr_seen, grants_seen, parks_seen} = '0;
+    {words_checked, abs_checked, same_group_words} = '0;
+    fault_kind = F_NONE;
+    fault_all = 1'b0;
+    traffic_on = 1'b0;
+    {token_checks, token_empty_slots} = '0;
+    foreach (eg_ready_pct[d]) eg_ready_pct[d] = 100;
+    foreach (eg_drained[d]) eg_drained[d] = 0;
+    foreach (out_issued[d]) out_issued[d] = 0;
+    flow_cells = 0;
+    stop_out = '0;
+    policy_log_out = N;
+    {held_quiet_seen, held_reserve_seen, held_wait_seen, trickle_seen} = '0;
+
+    // Run the cases of one part, or of all with +part=all
+    if (!$value$plusargs("part=%s", part)) part = "all";
+    $display("tb_credit_sched: part %s", part);
+    pass_turn(-1);
+    if (all_done) $fatal(1, "part %s has no cases", part);
+    wait (all_done);
+    $display("tb_credit_sched: %0d of %0d cases run", cases_run, CASE_COUNT);
 
     // Every grant and park was checked against the issue model
     $display("tb_credit_sched: issue model agreed in %0d output-cycles: %0d grants over the share, %0d decided by it, %0d class-0 grants over it beating weighted classes",
@@ -1999,12 +2250,26 @@ module tb_credit_sched;
              tally(tally_clamp));
     $display("tb_credit_sched: %0d slots taken from a class in turn, %0d grants to a class owed its turn, %0d picks past the share",
              tally(tally_swap), tally(tally_debt), tally(tally_fair));
-    if (tally(tally_over) == 0 || tally(tally_decided) == 0 || tally(tally_class0) == 0
-        || tally(tally_take) == 0 || tally(tally_ret) == 0 || tally(tally_clear) == 0
-        || tally(tally_clear_issue) == 0 || tally(tally_clamp) == 0 || tally(tally_swap) == 0
-        || tally(tally_debt) == 0 || tally(tally_fair) == 0) begin
-      $fatal(1, "a share case was never reached");
-    end
+    $display("tb_credit_sched: held back for quiet %0d and for the reserve %0d source-slots, %0d requests passed over, %0d trickle grants",
+             held_quiet_seen, held_reserve_seen, held_wait_seen, trickle_seen);
+
+    // Print the cases reached, which dv/unit/credit_sched/reached.awk adds
+    // up over the parts and requires above zero
+    $display("tb_credit_sched: reached over %0d", tally(tally_over));
+    $display("tb_credit_sched: reached decided %0d", tally(tally_decided));
+    $display("tb_credit_sched: reached class0 %0d", tally(tally_class0));
+    $display("tb_credit_sched: reached take %0d", tally(tally_take));
+    $display("tb_credit_sched: reached return %0d", tally(tally_ret));
+    $display("tb_credit_sched: reached clear %0d", tally(tally_clear));
+    $display("tb_credit_sched: reached clear_issue %0d", tally(tally_clear_issue));
+    $display("tb_credit_sched: reached clamp %0d", tally(tally_clamp));
+    $display("tb_credit_sched: reached swap %0d", tally(tally_swap));
+    $display("tb_credit_sched: reached debt %0d", tally(tally_debt));
+    $display("tb_credit_sched: reached fair %0d", tally(tally_fair));
+    $display("tb_credit_sched: reached held_quiet %0d", held_quiet_seen);
+    $display("tb_credit_sched: reached held_reserve %0d", held_reserve_seen);
+    $display("tb_credit_sched: reached held_wait %0d", held_wait_seen);
+    $display("tb_credit_sched: reached trickle %0d", trickle_seen);
 
     if (arb_checks < 1000 || arb_wraps < 100) begin
       $fatal(1, "arbiter check: %0d cycles and %0d wraps, too few", arb_checks, arb_wraps);
