@@ -131,7 +131,8 @@ $(addprefix unit-,$(UNIT_WHOLE)): unit-%: $(COV_VLT)
 # side from one build, longest first. Each part records
 # unit/credit_sched-PART, and unit/credit_sched passes once every part has
 # passed, every case has run once and every share and held-back case has
-# been reached (dv/unit/credit_sched/reached.awk).
+# been reached (dv/unit/credit_sched/reached.awk). A failed part also fails
+# unit/credit_sched at once, since make does not go on to the check.
 CREDIT_SCHED_PARTS := starved-pair starved8 starved0 held leak pacing wrap plane random class policy
 CREDIT_SCHED_TARGETS := $(addprefix unit-credit_sched-,$(CREDIT_SCHED_PARTS))
 CREDIT_SCHED_DIR := $(call UNIT_DIR,credit_sched)
@@ -160,6 +161,7 @@ $(CREDIT_SCHED_TARGETS): unit-credit_sched-%: unit-build-credit_sched
 	  test $${PIPESTATUS[0]} -eq 0 && grep -q "^PASS" run-$*.log ) || status=1; \
 	echo "unit credit_sched-$*: ran in $$(( $$(date +%s) - run_start )) s"; \
 	$(call record,unit,credit_sched-$*,$(verdict)); \
+	[ $$status -eq 0 ] || $(call record,unit,credit_sched,fail); \
 	echo "unit credit_sched-$*: $(verdict)"; exit $$status
 
 unit-credit_sched: $(CREDIT_SCHED_TARGETS)

@@ -3063,18 +3063,22 @@ take the unchanged objects from the compiler cache. The credit scheduler and
 output module testbenches are verilated with ``--unroll-count 1``, which
 cuts the credit scheduler model from 171 MB of C++ to 53 MB.
 
-On a fresh clone with an empty ``HOME`` CI passes 82 checks with the 7
-listed mutant survivors, on eight cores on the RTL before the time base
-tree, and on two cores (``taskset -c 0,1``) on an earlier RTL. The last run
-before the credit scheduler test was split took 2,805 s in its make step on
-eight cores, over the half hour asked (:doc:`known_issues`). Its longest
-chain was the credit scheduler: its coverage build (627 s), its run (820 s)
-and then its surviving mutant M33, which built the model again without
-coverage and ran the whole test (1,352 s). The harness build took 1,536 s,
-of which 1,030 s went to the compile, whose four large groups of generated
-files could use no more than four slots, and the harness runs ended 2,250 s
-after the start. CI
-has not been run since the split.
+``make mutant-M33`` built its model in 49 s on one core with the unmutated
+objects in the cache, and then ran the eleven parts one after another in
+734 s, with the survivor's verdict.
+
+On a fresh clone with an empty ``HOME``, the last CI run on eight cores
+passed 85 checks with 8 listed known failures (``harness/hold-return`` and
+the seven mutant survivors), and its make step took 2,805 s, over the half
+hour asked (:doc:`known_issues`). The credit scheduler test then ran as one
+simulation, and its chain was the longest: the coverage build (627 s), the
+run (820 s) and then the surviving mutant M33, which built the model again
+without coverage and ran the whole test (1,352 s). The harness build took
+1,536 s, of which 1,030 s went to the compile, whose four large groups of
+generated files could use no more than four slots, and the harness runs
+ended 2,250 s after the start. CI has not been run since the test was
+split. CI has also passed on two cores (``taskset -c 0,1``) on an earlier
+RTL.
 
 The top level also carries ``a_time_base_leaves``, which compares every
 leaf of the time base tree with the Clos core's counter in every cycle. It
