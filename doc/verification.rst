@@ -62,8 +62,11 @@ you set ``MEASURE_PORTS``. The two builds keep separate models under
 ``build/verif/obj16`` and ``build/verif/obj64``. The Verilator C++ is
 compiled at ``-O1`` (``-O0`` for the slow-path code) with
 ``HARNESS_JOBS`` jobs (2 by default), because compile time, not run time,
-dominates a test run. The build verilates first and compiles after, so that
-Verilator's memory is free before the compiler starts.
+dominates a test run. Each generated file is compiled alone
+(``--output-groups 0``). Twelve files of the 16-port model took 77 s that
+way on one core, and 96 s as one group beside the same load. The build
+verilates first and compiles after, so that Verilator's memory is free
+before the compiler starts.
 
 .. list-table:: Cost of the builds
    :header-rows: 1
@@ -72,9 +75,10 @@ Verilator's memory is free before the compiler starts.
      - CPU time
      - Peak memory
      - Simulation speed
-   * - ``make harness-build`` (16 ports)
-     - 1,031 s
-     - 2.5 GB
+   * - ``make harness-build HARNESS_JOBS=1`` (16 ports)
+     - 1,752 s, of which 340 s verilation, with the machine at a load of
+       about 11 on eight cores
+     - 3.9 GB
      - about 1,700 cycles per second at 0.98 load
    * - ``make harness-build COVERAGE=1`` (16 ports)
      - 1,515 s
