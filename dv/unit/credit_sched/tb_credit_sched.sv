@@ -2207,7 +2207,7 @@ module tb_credit_sched;
     case_end(CASE_HELD_LEAK);
   end
 
-
+  // Settings, then the cases of the part and the checks over them
   initial begin
     $display("tb_credit_sched: start");
     cfg = '0;
