@@ -62,8 +62,11 @@ you set ``MEASURE_PORTS``. The two builds keep separate models under
 ``build/verif/obj16`` and ``build/verif/obj64``. The Verilator C++ is
 compiled at ``-O1`` (``-O0`` for the slow-path code) with
 ``HARNESS_JOBS`` jobs (2 by default), because compile time, not run time,
-dominates a test run. The build verilates first and compiles after, so that
-Verilator's memory is free before the compiler starts.
+dominates a test run. Each generated file is compiled alone
+(``--output-groups 0``). Twelve files of the 16-port model took 77 s that
+way on one core, and 96 s as one group beside the same load. The build
+verilates first and compiles after, so that Verilator's memory is free
+before the compiler starts.
 
 .. list-table:: Cost of the builds
    :header-rows: 1
@@ -72,9 +75,10 @@ Verilator's memory is free before the compiler starts.
      - CPU time
      - Peak memory
      - Simulation speed
-   * - ``make harness-build`` (16 ports)
-     - 1,031 s
-     - 2.5 GB
+   * - ``make harness-build HARNESS_JOBS=1`` (16 ports)
+     - 1,752 s, of which 340 s verilation, with the machine at a load of
+       about 11 on eight cores
+     - 3.9 GB
      - about 1,700 cycles per second at 0.98 load
    * - ``make harness-build COVERAGE=1`` (16 ports)
      - 1,515 s
@@ -1549,8 +1553,9 @@ Coverage
 Verilator line, branch and user coverage (``--coverage-line
 --coverage-user``), runs the unit tests and the harness tests of ``make
 test`` on those builds, and reports from the merged database. ``make ci``
-builds every model the same way and runs its tests and mutants on those
-builds, so CI builds each model once. The coverage builds are kept apart from
+builds every testbench the same way and runs its tests on those builds, so
+CI builds each testbench once with coverage. The mutants build their own
+copies without coverage (see `CI run time`_). The coverage builds are kept apart from
 the plain ones (``build/unit_<name>_cov`` and ``build/verif/obj16_cov``), and
 every run writes its database to ``build/coverage/dat/<run>.dat``.
 
@@ -3175,17 +3180,39 @@ CI run time
 ``.ci/run`` takes its parallelism from the machine (``make -k -j$(nproc)
 ci``). Every Verilator model is verilated in the slot of its target and
 compiled on the free slots of the same job server, so the ``-j`` value
-bounds every compiler process. The 16-port harness model is built first,
-and the six runs of ``harness-long`` run side by side once it is done.
+bounds every compiler process. The 16-port harness model is built first.
+Its generated files are compiled one by one (``--output-groups 0``) rather
+than in ``HARNESS_JOBS`` large groups, so that its compile can take every
+free slot. Elaboration, the six runs of ``harness-long`` and the harness
+tests of ``HARNESS_FIRST`` start once it is done, longest first.
 Elaboration waits for the harness build, because Yosys on the 16-port
-fabric needs about 5 GB and the harness verilation about 4 GB. A mutant
-builds its test without coverage, because only its verdict is read. The
-credit scheduler and output module testbenches are verilated with
-``--unroll-count 1``, which cuts the credit scheduler model from 171 MB of
-C++ to 53 MB. On a fresh clone with an empty ``HOME`` CI passes 82 checks
-with the 7 listed mutant survivors, on eight cores on the RTL before the
-time base tree, and on two cores (``taskset -c 0,1``) on an earlier RTL.
-Its run time misses the 25 minutes asked (:doc:`known_issues`).
+fabric needs about 5 GB and the harness verilation about 4 GB.
+
+The credit scheduler test runs as eleven parts side by side
+(:doc:`units/credit_sched`). A mutant builds its test without coverage,
+because only its verdict is read, and runs every part of it. Under ``make
+ci`` the unmutated credit scheduler is also built without coverage once
+(``mutant-base-credit_sched``), ahead of its mutants, so that their builds
+take the unchanged objects from the compiler cache. The credit scheduler and
+output module testbenches are verilated with ``--unroll-count 1``, which
+cuts the credit scheduler model from 171 MB of C++ to 53 MB.
+
+``make mutant-M33`` built its model in 49 s on one core with the unmutated
+objects in the cache, and then ran the eleven parts one after another in
+734 s, with the survivor's verdict.
+
+On a fresh clone with an empty ``HOME``, the last CI run on eight cores
+passed 85 checks with 8 listed known failures (``harness/hold-return`` and
+the seven mutant survivors), and its make step took 2,805 s, over the half
+hour asked (:doc:`known_issues`). The credit scheduler test then ran as one
+simulation, and its chain was the longest: the coverage build (627 s), the
+run (820 s) and then the surviving mutant M33, which built the model again
+without coverage and ran the whole test (1,352 s). The harness build took
+1,536 s, of which 1,030 s went to the compile, whose four large groups of
+generated files could use no more than four slots, and the harness runs
+ended 2,250 s after the start. CI has not been run since the test was
+split. CI has also passed on two cores (``taskset -c 0,1``) on an earlier
+RTL.
 
 The top level also carries ``a_time_base_leaves``, which compares every
 leaf of the time base tree with the Clos core's counter in every cycle. It
