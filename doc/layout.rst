@@ -382,12 +382,18 @@ of the pins can stand.
   so hold is met by about 1,000 ps. It leaves the logic in front of the
   flop half a cycle, 1,041 ps less the uncertainty and the flop setup, so a
   path through more logic than that misses setup.
+* A path from an input port into a falling-edge flop has less, because the
+  input arrives (1 - share) x 2,083 ps after the reference register (see
+  Port budgets). The default share of 0.80 leaves 625 ps before the falling
+  edge. The share of 0.50 that an input behind an unregistered neighbour
+  takes leaves nothing, so such an input misses setup at a falling-edge
+  flop even with no logic between.
 
 The rule is therefore as follows.
 
 * Write data and write address come from the falling edge when they are
-  driven from a flop or a port through little logic, which is the usual
-  case.
+  driven through little logic from a flop or from an input with the default
+  share, which is the usual case.
 * The write enable of a register file comes from the rising edge, because
   it is usually decoded from the request and the checks of the same cycle,
   and it is one bit per macro row, so its hold costs a few buffers.
@@ -395,6 +401,10 @@ The rule is therefore as follows.
   and leaves its hold at the macro pins to repair. A group driven from
   flops through no logic can take the falling edge for hold margin, even
   the enable.
+* A group that an input with a share below 0.80 reaches comes from the
+  rising edge. It may stay on the falling edge only if the driver of the
+  input can take less of the period and the input gets a larger share,
+  with the reason in its row of ``syn/budgets.tsv``.
 
 .. list-table:: Write launch of every wrapper instance
    :header-rows: 1
@@ -440,9 +450,18 @@ The rule is therefore as follows.
    * - ``msf_isched_table``
      - falling, falling, rising
      - the rule
-   * - ``msf_om_aq``, ``msf_om_rows``, ``msf_om_slice``
-     - wrapper defaults
+   * - ``msf_om_rows`` ``u_ram``
+     - rising, falling, rising
+     - the write data is ``push_row_i`` through the check encoder, and
+       ``push_row_i`` comes through logic of ``msf_om_ctrl`` with a share of
+       0.50, so it arrives at the falling edge
+   * - ``msf_om_slice``
+     - falling (SRAM)
      - the rule
+   * - ``msf_om_aq``
+     - wrapper defaults
+     - no macro, because each lane array holds 16 words of 29 bits and is
+       built from flops
 
 ``make ram-map`` checks the wrappers with their default launches against
 the behavioural array. Each of the eight combinations of the three
@@ -515,9 +534,11 @@ splits the period, 0.45 for the driver and 0.50 for the receiver, unless
 its reason says otherwise. An output into a flop of the receiver, or to a
 fabric port, takes 0.80, and the receiving input 0.15. Note that these
 shares follow from the structure of each port and not from a timing run.
-Only ``msf_isched_launch`` has been laid out with them, and a unit that
-passed with 0.7 of the period on every port can miss on a port whose share
-is now 0.45 or 0.50.
+Only ``msf_isched_launch`` and ``msf_om_rows`` have been laid out with
+them, and a unit that passed with 0.7 of the period on every port can miss
+on a port whose share is now 0.45 or 0.50. An input share below the default
+also shortens every path from that input into a falling-edge flop, which
+then has no time left (see Write launch).
 
 ``msf_isched_launch``, whose ports all take the defaults, passes with
 these budgets (``make pnr-unit UNIT=msf_isched_launch NUM_CORES=1``). Its
@@ -553,9 +574,10 @@ Budget check
    every bit is driven by a flop, a macro or a clocked memory read. An
    input is registered when every bit meets only flop data pins, macro
    pins or clocked memory pins. For each output it also lists the inputs
-   that reach it through logic. ``make pnr-outputs`` runs this step alone
-   and writes ``build/outputs/outputs.tsv`` (the outputs not straight from
-   a flop) and ``build/outputs/ports.tsv`` (every port).
+   that reach it through logic, and it marks every input that reaches a
+   falling-edge flop, directly or through logic. ``make pnr-outputs`` runs
+   this step alone and writes ``build/outputs/outputs.tsv`` (the outputs
+   not straight from a flop) and ``build/outputs/ports.tsv`` (every port).
 #. Yosys elaborates the 16-port fabric with every instance kept as its own
    module, turns the module of every instance of a unit of ``PNR_UNITS``
    into a black box and flattens the rest. What remains is the logic and
@@ -573,6 +595,8 @@ fails, and lists each case, in the following cases.
 * The table or the port classes cannot be read, a row has no reason, a
   default row is missing, or a row names a port that no unit has.
 * An output through logic has no row.
+* An input with a share below the input default reaches a falling-edge
+  flop.
 * A path from an input to an output of one unit leaves less than the wire
   margin inside the unit.
 * The shares of a connection and the wire margin add up to more than the

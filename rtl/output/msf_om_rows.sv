@@ -82,9 +82,15 @@ module msf_om_rows
       .cw_o  (push_cw)
   );
 
+  // Launch the write data on the rising edge
+  // It is push_row_i through the check encoder, and the row arrives from the
+  // control block too late in the cycle for a falling-edge flop.
   msf_ram_1r1w #(
-      .WIDTH(CW_W),
-      .DEPTH(ROWS)
+      .WIDTH     (CW_W),
+      .DEPTH     (ROWS),
+      .WDATA_FALL(1'b0),
+      .WADDR_FALL(1'b1),
+      .WEN_FALL  (1'b0)
   ) u_ram (
       .clk_i  (clk_i),
       .re_i   (take_ram),
