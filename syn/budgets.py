@@ -59,11 +59,11 @@ def read_ports(path, units):
         fail(f"port classes not read ({error})")
     for number, line in enumerate(lines, 1):
         fields = line.rstrip("\n").split("\t")
-        if len(fields) != 7 or fields[1] not in ("input", "output") \
-                or fields[4] not in ("registered", "logic"):
+        if len(fields) != 8 or fields[1] not in ("input", "output") \
+                or fields[4] not in ("registered", "logic") or fields[7] not in ("falling", "-"):
             fail(f"{path} line {number} does not parse")
         behind = [] if fields[6] == "-" else fields[6].split(",")
-        ports[(fields[0], fields[2])] = (fields[1], fields[4], behind)
+        ports[(fields[0], fields[2])] = (fields[1], fields[4], behind, fields[7] == "falling")
     missing = sorted(set(units) - {unit for unit, port in ports})
     if missing:
         fail(f"no port classes for {', '.join(missing)}")
@@ -89,21 +89,21 @@ def main():
     for unit, port in shares:
         if unit != "*" and (unit, port) not in ports:
             errors.append(f"row for {unit} {port}, which is not a port of a unit checked")
-    for (unit, port), (direction, state, behind) in sorted(ports.items()):
+    for (unit, port), (direction, state, behind, falling) in sorted(ports.items()):
         if direction == "output" and state == "logic" and (unit, port) not in shares:
             errors.append(f"no row for {unit} {port}, an output through logic")
 
     def share(unit, port):
         if (unit, port) in shares:
             return shares[(unit, port)]
-        direction, state, behind = ports[(unit, port)]
+        direction, state = ports[(unit, port)][:2]
         if direction == "input":
             return shares[("*", "input")]
         return registered if state == "registered" else None
 
     # Check that a path from an input to an output of the same unit keeps at
     # least the wire margin inside the unit
-    for (unit, port), (direction, state, behind) in sorted(ports.items()):
+    for (unit, port), (direction, state, behind, falling) in sorted(ports.items()):
         for source in behind:
             if (unit, source) not in ports:
                 errors.append(f"{unit} {port} is reached from {source}, which is not a port")
@@ -111,6 +111,13 @@ def main():
             if share(unit, port) is not None and share(unit, source) + share(unit, port) < 1 + wire - 1e-9:
                 errors.append(f"{unit} {source} reaches {port} through logic, and its shares "
                               f"{share(unit, source):.2f} + {share(unit, port):.2f} leave less than the wire margin")
+
+    # Check that an input into a falling-edge flop keeps the default share
+    # A smaller share puts its arrival at or near the falling edge.
+    for (unit, port), (direction, state, behind, falling) in sorted(ports.items()):
+        if direction == "input" and falling and share(unit, port) < shares[("*", "input")] - 1e-9:
+            errors.append(f"{unit} {port} reaches a falling-edge flop with a share of "
+                          f"{share(unit, port):.2f}, below the input default")
 
     # Read the fabric with every unit as a black box
     try:

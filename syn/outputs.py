@@ -90,10 +90,13 @@ def main():
                if port["direction"] == "input" for bit in port["bits"]}
     reach = {}
 
+    # The stored words of a memory with a clocked write are state, so only the
+    # address of an unclocked read passes through it
     def cell_inputs(name):
         cell = module["cells"][name]
         return [bit for pin, bits in cell["connections"].items()
-                if cell["port_directions"].get(pin) != "output" for bit in bits]
+                if cell["port_directions"].get(pin) != "output"
+                and (cell["type"] != "$mem_v2" or pin == "RD_ADDR") for bit in bits]
 
     def logic_driver(bit):
         if bit in port_of or bit not in drivers:
@@ -131,6 +134,17 @@ def main():
         if name is None:
             return set()
         return reach[name] if name in reach else reach_of(name)
+
+    # Find the inputs that reach a falling-edge flop, directly or through logic
+    falling = set()
+    for name, cell in module["cells"].items():
+        polarity = cell["parameters"].get("CLK_POLARITY")
+        if not cell["type"].startswith(FLOPS) or polarity is None or int(polarity, 2) != 0:
+            continue
+        for pin, bits in cell["connections"].items():
+            if pin != "CLK" and cell["port_directions"].get(pin) != "output":
+                for bit in bits:
+                    falling |= inputs_behind(bit)
 
     # Classify every output bit by its driver and every input bit by its loads
     found = defaultdict(lambda: defaultdict(int))
@@ -182,7 +196,8 @@ def main():
         if every_port:
             state = "logic" if bad else "registered"
             behind = ",".join(sorted(through[name])) or "-"
-            every_port.write(f"{top}\t{direction}\t{name}\t{width}\t{state}\t{detail or '-'}\t{behind}\n")
+            fall = "falling" if name in falling else "-"
+            every_port.write(f"{top}\t{direction}\t{name}\t{width}\t{state}\t{detail or '-'}\t{behind}\t{fall}\n")
     print(f"outputs: {top}, {outputs} output ports ({total} bits), {flagged} not straight from a flop",
           file=sys.stderr)
 
