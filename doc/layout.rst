@@ -534,7 +534,10 @@ splits the period, 0.45 for the driver and 0.50 for the receiver, unless
 its reason says otherwise. An output into a flop of the receiver, or to a
 fabric port, takes 0.80, and the receiving input 0.15. An output that only
 assertions of the parent read takes 0.80 as well (``grant_o``,
-``grant_src_o``, ``park_o`` and ``park_src_o`` of ``msf_credit_out``). Note that these
+``grant_src_o``, ``park_o`` and ``park_src_o`` of ``msf_credit_out``).
+The events of ``msf_egress`` (``ev_o``) take 0.60, because they come from
+the beat RAM read through its check decoder, while ``msf_regs`` and
+``msf_stats_acc`` only merge or add them into flops and take 0.35. Note that these
 shares follow from the structure of each port and not from a timing run.
 Only ``msf_isched_launch`` and ``msf_om_rows`` have been laid out with
 them, and a unit that passed with 0.7 of the period on every port can miss
