@@ -534,16 +534,18 @@ splits the period, 0.45 for the driver and 0.50 for the receiver, unless
 its reason says otherwise. An output into a flop of the receiver, or to a
 fabric port, takes 0.80, and the receiving input 0.15. An output that only
 assertions of the parent read takes 0.80 as well (``grant_o``,
-``grant_src_o``, ``park_o`` and ``park_src_o`` of ``msf_credit_out``).
-The events of ``msf_egress`` (``ev_o``) take 0.60, because they come from
-the beat RAM read through its check decoder, while ``msf_regs`` and
-``msf_stats_acc`` only merge or add them into flops and take 0.35. Note that these
-shares follow from the structure of each port and not from a timing run.
-Only ``msf_isched_launch`` and ``msf_om_rows`` have been laid out with
-them, and a unit that passed with 0.7 of the period on every port can miss
-on a port whose share is now 0.45 or 0.50. An input share below the default
-also shortens every path from that input into a falling-edge flop, which
-then has no time left (see Write launch).
+``grant_src_o``, ``park_o`` and ``park_src_o`` of ``msf_credit_out``),
+and so do the check flags of ``msf_isched_cal`` and ``msf_isched_cred``
+(``corr_o``, ``uncorr_o``), which ``msf_isched_elig`` ORs straight into a
+flop. The events of ``msf_egress`` (``ev_o``) take 0.60, because they come
+from the beat RAM read through its check decoder, while ``msf_regs`` and
+``msf_stats_acc`` only merge or add them into flops and take 0.35.
+
+These shares follow from the structure of each port, so a unit that passed
+with 0.7 of the period on every port can miss on a port whose share is now
+0.45 or 0.50. An input share below the default also shortens every path
+from that input into a falling-edge flop, which then has no time left (see
+Write launch).
 
 ``msf_isched_launch``, whose ports all take the defaults, passes with
 these budgets (``make pnr-unit UNIT=msf_isched_launch NUM_CORES=1``). Its
