@@ -11,15 +11,16 @@ Targets missed
 =============================  =============================================
 Item                           Best figure and reason
 =============================  =============================================
-Throughput, bursts of 30       0.9594 with 51,056 drops at 64 ports and
-                               0.9712 with 9,025 at 16, reference 0.9929 and
-                               0.9867, which drops too (D9) (``make
-                               throughput``). In one class 0.9789 with 6,248
-                               drops at 16 ports, reference 0.9850 with
-                               4,706 (``make throughput-burst30_1class``),
-                               on the RTL before the ranking by the VOMQ
-                               wait. Credited cells wait in holds before
-                               non-empty VOMQs (:doc:`perf_model`).
+Throughput, bursts of 30       0.9725 with 34,657 drops at 64 ports and
+                               0.9797 with 6,255 at 16, against the
+                               reference model's 0.9929 with 9,876 and
+                               0.9867 with 4,086, which drops too (D9). In
+                               one class 0.9893 with 13,495 drops at 64
+                               ports and 0.9817 with 5,665 at 16, reference
+                               0.9939 with 8,281 and 0.9850 with 4,706
+                               (``make throughput``). Credited cells wait in
+                               holds before non-empty VOMQs
+                               (:doc:`perf_model`).
 Throughput, bursts of 10       At 16 ports the 20,000-slot window drops
                                cells on two of seeds 1 to 4, 0.9989 with 16
                                drops on seed 2 and 0.9975 with 43 on seed 3
@@ -131,13 +132,6 @@ Credit pacing unit check       ``make unit-credit_sched`` passes it by 8 cells
                                hold case of ``make unit-ingress_sched``
                                still fire returns, but no test shows a
                                return that frees an output at its cap.
-One class at 64 ports          Not run on the present RTL. Before the
-                               ranking by the VOMQ wait the hot spot gave
-                               0.6889 with 390,185 drops (``make
-                               throughput-hotspot_1class``), and the model
-                               gives 1.0002 with the wait
-                               (:doc:`perf_model`). Bursts and permutations
-                               in one class were not run at 64 ports.
 Held sources before the fix    The unit case of the starved port was not run
                                on the RTL before the held-back sources.
 Harness tests at 64 ports      Seed 1 only, outside CI. ``harness-lone-flow-64``
@@ -266,29 +260,34 @@ Warm-up on other seeds         After 60,000 slots about half the 16-port
                                burst windows still fail the warm-up check
                                (``make perf-warmup``), because the backlog
                                wanders on a longer time scale.
-Permutations                   The permutation of finding D1 and the
-                               transpose lose cells at 64 ports (``make
-                               throughput``, :doc:`verification`). At 16
-                               ports the permutation of finding D1 does not,
-                               but the transpose loses cells at load 0.90
-                               too, with 0.956 of offered and 5,153 drops
-                               (``make throughput-transpose
-                               HARNESS_ARGS=+load=0.90``),
-                               and the shift from input p to output p + 2
-                               delivers 0.967 at 0.98 with drops, a pattern
-                               that no make target runs. In one class the
-                               permutation gives 0.8291 with 51,503 drops
-                               and the transpose 0.6009 with 125,129 at 16
-                               ports (``make throughput-permutation_1class``,
-                               ``make throughput-transpose_1class``),
-                               because each port has one lone flow and the
-                               IM rotation gives it its own service slot in
-                               only 0.81 and 0.59 of its slots
-                               (:doc:`perf_model`, section "Permutations in
-                               one class"). They are not requirement
-                               figures. The skewed probe ``wskew_rev`` and
-                               the model's diagonal also lose cells in one
-                               class in the model.
+Permutations                   The transpose loses cells at both sizes,
+                               0.7644 with 278,856 drops at 64 ports and
+                               0.9459 with 12,841 at 16, and the permutation
+                               of finding D1 at 64 ports, 0.9198 with 86,335
+                               (``make throughput``, :doc:`verification`).
+                               The 64-port permutation stays below the
+                               slot-level model with the follow, 0.9891,
+                               which is not explained (:doc:`perf_model`,
+                               section "One class"). At 16 ports the
+                               transpose loses cells at load 0.90 too, with
+                               0.9889 of offered and 510 drops (``make
+                               throughput-transpose
+                               HARNESS_ARGS=+load=0.90``), and the shift
+                               from input p to output p + 2 delivers 0.967
+                               at 0.98 with drops, a pattern that no make
+                               target runs. In one class the permutation
+                               gives 0.8758 with 145,190 drops at 64 ports
+                               and 0.8291 with 51,503 at 16, and the
+                               transpose 0.4704 with 663,838 and 0.6009 with
+                               125,129 (``make throughput``), because each
+                               port has one lone flow and the IM rotation
+                               gives it its own service slot in only 0.86
+                               and 0.46 of its slots at 64 ports and 0.81
+                               and 0.59 at 16 (:doc:`perf_model`, section
+                               "Permutations in one class"). They are not
+                               requirement figures. The skewed probe
+                               ``wskew_rev`` and the model's diagonal also
+                               lose cells in one class in the model.
 Diagonal in the model          Drops in the slot-level model (``make perf``,
                                :doc:`perf_model`), not explained.
 Gate-level cell models         ``make gate`` uses primitives from the Liberty

@@ -1521,74 +1521,72 @@ above without ``--harness --diag``.
      - 0.9289 (89,119)
      - 0.9526 (59,307)
 
-The RTL with the wait was measured at 16 ports with ``make throughput
-MEASURE_PORTS=16`` on seed 1, whose runs with the suffix ``_1class`` put
-every cell in class 0. The harness's hot spot is the model's hotspot_far.
-On the RTL with ties taken round-robin the same runs gave 0.8041 with
-59,426 drops on the hot spot and 0.9997 with 15 drops on bursts of 10.
+The present RTL, with the ranking by the wait and the in-flight follow at
+ports with one OM, was measured with ``make throughput`` at 64 ports and
+``make throughput MEASURE_PORTS=16`` on seed 1, whose runs with the suffix
+``_1class`` put every cell in class 0. The harness's hot spot is the
+model's hotspot_far, and the reference model is the ideal output-queued
+switch of the verification chapter on the same cells. The runs in four
+classes are given in that chapter.
 
-.. list-table:: RTL at 16 ports with the wait, delivered over offered (drops)
+.. list-table:: RTL in one class, delivered over offered (drops)
    :header-rows: 1
 
    * - Run
-     - RTL
-     - reference model
+     - RTL, 64 ports
+     - reference model, 64 ports
+     - RTL, 16 ports
+     - reference model, 16 ports
    * - ``hotspot_1class``
-     - 0.9992 (0)
+     - 1.0005 (0)
+     - 1.0000 (0)
+     - 0.9995 (0)
      - 0.9997 (0)
    * - ``uniform_1class``
+     - 1.0002 (0)
+     - 0.9998 (0)
      - 1.0001 (0)
      - 1.0001 (0)
    * - ``unbalanced_1class``
-     - 1.0001 (0)
+     - 1.0003 (0)
+     - 1.0000 (0)
+     - 1.0002 (0)
      - 1.0001 (0)
    * - ``om_flows_1class``
+     - 1.0001 (0)
+     - 1.0000 (0)
      - 1.0000 (0)
      - 0.9998 (0)
    * - ``burst10_1class``
-     - 1.0017 (0)
+     - 0.9990 (0)
+     - 0.9985 (0)
+     - 1.0018 (0)
      - 1.0014 (0)
+   * - ``burst30_1class``
+     - 0.9893 (13,495)
+     - 0.9939 (8,281)
+     - 0.9817 (5,665)
+     - 0.9850 (4,706)
    * - ``permutation_1class``
+     - 0.8758 (145,190)
+     - 1.0000 (0)
      - 0.8291 (51,503)
      - 1.0000 (0)
    * - ``transpose_1class``
+     - 0.4704 (663,838)
+     - 1.0000 (0)
      - 0.6009 (125,129)
      - 1.0000 (0)
-   * - ``hotspot``
-     - 0.9993 (0)
-     - 0.9997 (0)
-   * - ``uniform``
-     - 1.0001 (0)
-     - 1.0001 (0)
-   * - ``unbalanced``
-     - 1.0002 (0)
-     - 1.0001 (0)
-   * - ``om_flows``
-     - 0.9999 (0)
-     - 0.9998 (0)
-   * - ``permutation``
-     - 0.9993 (0)
-     - 1.0000 (0)
-   * - ``transpose``
-     - 0.8880 (27,159)
-     - 1.0000 (0)
-   * - ``permutation``, with the follow
-     - 1.0002 (0)
-     - 1.0000 (0)
-   * - ``transpose``, with the follow
-     - 0.9479 (12,280)
-     - 1.0000 (0)
-   * - ``hotspot_1class``, with the follow
-     - 0.9993 (0)
-     - 0.9997 (0)
 
-The rows without the follow were run on the RTL with the wait alone, the
-last three on the RTL with the in-flight follow of the next section as
-well. The runs in four classes are within 0.0001 of the 16-port figures of
-the verification chapter, and ``burst10`` in four classes gives 1.0020 without
-drops, against 1.0016 there. Bursts of 30 were not run (review finding
-D9). The permutations in one class stay at the rotation bound above. The
-64-port RTL has not been run in one class.
+The hot spot in one class delivers its load at both sizes, as the model
+with the wait does. The permutation and the transpose in one class lie
+within 0.006 of the model's figures with ``--wait-tie`` above (0.8753 and
+0.4704 at 64 ports, 0.8264 and 0.6059 at 16), at the rotation bound of the
+next section. In four classes at 64 ports the transpose gives
+0.7644 with 278,856 drops, near the model's 0.7691 with
+``--follow-one-om``, but the permutation gives 0.9198 with 86,335 drops
+against the model's 0.9891. Its fabric backlog still grows by about five
+cells per slot at the end of the window, and the gap is not explained.
 
 Permutations in one class
 ~~~~~~~~~~~~~~~~~~~~~~~~~

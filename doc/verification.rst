@@ -1592,17 +1592,15 @@ gap still widened slowly, so boundedness at 64 ports is not shown.
 Results
 ~~~~~~~
 
-The figures were measured with seed 1, with ``CTRL.ENABLE`` written 2,000
-cycles after reset and taking effect when ``STATUS.INIT_DONE`` sets, and
-with ``CREDIT_SHARE`` at its reset value. The 64-port figures come from the
-targets as written (``MEASURE_PORTS=64``) and the 16-port figures from the
-same targets with ``MEASURE_PORTS=16``. The throughput figures were measured
-on the RTL before the time base tree and the two retimed units of this
-release, whose changes leave the delivered cells and their cycles as they
-were on the runs compared: ``harness-random`` with ``+dump`` on seeds 1
-to 3 gives byte-identical cell dumps before and after each change, and
-``harness-resync-race`` too for the port scheduler. The 16-port patterns are scaled as described in Traffic
-patterns (hot spot to (src + 8) mod 16, permutation over 4 x 4 modules).
+The figures of the table were measured on the present RTL, with the
+in-flight follow at ports with one OM, with seed 1, with ``CTRL.ENABLE``
+written 2,000 cycles after reset and taking effect when
+``STATUS.INIT_DONE`` sets, and with ``CREDIT_SHARE`` at its reset value.
+The 64-port figures come from the targets as written
+(``MEASURE_PORTS=64``) and the 16-port figures from the same targets with
+``MEASURE_PORTS=16``. The 16-port patterns are scaled as described in
+Traffic patterns (hot spot to (src + 8) mod 16, permutation over 4 x 4
+modules).
 The model columns give the reference model on the same traffic. The
 transpose and the permutation are not figures of the requirements. The
 ``RESULT`` line still compares them with 0.99 and no drops and marks them
@@ -1627,23 +1625,30 @@ transpose and the permutation are not figures of the requirements. The
      - ``make throughput``
    * - ON-OFF burst 10
      - 0.99, no drops
-     - 0.9980, no drops (met)
+     - 0.9981, no drops (met)
      - 0.9985
-     - 1.0016, no drops (met)
+     - 1.0018, no drops (met)
      - 1.0014
+     - ``make throughput``
+   * - ON-OFF burst 30
+     - 0.99, no drops
+     - 0.9725, 34,657 drops (MISS)
+     - 0.9929, 9,876 drops
+     - 0.9797, 6,255 drops (MISS)
+     - 0.9867, 4,086 drops
      - ``make throughput``
    * - unbalanced 0.6
      - 0.99, no drops
      - 1.0005, no drops (met)
      - 1.0000
-     - 1.0003, no drops (met)
+     - 1.0002, no drops (met)
      - 1.0001
      - ``make throughput``
    * - hot spot
      - 0.99, no drops
-     - 1.0006, no drops (met)
+     - 1.0005, no drops (met)
      - 1.0000
-     - 0.9992, no drops (met)
+     - 0.9994, no drops (met)
      - 0.9997
      - ``make throughput``
    * - flows into one OM
@@ -1655,16 +1660,16 @@ transpose and the permutation are not figures of the requirements. The
      - ``make throughput``
    * - permutation of finding D1
      - none, not a requirement figure
-     - 0.8579, 158,554 drops
+     - 0.9198, 86,335 drops
      - 1.0000
-     - 0.9993, no drops
+     - 1.0002, no drops
      - 1.0000
      - ``make throughput``
    * - transpose
      - none, not a requirement figure
-     - 0.4980, 620,118 drops
+     - 0.7644, 278,856 drops
      - 1.0000
-     - 0.8880, 27,159 drops
+     - 0.9459, 12,841 drops
      - 1.0000
      - ``make throughput``
    * - zero-load latency, idle credits
@@ -1683,9 +1688,9 @@ transpose and the permutation are not figures of the requirements. The
      - ``make latency``
    * - isolation, background mean delay
      - within 10%, no background loss
-     - 66.34 to 66.44 cycles, ratio 1.001, no loss (met)
+     - 66.27 to 66.38 cycles, ratio 1.002, no loss (met)
      - 2.82 to 2.82 cycles
-     - 69.20 to 69.30 cycles, ratio 1.001, no loss (met)
+     - 69.16 to 69.26 cycles, ratio 1.001, no loss (met)
      - 2.40 to 2.40 cycles
      - ``make isolation``
 
@@ -1700,18 +1705,15 @@ the window lowers them even for the reference model, as the bursty patterns
 show.
 
 ON-OFF bursts of 30 miss the target at both sizes, and the reference model
-drops cells on them too. :doc:`known_issues` gives both figures and the
-reason.
+drops cells on them too. :doc:`known_issues` gives the reason.
 
 Patterns in one class
 ~~~~~~~~~~~~~~~~~~~~~
 
-The runs with every cell in class 0 were measured on the present RTL with
-seed 1 and the reset values, by ``make throughput MEASURE_PORTS=16`` and, for
-the runs that have 64-port figures, by ``make throughput`` (each with
-``THROUGHPUT_RUNS`` set to the runs shown). A dash marks a run that was not
-made at 64 ports. Drops are cells offered in the window and never
-delivered. The reference model drops none except on bursts of 30.
+The runs with every cell in class 0 were measured on the present RTL,
+with the in-flight follow at ports with one OM, with seed 1 and the reset
+values, by ``make throughput`` and ``make throughput MEASURE_PORTS=16``.
+Drops are cells offered in the window and never delivered.
 
 .. list-table::
    :header-rows: 1
@@ -1730,27 +1732,27 @@ delivered. The reference model drops none except on bursts of 30.
      - 1.0001
    * - ``burst10_1class``
      - 0.99, no drops
-     - -
-     - -
-     - 0.9997, 15 drops (MISS)
+     - 0.9990, no drops (met)
+     - 0.9985
+     - 1.0018, no drops (met)
      - 1.0014
    * - ``burst30_1class``
      - 0.99, no drops
-     - -
-     - -
-     - 0.9789, 6,248 drops (MISS)
+     - 0.9893, 13,495 drops (MISS)
+     - 0.9939, 8,281 drops
+     - 0.9817, 5,665 drops (MISS)
      - 0.9850, 4,706 drops
    * - ``unbalanced_1class``
      - 0.99, no drops
-     - 1.0001, no drops (met)
+     - 1.0003, no drops (met)
      - 1.0000
-     - 1.0001, no drops (met)
+     - 1.0002, no drops (met)
      - 1.0001
    * - ``hotspot_1class``
      - 0.99, no drops
-     - 0.6889, 390,185 drops (MISS)
+     - 1.0005, no drops (met)
      - 1.0000
-     - 0.8041, 59,426 drops (MISS)
+     - 0.9995, no drops (met)
      - 0.9997
    * - ``om_flows_1class``
      - 0.99, no drops
@@ -1760,23 +1762,22 @@ delivered. The reference model drops none except on bursts of 30.
      - 0.9998
    * - ``permutation_1class``
      - none, not a requirement figure
-     - -
-     - -
+     - 0.8758, 145,190 drops
+     - 1.0000
      - 0.8291, 51,503 drops
      - 1.0000
    * - ``transpose_1class``
      - none, not a requirement figure
-     - -
-     - -
+     - 0.4704, 663,838 drops
+     - 1.0000
      - 0.6009, 125,129 drops
      - 1.0000
 
-The hot spot in one class loses nearly a fifth of its cells at 16 ports
-and nearly a third at 64. Every drop is a threshold drop, 59,426 in the
-whole 16-port run (``harness-hotspot-1class`` counts them on the same cells)
-and 396,735 in the whole 64-port run, while the reference model on the same
-cells drops none. Bursts of 10 in one class drop 15 cells in the window (31
-in the whole run), where the run in four classes drops none at 16 ports.
+The hot spot in one class meets the target at both sizes. Bursts of 30
+in one class miss it at both sizes, as in four classes, and the reference
+model drops cells on them too. In one class each port of a permutation
+has a single flow, and both permutations lose cells at both sizes
+(:doc:`perf_model`, section "Permutations in one class").
 
 Egress backpressure
 -------------------

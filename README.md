@@ -105,31 +105,27 @@ runs its patterns. The bursts are warmed for 60,000 slots and the other
 patterns for 2,000, and every run checks that the reference model's backlog
 is stationary over its window. doc/verification.rst gives the method, the
 reference model's figures beside the fabric's, and the patterns that are
-not requirement figures. The 16-port throughput, latency and isolation
-figures were measured on the present allocator before the held-back
-sources of the credit scheduler were added, and the hot spot in one class
-at 16 ports on the present RTL. The 64-port figures are of the RTL before
-the ranking of equal VOMQ occupancies by the wait and the held-back
-sources, and have not been repeated. A miss is marked, and its
-figure and reason are in doc/known_issues.rst.
+not requirement figures. Every figure of the table below was measured on
+the present RTL, with the in-flight follow at ports with one OM. A miss is
+marked, and its figure and reason are in doc/known_issues.rst.
 
 | Figure | Target | 64 ports | 16 ports | Measured by |
 |---|---|---|---|---|
 | zero-load latency | at most 80 cycles | 48 to 62 cycles | 47 to 54 cycles | `make latency` |
 | zero-load latency after a quiet period | at most 80 cycles | 48 to 62 cycles | 48 to 54 cycles | `make latency` |
-| isolation, background mean delay | within 10%, no loss | ratio 1.001, no loss | ratio 1.001, no loss | `make isolation` |
+| isolation, background mean delay | within 10%, no loss | ratio 1.002, no loss | ratio 1.001, no loss | `make isolation` |
 | uniform | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
 | diagonal 0.6 | within 1%, no drops | 1.0005, no drops | 1.0002, no drops | `make throughput` |
-| hot spot | within 1%, no drops | 1.0006, no drops | 0.9993, no drops | `make throughput` |
+| hot spot | within 1%, no drops | 1.0005, no drops | 0.9994, no drops | `make throughput` |
 | flows into one OM | within 1%, no drops | 1.0002, no drops | 0.9999, no drops | `make throughput` |
-| ON-OFF bursts of 10 | within 1%, no drops | 0.9980, no drops | miss | `make throughput` |
-| ON-OFF bursts of 30 | within 1%, no drops | miss | miss | `make throughput` |
+| ON-OFF bursts of 10 | within 1%, no drops | 0.9981, no drops | 1.0018, no drops | `make throughput` |
+| ON-OFF bursts of 30 | within 1%, no drops | 0.9725, 34,657 drops (miss) | 0.9797, 6,255 drops (miss) | `make throughput` |
 | uniform, one class | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
-| diagonal 0.6, one class | within 1%, no drops | 1.0001, no drops | 1.0001, no drops | `make throughput` |
-| hot spot, one class | within 1%, no drops | not run | 0.9992, no drops | `make harness-hotspot-1class` |
+| diagonal 0.6, one class | within 1%, no drops | 1.0003, no drops | 1.0002, no drops | `make throughput` |
+| hot spot, one class | within 1%, no drops | 1.0005, no drops | 0.9995, no drops | `make throughput` |
 | flows into one OM, one class | within 1%, no drops | 1.0001, no drops | 1.0000, no drops | `make throughput` |
-| ON-OFF bursts of 10, one class | within 1%, no drops | not run | 1.0017, no drops | `make throughput` |
-| ON-OFF bursts of 30, one class | within 1%, no drops | not run | miss | `make throughput` |
+| ON-OFF bursts of 10, one class | within 1%, no drops | 0.9990, no drops | 1.0018, no drops | `make throughput` |
+| ON-OFF bursts of 30, one class | within 1%, no drops | 0.9893, 13,495 drops (miss) | 0.9817, 5,665 drops (miss) | `make throughput` |
 
 Under egress backpressure each port's `tready` is drawn at random for each
 cycle on a fraction r of cycles, with uniform load L on every input. At 16
