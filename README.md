@@ -77,7 +77,8 @@ doc/timing.rst and doc/layout.rst.
   to its service, and an age override that bounds the wait of a ready pair
   while its VOMQs are not full.
 - Hold-down per flow at the ingress, refined so that a lone flow can follow
-  into a short VOMQ.
+  into a short VOMQ, and at a port with cells for one OM alone a held flow
+  can follow its grant in flight into a VOMQ as deep or deeper.
 - End-to-end credits, at most 128 per output, with idle credits, on a
   request and credit plane of 96-bit SECDED words that carry 4-bit deltas
   for every output of an OM and resynchronize with absolute values.
@@ -149,17 +150,18 @@ Verification and implementation:
 | mutants | every one killed, proved equivalent, or at most two waived | 23 killed, 5 equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 | proofs at k = n = m = 2 | permutations, conservation, order | permutations unbounded, conservation and order bounded (doc/verification.rst) | `make formal` |
 | CI | every check passes, about 30 minutes on 8 cores | 85 checks pass, 8 listed known failures, 2,805 s, run time miss | `.ci/run` |
-| leaf size | under 40,000 cells | every leaf, largest 29,391 cells | `make synth` |
-| synthesis timing | 480 MHz at the slow corner | every unit met it (doc/timing.rst); `msf_credit_out`, `msf_alloc_port` and the Clos core not synthesized since their last change | `make synth` |
+| leaf size | under 40,000 cells | every leaf, largest `msf_credit_out` with 31,891 cells | `make synth-unit-NAME` |
+| synthesis timing | 480 MHz at the slow corner | every unit met it (doc/timing.rst) | `make synth-unit-NAME` |
 | 16-port fabric timing | 480 MHz at the slow corner | miss at one endpoint | `make synth-unit-msf_fabric_cell_16` |
 | layout | routed, no DRC, no negative slack at WC and BC | 9 of 31 units pass, miss | `make pnr` |
 | port budgets of the 16-port fabric | every path between units timed within the period | 7,149 of 11,016 connections untimed, miss | `make pnr-budgets` |
 | gate-level test from X | control outputs known after reset, cells correct | pass | `make gate` |
 
-The gate-level test and the synthesis of `msf_voq_mgr` and of
-`msf_ingress_sched`, whose leaf `msf_isched_req` is the largest, used the
-RTL before the time base tree and the registered outputs of the VOQ manager
-and the counter store, and have not been repeated on the present RTL.
+The gate-level test and the timing of the 16-port fabric used the RTL
+before the time base tree and the registered outputs of the VOQ manager and
+the counter store, and have not been repeated on the present RTL. A few
+unit rows of doc/timing.rst were synthesized with an earlier write launch
+of their RAM wrappers, as that chapter says.
 
 Layout runs unit by unit at `CFG_64` from one config (syn/pnr/config.mk),
 one SDC (syn/constraints.sdc) and one table of port budgets
