@@ -293,12 +293,11 @@ you should read a small margin from models as unconfirmed.
 Results
 -------
 
-The rows of ``msf_vomq_bank``, ``msf_voq_table``, ``msf_credit_lane``,
-``msf_credit_apply``, ``msf_credit_build`` and the blocks below ``msf_om``
-were synthesized with an earlier write launch of their RAM wrappers, which
-changes no logic but the edge of the write pins. The 16-port fabric was
-synthesized before the changes of this release and is described in section
-Time base of the 16-port fabric. Every other row is of the present RTL.
+The rows of ``msf_om`` and ``msf_om_data`` were synthesized with an
+earlier write launch of the RAM wrappers below them, which changes no logic
+but the edge of the write pins. The 16-port fabric was synthesized before
+the changes of this release and is described in section Time base of the
+16-port fabric. Every other row is of the present RTL.
 
 Cells include the flops of small memories and the buffers that ABC and
 ``insbuf`` place, and exclude the macros. Slack is the worst setup slack
@@ -428,10 +427,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_alloc_slice``
    * - ``msf_voq_table``
-     - 337
-     - 53
+     - 332
+     - 51
      - 2 x ``fakeregfile_128x64``
-     - 75.5 (in2reg)
+     - 72.6 (in2reg)
      - 0
      - ``make synth-unit-msf_voq_table``
    * - ``msf_isched_elig``
@@ -470,17 +469,17 @@ module below the top.
      - 0
      - ``make synth-unit-msf_isched_launch``
    * - ``msf_om_ctrl``
-     - 24,817
-     - 1,424
+     - 25,294
+     - 1,472
      - none
-     - 376.4 (in2out)
+     - 317.4 (reg2out)
      - 0
      - ``make synth-unit-msf_om_ctrl``
    * - ``msf_om_resv``
-     - 25,307
-     - 1,240
+     - 30,674
+     - 1,496
      - none
-     - 650.8 (in2reg)
+     - 630.0 (in2reg)
      - 0
      - ``make synth-unit-msf_om_resv``
    * - ``msf_om_alloc``
@@ -491,10 +490,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_om_alloc``
    * - ``msf_om_rows``
-     - 259
-     - 56
+     - 239
+     - 43
      - 1 x ``fakeregfile_128x64``
-     - 145.3 (in2reg)
+     - 824.0 (reg2reg)
      - 0
      - ``make synth-unit-msf_om_rows``
    * - ``msf_om_aq``
