@@ -539,7 +539,10 @@ and so do the check flags of ``msf_isched_cal`` and ``msf_isched_cred``
 (``corr_o``, ``uncorr_o``), which ``msf_isched_elig`` ORs straight into a
 flop. The events of ``msf_egress`` (``ev_o``) take 0.60, because they come
 from the beat RAM read through its check decoder, while ``msf_regs`` and
-``msf_stats_acc`` only merge or add them into flops and take 0.35.
+``msf_stats_acc`` only merge or add them into flops and take 0.35. In the
+same way the check flags of ``msf_om_word`` take 0.55 and the inputs of
+``msf_om_head`` that receive them 0.40, because the head only ORs the
+words and encodes the error mark into the header before a flop.
 
 These shares follow from the structure of each port, so a unit that passed
 with 0.7 of the period on every port can miss on a port whose share is now
