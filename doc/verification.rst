@@ -1609,11 +1609,11 @@ Results
      - Measured by
    * - lines of ``rtl/``
      - at least 90%
-     - 98.2%
+     - 97.7%
      - ``make coverage``
    * - branches of ``rtl/``
      - at least 90%
-     - 96.8%
+     - 96.5%
      - ``make coverage``
    * - cover points
      - every point hit or listed
@@ -3203,17 +3203,10 @@ objects in the cache, and then ran the eleven parts one after another in
 734 s, with the survivor's verdict.
 
 On a fresh clone with an empty ``HOME``, the last CI run on eight cores
-passed 85 checks with 8 listed known failures (``harness/hold-return`` and
-the seven mutant survivors), and its make step took 2,805 s, over the half
-hour asked (:doc:`known_issues`). The credit scheduler test then ran as one
-simulation, and its chain was the longest: the coverage build (627 s), the
-run (820 s) and then the surviving mutant M33, which built the model again
-without coverage and ran the whole test (1,352 s). The harness build took
-1,536 s, of which 1,030 s went to the compile, whose four large groups of
-generated files could use no more than four slots, and the harness runs
-ended 2,250 s after the start. CI has not been run since the test was
-split. CI has also passed on two cores (``taskset -c 0,1``) on an earlier
-RTL.
+passed 97 checks with 8 listed known failures (``harness/hold-return`` and
+the seven mutant survivors), and its make step took 1,806 s, beside one
+unit layout on two threads. CI has also passed on two cores (``taskset -c
+0,1``) on an earlier RTL.
 
 The top level also carries ``a_time_base_leaves``, which compares every
 leaf of the time base tree with the Clos core's counter in every cycle. It
