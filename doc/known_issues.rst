@@ -39,23 +39,21 @@ Egress runs at load 0.95       Single outputs at 1.0148 (r 0.97) and 0.9897
                                It was timed with the VOQ manager before its
                                cell RAM pins were driven from registers, and
                                has not been timed again since.
-Layout                         Nine units pass ``make pnr-unit`` with the
-                               earlier port budget of 0.3 of the period per
-                               side (:doc:`layout`). With the budget table
-                               only ``msf_isched_launch`` has been laid out,
-                               and it passes. ``msf_credit_out`` and
-                               ``msf_alloc_port`` have changed and were not
-                               laid out again. ``msf_voq_mgr`` misses setup
-                               by 171.4 ps after global routing.
-                               ``msf_isched_ctr`` (39,476 cells) meets setup
-                               after global routing with 2.4 ps to spare, but
-                               its detailed routing ran out of a 12 GB limit
-                               at 70% of the first pass. Two more units run
-                               out of memory in detailed routing,
-                               ``msf_om_aq`` has no finished run, and the
-                               rest were not run on this RTL. The boundary
-                               cuts of ``msf_alloc_occ`` and
-                               ``msf_credit_lane`` are not made.
+Layout                         Thirteen of the 31 units pass ``make
+                               pnr-unit`` at WC and BC with the port budget
+                               table, ``msf_alloc_port`` among them
+                               (:doc:`layout`). ``msf_credit_out`` meets
+                               setup by 1.3 ps after global routing but has
+                               not reached sign-off, because its detailed
+                               router needs over 10 GB. ``msf_om_alloc``
+                               stopped at a 7 GB limit in detailed routing.
+                               Of the rest, ``msf_voq_mgr`` missed setup by
+                               171.4 ps after global routing and
+                               ``msf_isched_ctr``, ``msf_alloc_occ`` and
+                               ``msf_credit_lane`` ran out of memory in
+                               detailed routing, all with the earlier
+                               uniform budget, and eleven units have no
+                               layout on the present RTL.
 Untimed fabric paths           ``make pnr-budgets`` fails: of 11,016
                                connections of the 16-port fabric, the 3,867
                                straight between two units or to a fabric

@@ -550,14 +550,11 @@ with 0.7 of the period on every port can miss on a port whose share is now
 from that input into a falling-edge flop, which then has no time left (see
 Write launch).
 
-``msf_isched_launch``, whose ports all take the defaults, passes with
-these budgets (``make pnr-unit UNIT=msf_isched_launch NUM_CORES=1``). Its
-worst setup slack is 42.9 ps at WC and 162.1 ps at BC, at the registered
-output ``deq_o``, against 917.0 ps at WC with the uniform budget. Its hold
-slack is 35.4 ps at WC and 13.0 ps at BC, and the recovery check from
-``rst_ni`` is met by 1,195.2 ps in the flow's final report. The share of a
-registered output therefore leaves little margin even in a small unit, and
-a large unit with long wires from its flops to its ports can miss it.
+``msf_isched_launch``, whose ports all take the defaults, has its worst
+setup slack at the registered output ``deq_o`` (see Results), where the
+uniform budget left 917.0 ps at WC. The share of a registered output
+therefore leaves little margin even in a small unit, and a large unit with
+long wires from its flops to its ports can miss it.
 
 Some outputs are registered in their own unit where the flop can take the
 value that the port will have in the next cycle, so that no hand-over
@@ -717,289 +714,177 @@ the reset only in that it reports it as untimed.
 Results
 -------
 
-Every run in this section was made with the earlier uniform port budget,
-0.3 of the period for the neighbour on every port (625 ps, so 0.7 of the
-period inside the unit), before ``syn/budgets.tsv``. The one run with the
-budgets of that table is given under Port budgets.
+The table gives every unit laid out with the port budgets of
+``syn/budgets.tsv`` as they are now, each by ``make pnr-unit UNIT=<unit>
+NUM_CORES=2`` (1 for ``msf_isched_launch`` and ``msf_om_rows``) on the
+present RTL, at 2,083 ps. Cells after synthesis are
+those of the flow's own synthesis, which keeps arrays under 1,024 bits as
+flops, so the count can be far above the block figure of :doc:`timing`. A
+figure after global routing is the worse of the two corners from the
+flow's global-route metrics, and is given for a run that did not reach
+sign-off. A run that reached sign-off has a total negative slack of zero
+at both corners unless its result says otherwise.
 
-The table gives the best run of every unit of ``PNR_UNITS``, each made by
-``make pnr-unit UNIT=<unit> NUM_CORES=2`` on the RTL of the commit in the
-last column. The RTL of each unit laid out, with every module, package and
-RAM wrapper it uses, is the same in that commit as in commit 8995099,
-except for ``msf_isched_ctr``, whose RTL has changed since its run. A unit
-whose run was stopped after the flow's synthesis has its cell count only.
-Cells after synthesis are those of the flow's own synthesis, which keeps
-arrays under 1,024 bits as flops, so the count can be far above the block
-figure of :doc:`timing`. A figure after global routing is the worst over
-both corners from the flow's global-route metrics, and is given for a run
-that did not reach sign-off.
-
-.. list-table:: Layout results at 2,083 ps (``make pnr-unit``)
+.. list-table:: Layout results with the port budget table (``make pnr-unit``)
    :header-rows: 1
 
    * - Unit
      - Cells after synthesis
      - Setup slack WC, BC (ps)
      - Hold slack WC, BC (ps)
-     - Total negative slack, setup and hold (ps)
      - Unrouted nets
      - Router violations
      - Result
-     - RTL
    * - ``msf_isched_table``
      - 212
-     - 322.0, 340.0
-     - 58.5, 17.3
-     - 0, 0
-     - 0 of 900
+     - 480.5, 543.9
+     - 59.7, 17.1
+     - 0 of 906
      - 0
      - pass
-     - 8995099
    * - ``msf_om_rows``
-     - 252
-     - 110.6, 243.8
-     - 62.7, 18.7
-     - 0, 0
-     - 0 of 463
+     - 239
+     - 13.1, 197.8
+     - 44.8, 16.2
+     - 0 of 479
      - 0
      - pass
-     - 0b3ac8b
    * - ``msf_voq_table``
      - 322
-     - 82.5, 231.7
-     - 45.5, 11.4
-     - 0, 0
-     - 0 of 693
+     - 28.1, 270.6
+     - 44.5, 9.7
+     - 0 of 695
      - 0
      - pass
-     - 0b3ac8b
    * - ``msf_isched_launch``
      - 1,831
-     - 917.0, 1,188.5
-     - 43.2, 14.8
-     - 0, 0
+     - 42.9, 162.1
+     - 35.4, 13.0
      - 0 of 4,840
      - 0
      - pass
-     - 0b3ac8b
-   * - ``msf_alloc_port``
-     - 3,760
-     - 136.1, 839.9
-     - 45.3, 17.7
-     - 0, 0
-     - 0 of 4,699
+   * - ``msf_isched_cred``
+     - 2,579
+     - 52.2, 165.2
+     - 42.6, 11.9
+     - 0 of 4,223
      - 0
      - pass
-     - 0b3ac8b
+   * - ``msf_alloc_port``
+     - 3,619
+     - 44.5, 165.3
+     - 47.2, 16.2
+     - 0 of 4,566
+     - 0
+     - pass
    * - ``msf_egress``
      - 4,863
-     - 271.2, 311.4
-     - 50.2, 15.5
-     - 0, 0
-     - 0 of 6,710
+     - 46.9, 167.0
+     - 37.9, 16.1
+     - 0 of 6,728
      - 0
      - pass
-     - 0b3ac8b
    * - ``msf_ingress_rx``
      - 5,318
-     - 689.8, 1,063.1
-     - 30.2, 14.3
-     - 0, 0
-     - 0 of 7,778
+     - 41.5, 161.6
+     - 34.5, 14.2
+     - 0 of 7,788
      - 0
      - pass
-     - 0b3ac8b
+   * - ``msf_om_head``
+     - 7,690
+     - 21.1, 154.6
+     - 30.6, 14.9
+     - 0 of 11,019
+     - 0
+     - pass
+   * - ``msf_om_word``
+     - 8,521
+     - 44.0, 163.0
+     - 32.5, 15.2
+     - 0 of 12,244
+     - 0
+     - pass
+   * - ``msf_isched_cal``
+     - 8,716
+     - 41.4, 166.9
+     - 40.5, 13.3
+     - 0 of 10,478
+     - 0
+     - pass
    * - ``msf_regs``
      - 9,414
-     - 382.9, 942.4
-     - 41.3, 15.7
-     - 0, 0
-     - 0 of 15,632
+     - 43.0, 165.8
+     - 37.7, 9.8
+     - 0 of 15,635
      - 0
      - pass
-     - 1ad76eb
    * - ``msf_clos_xbar_slice``
      - 12,064
-     - 700.4, 1,037.0
-     - 40.2, 17.0
-     - 0, 0
-     - 0 of 14,294
+     - 29.3, 158.8
+     - 40.9, 17.9
+     - 0 of 14,766
      - 0
      - pass
-     - 0b3ac8b
-   * - ``msf_alloc_occ``
-     - 15,341
-     - 146.1 after global routing
-     - 20.1 after global routing
-     - 0, 0 after global routing
-     - not finished
-     - not finished
-     - fail, memory in detailed routing
-     - 0b3ac8b
-   * - ``msf_credit_lane``
-     - 22,888
-     - 219.4 after global routing
-     - 20.0 after global routing
-     - 0, 0 after global routing
-     - not finished
-     - not finished
-     - fail, memory in detailed routing
-     - 0b3ac8b
-   * - ``msf_om_aq``
-     - 23,869
-     - 321.3, 576.5
-     - 56.6, 18.5
-     - 0, 0
-     - 0 of 22,688
-     - 0 in the report, no count in the log
-     - fail, router log check, not checked again
-     - 1ad76eb
-   * - ``msf_isched_ctr``
-     - 36,282
-     - -141.3 during repair in clock tree synthesis, 349 endpoints
-     - not timed
-     - -23,283 setup during repair
-     - not finished
-     - not finished
-     - fail, setup at the snapshot outputs
-     - 0b3ac8b
-   * - ``msf_om_alloc``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run on this RTL
-     -
-   * - ``msf_stats_acc``
-     - 18,926
-     -
-     -
-     -
-     -
-     -
-     - not laid out, stopped after synthesis
-     - 8995099
-   * - ``msf_credit_build``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run on this RTL
-     -
-   * - ``msf_isched_credit_rx``
-     - 28,080
-     -
-     -
-     -
-     -
-     -
-     - not laid out, stopped after synthesis
-     - 8995099
    * - ``msf_credit_out``
-     - 28,348
-     -
-     -
-     -
-     -
-     -
-     - not laid out, stopped after synthesis
-     - 8995099
-   * - ``msf_om_ctrl``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run on this RTL
-     -
-   * - ``msf_isched_req``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run on this RTL
-     -
-   * - ``msf_vomq_bank``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run on this RTL
-     -
-   * - ``msf_voq_mgr``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run on this RTL
-     -
-   * - ``msf_isched_meter``
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run on this RTL
-     -
+     - 36,402
+     - 1.3 after global routing
+     - 20.6 after global routing
+     - not finished
+     - not finished
+     - not signed off, detailed routing at 10.4 GB not finished
+   * - ``msf_om_alloc``
+     - 17,224
+     - 1.3 after global routing
+     - 20.2 after global routing
+     - not finished
+     - not finished
+     - fail, memory in detailed routing
+
+Thirteen units of the 31 in ``PNR_UNITS`` pass. The other units have no
+layout with the budget table, and most of them have none on the present
+RTL at all.
 
 Misses
 ~~~~~~
 
 Each unit that does not pass is listed once, with the reason and its best
-figure.
+figure. The figures of the earlier runs below were taken with the uniform
+budget of 0.3 of the period for the neighbour on every port, so they do
+not show whether the unit meets the table.
 
-* ``msf_alloc_occ`` meets setup by 146.1 ps and hold by 20.1 ps after
-  global routing, with 25,368 nets. Its 5,068 ports set a 130 um die, and
-  its detailed router had taken 7.5 GB at a fifth of the first pass, more
-  than a run beside a second one may take (see Memory).
-* ``msf_credit_lane`` meets setup by 219.4 ps and hold by 20.0 ps after
-  global routing, without overflow, with 38,897 nets. Its 6,593 ports set
-  a 176 um die, and its detailed router had taken 9.8 GB at a fifth of the
-  first pass.
-* ``msf_isched_ctr`` misses setup at its snapshot outputs (``snap_req_o``,
-  ``snap_ret_o``) by 141.3 ps during repair in clock tree synthesis. They
-  were then the row RAM read with the increments added, through logic to
-  the port, and are registered now. That run is not on this RTL, which has
-  changed since.
-* ``msf_voq_mgr`` has not been laid out since its cell RAM write data moved
-  to the rising edge. Before that it missed setup by 236.7 ps after global
-  routing, at 65 endpoints, from the head pointer read in phase 1 through
-  the table's check decoder and write forwarding to the cell RAM address
-  and the link table read address in phase 0.
-* ``msf_vomq_bank`` has not been laid out since the write launch of the RAM
-  wrappers was set per pin group. Before that it met setup by 179.8 ps and
-  hold by 20.2 ps after global routing, and its detailed routing had 1,623
-  violations open at 60 percent of the first pass, at 8.3 GB.
-* ``msf_isched_meter`` has not been laid out on this RTL.
-* ``msf_om_aq`` meets setup and hold at both corners with every net
-  routed, and the router's report lists no violation, but its check failed
-  because ``5_2_route.log`` gave no ``Number of violations`` line. The
-  checker now also reads the progress line at 100 percent, but the reports
-  of that run were not kept, so it has not been checked again. A new layout
-  was stopped after synthesis (23,869 cells), because its router peaked at
-  7.33 GB before (see Memory) and the run had 5 GB.
-* ``msf_credit_out`` (28,348 cells), ``msf_isched_credit_rx`` (28,080) and
-  ``msf_stats_acc`` (18,926) were stopped after the flow's synthesis and
-  have not been laid out on this RTL. Each has at least twice the cells of
-  ``msf_regs``, whose router peaked at 4.16 GB with 9,414 cells, so each
-  is expected to need more than the 5 GB that the run had.
-* ``msf_credit_build``, ``msf_om_alloc``,
-  ``msf_om_ctrl``, ``msf_isched_req``,
-  ``msf_credit_apply``, ``msf_om_resv``, ``msf_om_slice``, ``msf_om_word``,
-  ``msf_om_head``, ``msf_isched_cred``, ``msf_isched_cal`` and
-  ``msf_isched_hold`` have not been laid out on this RTL.
+* ``msf_credit_out`` meets setup by 1.3 ps and hold by 20.6 ps after global
+  routing, at ``ret_i`` through the return decode and adder into
+  ``ret_sum_q``. Its detailed router needs more than 10 GB, so it routes
+  only with the machine to itself, and its run has not reached sign-off.
+* ``msf_om_alloc`` meets setup by 1.3 ps and hold by 20.2 ps after global
+  routing, at an internal path from ``pick_second_mask_o`` to
+  ``c1_w1_q``. Its detailed router reached 6.3 GB at 30 percent of the
+  first pass and stopped at the 7 GB limit of its run.
+* ``msf_alloc_occ`` met setup by 146.1 ps and hold by 20.1 ps after global
+  routing in an earlier run, with 25,368 nets. Its 5,068 ports set a 130 um
+  die, and its detailed router had taken 7.5 GB at a fifth of the first
+  pass (see Memory).
+* ``msf_credit_lane`` met setup by 219.4 ps and hold by 20.0 ps after
+  global routing in an earlier run, without overflow, with 38,897 nets. Its
+  6,593 ports set a 176 um die, and its detailed router had taken 9.8 GB at
+  a fifth of the first pass.
+* ``msf_om_aq`` met setup and hold at both corners with every net routed in
+  an earlier run on earlier RTL, but that run's router log was never
+  checked. It needs 7.33 GB in detailed routing (see
+  Memory) and has not been laid out again.
+* ``msf_voq_mgr`` missed setup by 171.4 ps after global routing in an
+  earlier run. ``msf_isched_ctr`` (39,476 cells) met setup after global
+  routing by 2.4 ps, and its detailed router ran out of a 12 GB limit at 70
+  percent of the first pass. ``msf_vomq_bank`` had 1,623 router violations
+  open at 60 percent of the first pass, at 8.3 GB, on earlier RTL.
+* ``msf_credit_build``, ``msf_credit_apply``, ``msf_om_ctrl``,
+  ``msf_om_resv``, ``msf_om_slice``, ``msf_isched_req``,
+  ``msf_isched_hold``, ``msf_isched_meter``, ``msf_isched_credit_rx`` and
+  ``msf_stats_acc`` have not been laid out on the present RTL. Most of
+  them have 15,000 to 30,000 cells, which need 5 to 10 GB in detailed
+  routing, so the build machine routes one at a time beside at most one
+  small unit.
 
 Memory
 ~~~~~~
@@ -1232,9 +1117,9 @@ What was not run
   beside a second one may take (see Memory).
 * A flat layout of the 16-port fabric, a layout of the units over the leaf
   budget, and a layout of the logic that a parent keeps at its own level.
-* A layout of any unit but ``msf_isched_launch`` with the port budgets of
-  ``syn/budgets.tsv``, and a timed assembly of the 16-port fabric from the
-  unit layouts.
+* A layout with the port budgets of ``syn/budgets.tsv`` of every unit not
+  in the table of Results, and a timed assembly of the 16-port fabric from
+  the unit layouts.
 * The gate-level test on the PDK cell models themselves, which need more
   memory than the machine has. They are compared with the lean primitives
   cell by cell and on six units only (see Gate-level check).
