@@ -52,8 +52,8 @@ Layout                         Thirteen of the 31 units pass ``make
                                ``msf_isched_ctr``, ``msf_alloc_occ`` and
                                ``msf_credit_lane`` ran out of memory in
                                detailed routing, all with the earlier
-                               uniform budget, and eleven units have no
-                               layout on the present RTL.
+                               uniform budget, and the other twelve have no
+                               layout with the budget table.
 Untimed fabric paths           ``make pnr-budgets`` fails: of 11,016
                                connections of the 16-port fabric, the 3,867
                                straight between two units or to a fabric

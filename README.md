@@ -170,5 +170,5 @@ the build machine. The unit runs do not cover the 16-port fabric.
 `make pnr-budgets` finds every connection straight between two units
 within the period, but 7,149 of the 11,016 connections pass through logic
 or registers that no unit holds, the reset from the synchronizer among
-them, and no layout times them. Every unit result of doc/layout.rst was
-taken with the budget table on the present RTL.
+them, and no layout times them. Every unit in the results table of
+doc/layout.rst was laid out with the budget table on the present RTL.
