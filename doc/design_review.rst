@@ -753,7 +753,8 @@ unknown state, or at a port or output reset of release 2.
        ``make throughput MEASURE_PORTS=16`` with every cell in one class
        (run ``hotspot_1class``) and ``harness-hotspot-1class``; ``make
        unit-slot_alloc``, whose model ranks
-       by the wait. At 64 ports the RTL has not been run in one class.
+       by the wait. At 64 ports ``make throughput`` (run
+       ``hotspot_1class``).
    * - A2
      - The slot allocator chapter, from which the unit testbench's model is
        written, still gave the tie pointer: at 16 ports, port IP(1,s) with
@@ -818,9 +819,8 @@ unknown state, or at a port or output reset of release 2.
        and 0.9474 at 16, and no other pattern moves by more than 0.0012.
      - ``make perf`` with ``--follow-one-om`` (section "Permutations in one
        class"); ``make unit-slot_alloc``, whose model has the rule;
-       ``make throughput MEASURE_PORTS=16`` (permutation 1.0002 and
-       transpose 0.9479 with 12,280 drops). At 64 ports the RTL has not
-       been run.
+       ``make throughput`` at 64 and 16 ports (runs ``permutation`` and
+       ``transpose``, :doc:`verification`).
    * - A6
      - The follow counts the cells of the pair, not of the flow it follows.
        At 64 ports, port IP(0,0) has cells for OM 5 alone: pair (5,1)

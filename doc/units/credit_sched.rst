@@ -931,8 +931,9 @@ chapter for the query). ``CFG_16`` was not synthesized.
 The held-back flags, the recent takes and the trickle flag are registered,
 and the flags are formed from registered counts, so they add one gate at
 the arbiter requests and nothing behind the return sum. The figures above
-were taken before the held-back rule, and ``msf_credit_out`` has not been
-synthesized with it.
+were taken before the held-back rule. With it, ``msf_credit_out`` meets
+the period in synthesis with 186.4 ps to spare, from ``park_en_i`` to
+``park_src_o`` (:doc:`../timing`).
 
 Known limits
 ------------
