@@ -39,13 +39,11 @@ Egress runs at load 0.95       Single outputs at 1.0148 (r 0.97) and 0.9897
                                It was timed with the VOQ manager before its
                                cell RAM pins were driven from registers, and
                                has not been timed again since.
-Layout                         Thirteen of the 31 units pass ``make
+Layout                         Fourteen of the 31 units pass ``make
                                pnr-unit`` at WC and BC with the port budget
-                               table, ``msf_alloc_port`` among them
-                               (:doc:`layout`). ``msf_credit_out`` meets
-                               setup by 1.3 ps after global routing but has
-                               not reached sign-off, because its detailed
-                               router needs over 10 GB. ``msf_om_alloc``
+                               table, ``msf_credit_out`` and
+                               ``msf_alloc_port`` among them
+                               (:doc:`layout`). ``msf_om_alloc``
                                stopped at a 7 GB limit in detailed routing.
                                Of the rest, ``msf_voq_mgr`` missed setup by
                                171.4 ps after global routing and

@@ -828,11 +828,11 @@ at both corners unless its result says otherwise.
      - pass
    * - ``msf_credit_out``
      - 36,402
-     - 1.3 after global routing
-     - 20.6 after global routing
-     - not finished
-     - not finished
-     - not signed off, detailed routing at 10.4 GB not finished
+     - 11.2, 151.6
+     - 33.4, 12.1
+     - 0 of 41,433
+     - 0
+     - pass
    * - ``msf_om_alloc``
      - 17,224
      - 1.3 after global routing
@@ -841,7 +841,7 @@ at both corners unless its result says otherwise.
      - not finished
      - fail, memory in detailed routing
 
-Thirteen units of the 31 in ``PNR_UNITS`` pass. The other units have no
+Fourteen units of the 31 in ``PNR_UNITS`` pass. The other units have no
 layout with the budget table, and most of them have none on the present
 RTL at all.
 
@@ -853,10 +853,6 @@ figure. The figures of the earlier runs below were taken with the uniform
 budget of 0.3 of the period for the neighbour on every port, so they do
 not show whether the unit meets the table.
 
-* ``msf_credit_out`` meets setup by 1.3 ps and hold by 20.6 ps after global
-  routing, at ``ret_i`` through the return decode and adder into
-  ``ret_sum_q``. Its detailed router needs more than 10 GB, so it routes
-  only with the machine to itself, and its run has not reached sign-off.
 * ``msf_om_alloc`` meets setup by 1.3 ps and hold by 20.2 ps after global
   routing, at an internal path from ``pick_second_mask_o`` to
   ``c1_w1_q``. Its detailed router reached 6.3 GB at 30 percent of the

@@ -153,7 +153,7 @@ Verification and implementation:
 | leaf size | under 40,000 cells | every leaf, largest `msf_credit_out` with 31,891 cells | `make synth-unit-NAME` |
 | synthesis timing | 480 MHz at the slow corner | every unit met it (doc/timing.rst) | `make synth-unit-NAME` |
 | 16-port fabric timing | 480 MHz at the slow corner | miss at one endpoint | `make synth-unit-msf_fabric_cell_16` |
-| layout | routed, no DRC, no negative slack at WC and BC | 13 of 31 units pass with the budget table, miss | `make pnr-unit UNIT=NAME` |
+| layout | routed, no DRC, no negative slack at WC and BC | 14 of 31 units pass with the budget table, miss | `make pnr-unit UNIT=NAME` |
 | port budgets of the 16-port fabric | every path between units timed within the period | 7,149 of 11,016 connections untimed, miss | `make pnr-budgets` |
 | gate-level test from X | control outputs known after reset, cells correct | pass | `make gate` |
 
