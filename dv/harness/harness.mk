@@ -46,6 +46,10 @@ HARNESS_SUBMAKE_JOBS := $(if $(filter -j%,$(MAKEFLAGS)),,-j $(HARNESS_JOBS))
 # Egress backpressure runs of make test, listed below with the rest of the sweep
 EGRESS_CI_RUNS := egress-r097-l090 egress-r097-l095 egress-r090-l095 egress-isolation egress-hold
 
+# Several starved inputs at one output, four and three of them
+STARVED_PORTS_TESTS := harness-starved-ports4 harness-starved-ports4-share0 harness-starved-ports3 \
+                       harness-starved-ports3-share0
+
 HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-after-reset harness-rx-errors \
                  harness-backpressure harness-reset harness-credit-cap32 harness-cap-change \
                  harness-idle-class harness-egress-stall harness-starvation harness-random \
@@ -53,11 +57,11 @@ HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-aft
                  harness-output-disable harness-lone-flow harness-hold-return harness-hold-return-wrap \
                  harness-hold-return-held harness-quiet-resume harness-vomq-full harness-full-drop harness-long \
                  $(addprefix harness-,$(EGRESS_CI_RUNS)) \
-                 harness-starved-port harness-starved-port-share0 harness-hotspot-1class
+                 harness-starved-port harness-starved-port-share0 $(STARVED_PORTS_TESTS) harness-hotspot-1class
 
 # Tests that fail on an item of the known-issues list; they run, and their failure is reported
 # but does not fail the target
-HARNESS_KNOWN := harness-hold-return
+HARNESS_KNOWN := harness-hold-return $(STARVED_PORTS_TESTS)
 
 .PHONY: harness-build harness-model harness-long harness-all-pairs-64 throughput latency isolation \
         measure-throughput measure-latency measure-isolation

@@ -1125,6 +1125,231 @@ bool run_starved_port(Env& env, const Args& args, bool share_off) {
 bool test_starved_port(Env& env, const Args& args) { return run_starved_port(env, args, false); }
 bool test_starved_port_share0(Env& env, const Args& args) { return run_starved_port(env, args, true); }
 
+// Several inputs hold class-3 credits of output d that their own class-0 streams keep them from
+// using, while the other inputs offer 0.9 cells per slot to d between them. Each case draws d and
+// the starved inputs from its own seed.
+bool run_starved_ports(Env& env, const Args& args, int starved, bool share_off) {
+  const std::string test = "starved-ports" + std::to_string(starved) + (share_off ? "-share0" : "");
+  const int cases = static_cast<int>(args.num("cases", 3));
+  const int held_cells = static_cast<int>(args.num("cells", 200));
+  const int64_t hold = args.num("hold", 500);
+  const int64_t after = args.num("after", 8000);
+  const int64_t skip = args.num("skip", 500);
+  const int64_t window = args.num("window", 1000);
+  const int64_t allowance = args.num("allowance", 200);
+  const double total_load = args.real("load", 0.9);
+  constexpr double kTotalBound = 0.99;
+  constexpr double kWindowBound = 0.95;
+  if (starved < 1 || starved > kPorts - 2) throw Fatal("the starved inputs must leave two ports");
+  if (after < skip + window) throw Fatal("+after must cover the skipped slots and one window");
+  const double other_load = total_load / (kPorts - starved);
+
+  struct Offer {
+    uint32_t id;
+    int64_t slot;
+  };
+
+  for (int n = 0; n < cases; ++n) {
+    const uint64_t case_seed = env.options.seed + n;
+    env.rng.seed(case_seed);
+
+    // Draw d and the starved inputs as distinct ports
+    Rng draw(mix64(case_seed ^ 0x5354415256454453ULL));
+    std::vector<int> order(kPorts);
+    for (int p = 0; p < kPorts; ++p) order[p] = p;
+    for (int k = 0; k <= starved; ++k) std::swap(order[k], order[k + draw.below(kPorts - k)]);
+    const int d = order[0];
+    std::vector<int> inputs(order.begin() + 1, order.begin() + 1 + starved);
+    std::sort(inputs.begin(), inputs.end());
+    std::vector<bool> is_starved(kPorts, false);
+    std::string names;
+    for (int x : inputs) {
+      is_starved[x] = true;
+      names += (names.empty() ? "" : ",") + std::to_string(x);
+    }
+    env.note("case %d, seed %llu: inputs %s hold %d class-3 cells each for output %d, then stream class 0 to the "
+             "other outputs; the other %d inputs offer %.4f each to output %d",
+             n, static_cast<unsigned long long>(case_seed), names.c_str(), held_cells, d, kPorts - starved,
+             other_load, d);
+
+    // Reset and check the credit registers
+    env.note("reset");
+    env.power_on();
+    expect_reg(env, reg::CREDIT_CAP, 128, "CREDIT_CAP at reset");
+    expect_reg(env, reg::CREDIT_HOLD_TIME, 4096, "CREDIT_HOLD_TIME at reset");
+    expect_reg(env, reg::CREDIT_SHARE, 8, "CREDIT_SHARE at reset");
+    if (share_off) {
+      env.write_reg(reg::CREDIT_SHARE, 0);
+      expect_reg(env, reg::CREDIT_SHARE, 0, "CREDIT_SHARE");
+      env.note("CREDIT_SHARE 0");
+    }
+
+    // Wait for the table clear, then enable with d held not ready
+    const int64_t init_start = env.cycle();
+    while ((env.apb_read(reg::STATUS) & 1) == 0)
+      if (env.cycle() - init_start > 4 * reg::INIT_CYCLES) throw Fatal("STATUS.INIT_DONE never set");
+    env.stall_egress(d, true);
+    env.write_reg(reg::CTRL, 1);
+    env.note("STATUS.INIT_DONE read, fabric enabled, output %d not ready", d);
+
+    // Queue the class-3 cells of every starved input back to back
+    std::vector<uint32_t> held;
+    for (int x : inputs)
+      for (int k = 0; k < held_cells; ++k) held.push_back(env.send(x, tuser_of(d, 3), Kind::Good, 1));
+    const int64_t queue_start = env.slot();
+    auto still_queued = [&env, &held] {
+      return std::any_of(held.begin(), held.end(),
+                         [&env](uint32_t id) { return env.cells[id].state == State::Queued; });
+    };
+    while (still_queued()) {
+      if (env.slot() - queue_start > 4 * held_cells) throw Fatal("the class-3 cells were not accepted in time");
+      env.run_slots(1);
+    }
+    env.note("last class-3 cell accepted by slot %lld", static_cast<long long>(env.slot()));
+    env.run_slots(hold);
+
+    // Release d, start the streams of the starved inputs and the load of the others
+    env.stall_egress(d, false);
+    const int64_t release = env.slot();
+    env.note("output %d ready again at slot %lld", d, static_cast<long long>(release));
+    std::vector<Offer> offers;
+    env.set_generator([&env, &offers, &is_starved, d, other_load](int64_t slot) {
+      for (int src = 0; src < kPorts; ++src) {
+        if (is_starved[src]) {
+          int out = env.rng.below(kPorts - 1);
+          if (out >= d) out++;
+          env.send(src, tuser_of(out, 0), Kind::Good, 2);
+        } else if (env.rng.chance(other_load)) {
+          offers.push_back({env.send(src, tuser_of(d, env.rng.below(kClasses)), Kind::Good, 3), slot});
+        }
+      }
+    });
+    for (int64_t done = 0; done < after; done += window) {
+      env.run_slots(std::min(window, after - done));
+      env.note("  %lld slots after the release, %zu cells of the other inputs offered to output %d",
+               static_cast<long long>(done + std::min(window, after - done)), offers.size(), d);
+    }
+    const int64_t end = env.slot();
+    int64_t held_delivered = 0;
+    for (uint32_t id : held)
+      if (env.cells[id].state == State::Delivered) held_delivered++;
+    finish(env, true, 12000);
+
+    // Count a cell offered in [first, last) as served when it leaves d before slot last + allowance.
+    // The rate beside it counts the cells that leave in the same span shifted by the allowance.
+    struct Served {
+      int64_t offered = 0;
+      int64_t fabric = 0;
+      int64_t model = 0;
+      double ratio() const { return offered ? static_cast<double>(fabric) / offered : 0.0; }
+      double model_ratio() const { return offered ? static_cast<double>(model) / offered : 0.0; }
+    };
+    auto served = [&env, &offers, allowance](int64_t first, int64_t last) {
+      Served result;
+      for (const auto& offer : offers) {
+        if (offer.slot < first || offer.slot >= last) continue;
+        const CellRec& cell = env.cells[offer.id];
+        result.offered++;
+        if (cell.state == State::Delivered && cell.out_cycle / 2 < last + allowance) result.fabric++;
+        if (cell.model_slot >= 0 && cell.model_slot < last + allowance) result.model++;
+      }
+      return result;
+    };
+    auto shifted_rate = [&env, &offers, allowance](int64_t first, int64_t last) {
+      Served result;
+      for (const auto& offer : offers) {
+        const CellRec& cell = env.cells[offer.id];
+        if (offer.slot >= first && offer.slot < last) result.offered++;
+        const int64_t out_slot = cell.state == State::Delivered ? cell.out_cycle / 2 : -1;
+        if (out_slot >= first + allowance && out_slot < last + allowance) result.fabric++;
+        if (cell.model_slot >= first + allowance && cell.model_slot < last + allowance) result.model++;
+      }
+      return result;
+    };
+
+    // Check the whole span and every window after the skipped slots
+    const Served total = served(release, release + after);
+    env.note("output %d, cells of the other inputs offered in slots %lld to %lld and delivered by %lld slots after "
+             "the span: %lld of %lld (%.4f), model %.4f",
+             d, static_cast<long long>(release), static_cast<long long>(release + after - 1),
+             static_cast<long long>(allowance), static_cast<long long>(total.fabric),
+             static_cast<long long>(total.offered), total.ratio(), total.model_ratio());
+    double worst = 1e9;
+    double model_worst = 1e9;
+    double worst_rate = 1e9;
+    int worst_window = -1;
+    int64_t worst_first = -1;
+    Served worst_part;
+    int windows = 0;
+    for (int64_t first = release + skip; first + window <= release + after; first += window, ++windows) {
+      const Served part = served(first, first + window);
+      const Served rate = shifted_rate(first, first + window);
+      env.note("  window %d, slots %lld to %lld after the release: %lld of %lld served (%.4f), model %.4f; rate %.4f, "
+               "model %.4f",
+               windows, static_cast<long long>(first - release), static_cast<long long>(first - release + window - 1),
+               static_cast<long long>(part.fabric), static_cast<long long>(part.offered), part.ratio(),
+               part.model_ratio(), rate.ratio(), rate.model_ratio());
+      worst_rate = std::min(worst_rate, rate.ratio());
+      if (part.offered == 0) env.error("no cells of the other inputs offered in window " + std::to_string(windows));
+      if (part.ratio() < worst) {
+        worst = part.ratio();
+        worst_window = windows;
+        worst_first = first;
+        worst_part = part;
+      }
+      model_worst = std::min(model_worst, part.model_ratio());
+    }
+
+    // Follow the backlog of the other inputs' cells at d through the span
+    std::vector<int64_t> change(end - release + 2, 0);
+    for (const auto& offer : offers) {
+      const CellRec& cell = env.cells[offer.id];
+      change[offer.slot - release]++;
+      if (cell.state == State::Delivered && cell.out_cycle / 2 < end) change[cell.out_cycle / 2 - release + 1]--;
+    }
+    int64_t backlog = 0;
+    int64_t largest = 0;
+    for (int64_t step : change) largest = std::max(largest, backlog += step);
+
+    const bool met = total.ratio() >= kTotalBound && worst >= kWindowBound;
+    std::printf("RESULT %s case %d seed %llu x %s d %d: span %.4f worst window %.4f (window %d) | model %.4f "
+                "worst %.4f | target span >= %.2f, every window >= %.2f: %s | worst window rate %.4f, class-3 cells "
+                "of the starved inputs delivered in %lld slots: %lld of %zu, largest backlog of the others at d "
+                "%lld, congestion drops %lld\n",
+                test.c_str(), n, static_cast<unsigned long long>(case_seed), names.c_str(), d, total.ratio(), worst,
+                worst_window, total.model_ratio(), model_worst, kTotalBound, kWindowBound, met ? "met" : "MISS",
+                worst_rate, static_cast<long long>(end - release), static_cast<long long>(held_delivered),
+                held.size(), static_cast<long long>(largest), static_cast<long long>(env.last_drops));
+    std::fflush(stdout);
+    if (total.ratio() < kTotalBound)
+      env.error("case " + std::to_string(n) + ": output " + std::to_string(d) +
+                " delivered less than 0.99 of the other inputs' offer over the span");
+    if (worst < kWindowBound) {
+      char text[320];
+      std::snprintf(text, sizeof text,
+                    "case %d: output %d served %lld of %lld cells offered %lld to %lld slots after the release "
+                    "(slots %lld to %lld of the run), expected at least 0.95 by slot %lld, observed %.4f",
+                    n, d, static_cast<long long>(worst_part.fabric), static_cast<long long>(worst_part.offered),
+                    static_cast<long long>(worst_first - release),
+                    static_cast<long long>(worst_first - release + window - 1),
+                    static_cast<long long>(worst_first), static_cast<long long>(worst_first + window - 1),
+                    static_cast<long long>(worst_first + window + allowance), worst);
+      env.error(text);
+    }
+
+    // A model below the bounds means the allowance is too short for the traffic
+    if (total.model_ratio() < kTotalBound || model_worst < kWindowBound)
+      env.error("case " + std::to_string(n) + ": the reference model misses the bounds, so the allowance of " +
+                std::to_string(allowance) + " slots is too short");
+  }
+  return true;
+}
+
+bool test_starved_ports4(Env& env, const Args& args) { return run_starved_ports(env, args, 4, false); }
+bool test_starved_ports4_share0(Env& env, const Args& args) { return run_starved_ports(env, args, 4, true); }
+bool test_starved_ports3(Env& env, const Args& args) { return run_starved_ports(env, args, 3, false); }
+bool test_starved_ports3_share0(Env& env, const Args& args) { return run_starved_ports(env, args, 3, true); }
+
 bool test_latency(Env& env, const Args& args) {
   const int count = static_cast<int>(args.num("cells", 64));
   start(env);
@@ -2491,6 +2716,8 @@ const std::vector<TestEntry>& test_list() {
       {"egress_hold", test_egress_hold},
       {"hotspot_1class", test_hotspot_1class}, {"starved_port", test_starved_port},
       {"starved_port_share0", test_starved_port_share0},
+      {"starved_ports4", test_starved_ports4}, {"starved_ports4_share0", test_starved_ports4_share0},
+      {"starved_ports3", test_starved_ports3}, {"starved_ports3_share0", test_starved_ports3_share0},
   };
   return tests;
 }
