@@ -289,7 +289,7 @@ Every test writes ``CTRL.ENABLE`` 2,000 cycles after reset
 (``HARNESS_ENABLE_DELAY``), except two kinds. ``harness-enable-after-reset``
 enables the fabric at once, because the interface specifies no such wait,
 so that test carries the check and the others can exercise their own
-features. The two starved port tests write it once they read
+features. The six starved port tests write it once they read
 ``STATUS.INIT_DONE``.
 
 A test listed in ``HARNESS_KNOWN`` fails on a known issue of the RTL. It still
@@ -489,6 +489,27 @@ does not fail the target. Remove it from the list once it passes.
    * - ``harness-starved-port-share0``
      - yes
      - as ``harness-starved-port`` with ``CREDIT_SHARE`` 0
+     - as ``harness-starved-port``
+   * - ``harness-starved-ports4``
+     - yes
+     - three cases on seeds n to n + 2 with output d and four inputs drawn
+       from the seed; each of the four queues 200 class-3 cells for d while
+       d is held not ready, then streams class 0 to the other outputs in
+       every slot, and the other twelve inputs offer 0.9 cells per slot to
+       d between them in random classes (see Several starved ports)
+     - as ``harness-starved-port``
+   * - ``harness-starved-ports4-share0``
+     - yes
+     - as ``harness-starved-ports4`` with ``CREDIT_SHARE`` 0
+     - as ``harness-starved-port``
+   * - ``harness-starved-ports3``
+     - yes
+     - as ``harness-starved-ports4`` with three starved inputs and thirteen
+       others
+     - as ``harness-starved-port``
+   * - ``harness-starved-ports3-share0``
+     - yes
+     - as ``harness-starved-ports3`` with ``CREDIT_SHARE`` 0
      - as ``harness-starved-port``
    * - ``harness-hotspot-1class``
      - yes
@@ -1153,6 +1174,199 @@ case. In the fourth case d and e are outputs of the same OM, all 200
 class-3 cells of x are delivered, and the class-0 stream of x loses about
 500 cells at the VOQ threshold. That case holds no credits back and passes. No other input's cell was
 dropped in any case.
+
+Several starved ports
+~~~~~~~~~~~~~~~~~~~~~
+
+``harness-starved-ports4`` and ``harness-starved-ports3`` starve four and
+three inputs at one output. The credit scheduler chapter (section "Held
+sources") lets each starved source collect ``CREDIT_CAP`` / 4 + 1 credits
+of the output before it is held back, so four of them can hold the whole
+cap and three of them 99 credits. That leaves the other inputs fewer
+credits than they need at 0.9 cells per slot, which is the load of these
+tests. The ``-share0`` tests run the same cases with ``CREDIT_SHARE`` 0.
+
+Each test runs three cases, one after the other, each from a reset of its
+own. Case i uses seed n + i, where n is ``HARNESS_SEED``. The seed draws
+output d and the N starved inputs, all distinct port numbers, and the
+traffic of the case. Every register keeps its reset value, except
+``CREDIT_SHARE`` in the ``-share0`` tests, and the test reads
+``CREDIT_CAP`` (128), ``CREDIT_SHARE`` (8) and ``CREDIT_HOLD_TIME`` (4,096)
+after the reset to check that. A case runs as follows:
+
+#. The testbench reads ``STATUS`` until ``INIT_DONE`` is set, holds
+   ``m_axis_tready_i`` of d low and sets ``CTRL.ENABLE``.
+#. Each starved input queues 200 class-3 cells for d, which enter back to
+   back.
+#. 500 slots after the last of them is accepted, d is made ready and stays
+   ready. This is the release, in slot R. From R on, each starved input
+   offers a class-0 cell in every slot to an output drawn uniformly from
+   those other than d. Each of the other inputs offers a cell to d with
+   probability 0.9 / (P - N) per slot in a class drawn uniformly from 0 to
+   3, so d is offered 0.9 cells per slot in all.
+#. After 8,000 slots the traffic stops and the fabric drains.
+
+The served cells, the allowance of 200 slots, the span and window bounds
+and the check of the reference model are those of the starved port tests.
+Every accepted cell must be delivered once and in order or counted as a
+threshold or buffer-full drop. An error for a window gives the case, d, the
+cells served and offered, and the window's slots after the release and in
+the run. You can run one case alone with ``HARNESS_SEED`` set to its seed
+and ``HARNESS_ARGS=+cases=1``, and its slots in the run then count from
+its own reset.
+
+The four tests fail on the present RTL and are listed in
+``HARNESS_KNOWN``. The table gives every case (``make
+harness-starved-ports4``, ``harness-starved-ports4-share0``,
+``harness-starved-ports3`` and ``harness-starved-ports3-share0``, seed 1,
+16 ports). Each test ran for 194 to 233 s with three of them side by side.
+The figure in parentheses after the worst window is the lowest shifted rate
+of any window of the case. No cell was dropped in any case.
+
+.. list-table:: Several starved ports on the present RTL
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Starved inputs
+     - d
+     - Span
+     - Worst window (lowest rate)
+     - Model span (worst window)
+     - Class-3 cells delivered
+     - Largest backlog at d
+     - Bounds
+   * - ``harness-starved-ports4``
+     - 1
+     - 2, 3, 4, 15
+     - 14
+     - 0.9185
+     - 0.2693 (0.6270)
+     - 1.0000 (0.9888)
+     - 65 of 800
+     - 1,023
+     - miss
+   * - ``harness-starved-ports4``
+     - 2
+     - 5, 8, 11, 14
+     - 10
+     - 0.9387
+     - 0.3029 (0.6080)
+     - 1.0000 (0.9944)
+     - 64 of 800
+     - 931
+     - miss
+   * - ``harness-starved-ports4``
+     - 3
+     - 5, 7, 10, 14
+     - 13
+     - 0.9203
+     - 0.2505 (0.5171)
+     - 1.0000 (0.9738)
+     - 70 of 800
+     - 1,093
+     - miss
+   * - ``harness-starved-ports4-share0``
+     - 1
+     - 2, 3, 4, 15
+     - 14
+     - 0.6448
+     - 0.1899 (0.1676)
+     - 1.0000 (0.9888)
+     - 64 of 800
+     - 2,683
+     - miss
+   * - ``harness-starved-ports4-share0``
+     - 2
+     - 5, 8, 11, 14
+     - 10
+     - 0.6534
+     - 0.2345 (0.2434)
+     - 1.0000 (0.9944)
+     - 63 of 800
+     - 2,500
+     - miss
+   * - ``harness-starved-ports4-share0``
+     - 3
+     - 5, 7, 10, 14
+     - 13
+     - 0.6633
+     - 0.2313 (0.2248)
+     - 1.0000 (0.9738)
+     - 71 of 800
+     - 2,547
+     - miss
+   * - ``harness-starved-ports3``
+     - 1
+     - 2, 4, 15
+     - 14
+     - 1.0000
+     - 0.9656 (0.9417)
+     - 1.0000 (0.9935)
+     - 59 of 600
+     - 162
+     - met
+   * - ``harness-starved-ports3``
+     - 2
+     - 5, 11, 14
+     - 10
+     - 1.0000
+     - 0.8740 (0.8671)
+     - 1.0000 (0.9932)
+     - 60 of 600
+     - 320
+     - miss
+   * - ``harness-starved-ports3``
+     - 3
+     - 7, 10, 14
+     - 13
+     - 0.9941
+     - 0.9147 (0.9146)
+     - 1.0000 (0.9934)
+     - 64 of 600
+     - 215
+     - miss
+   * - ``harness-starved-ports3-share0``
+     - 1
+     - 2, 4, 15
+     - 14
+     - 1.0000
+     - 0.9692 (0.9438)
+     - 1.0000 (0.9935)
+     - 57 of 600
+     - 154
+     - met
+   * - ``harness-starved-ports3-share0``
+     - 2
+     - 5, 11, 14
+     - 10
+     - 0.9989
+     - 0.8499 (0.8614)
+     - 1.0000 (0.9932)
+     - 62 of 600
+     - 345
+     - miss
+   * - ``harness-starved-ports3-share0``
+     - 3
+     - 7, 10, 14
+     - 13
+     - 0.9996
+     - 0.9574 (0.9499)
+     - 1.0000 (0.9934)
+     - 65 of 600
+     - 183
+     - met
+
+With four starved inputs the lowest shifted rate of a case is 0.52 to
+0.63 of the offer (0.17 to 0.24 with ``CREDIT_SHARE`` 0), in a window that
+starts 1,500 to 3,500 slots after the release. In the window that starts
+4,500 slots after the release the rate is 0.94 to 1.13 of the offer, which
+fits a credit-hold return after ``CREDIT_HOLD_TIME`` (4,096 slots), but the
+backlog built until then is not cleared within the span. With
+``CREDIT_SHARE`` 0 the rate falls to 0.56 and 0.64 again in the last
+window of two of the three cases. With three starved inputs most windows
+meet the bound, and the misses lie between 3,500 and 7,500 slots after the
+release.
 
 Hot spot in one class
 ~~~~~~~~~~~~~~~~~~~~~
