@@ -1368,6 +1368,17 @@ window of two of the three cases. With three starved inputs most windows
 meet the bound, and the misses lie between 3,500 and 7,500 slots after the
 release.
 
+The reference model moves a credited cell to its output queue at once, so
+in the model the class-3 cells of the starved inputs are not held at their
+ingress and compete with the other inputs' cells at d. The allowance of
+200 slots is then not always long enough for the model with four starved
+inputs. With ``HARNESS_SEED=4`` the third case (seed 6, inputs 3, 7, 11
+and 14, d 4) serves only 0.9206 of one window in the model, so both
+four-input tests fail on that case whatever the fabric does (``make
+harness-starved-ports4`` and ``harness-starved-ports4-share0``). The
+model's worst windows on seeds 4 and 5 are 0.9764 and 0.9729. ``make
+test`` runs seed 1.
+
 Hot spot in one class
 ~~~~~~~~~~~~~~~~~~~~~
 
