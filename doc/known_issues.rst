@@ -122,6 +122,13 @@ Credit pacing unit check       ``make unit-credit_sched`` passes it by 8 cells
                                ``harness-hold-return-held`` shows a return
                                that frees an output held at its cap by four
                                starved ports.
+Several starved ports          ``harness-starved-ports4``,
+                               ``harness-starved-ports3`` and their
+                               ``-share0`` forms fail: three or four inputs
+                               starved by strict priority at one output hold
+                               its cap between them until their credit-hold
+                               returns (:doc:`verification`, section Several
+                               starved ports).
 Held sources before the fix    The unit case of the starved port was not run
                                on the RTL before the held-back sources.
 Harness tests at 64 ports      Seed 1 only, outside CI. ``harness-lone-flow-64``
