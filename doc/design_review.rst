@@ -15,7 +15,10 @@ Row A5 gives the in-flight follow at ports with one OM, and rows A6 to A9
 come from the review of that rule before it was taken into the design.
 Row H1 records a fault of the credit scheduler seen at the ports of the
 16-port fabric and the rule that mends it, and rows H2 to H4 come from the
-review of that rule before its RTL was built. Each row gives the failing case, its
+review of that rule before its RTL was built. Row H5 records the same
+fault with several starved ports, and rows H6 to H21 come from three
+reviews of its mend, a bound on what stale sources hold together, before
+its RTL was taken into the design. Each row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it. A covering entry marked *planned* names a test that
 is written down in the test plan but not yet run, and the known-issues list
@@ -959,3 +962,203 @@ Credits held by a starved source
        ``CREDIT_CAP``.
      - ``a_work_conserving``, ``a_class0_strict`` and ``a_held_back`` in
        every run of ``make unit-credit_sched``
+   * - H5
+     - On the 16-port fabric with reset values, output d is not ready
+       while four inputs send 200 class-3 cells each to it. From 500 slots
+       later d is ready, the four inputs send class 0 to the other outputs
+       in every slot, and each of the 12 other inputs offers a cell to d
+       with probability 0.075 in a random class. Each starved input
+       collects 33 credits before it is held back, four hold 132, and d
+       issues nothing until their credit-hold returns about 4,100 slots
+       later. The worst windows of 1,000 slots delivered 0.51 to 0.70 of
+       the others' offer, and 0.86 to 0.95 with three starved inputs.
+     - major
+     - The rules of H1 bound each source. A third rule bounds the sources
+       whose credits are not being used together: each has a stale count,
+       and while the stale counts of an output add up to more than a
+       quarter of the cap, every source whose stale count is above 2 is
+       held back (credit scheduler chapter, section Held sources).
+     - ``harness-starved-ports4``, ``harness-starved-ports3`` and their
+       ``-share0`` forms; the four- and three-port cases of ``make
+       unit-credit_sched``
+   * - H6
+     - Revised rule as first drafted, with the share count as the base
+       of the stale count. An idle credit adds 1 to its source's count,
+       and a source that holds one unused is quiet within 128 slots. At 64
+       ports with reset values up to 63 idle credits are parked at an
+       output, so the stale total passed a quarter of the cap with no
+       starved port, and the third rule was on almost all the time. At a
+       cap of 32 or 8 the same happened at 16 ports.
+     - critical
+     - The stale count starts from the used count, the share count less
+       the idle credit that the source holds for the output, as the
+       reserve already leaves idle credits out.
+     - the unit case at ``CFG_64`` with an idle credit parked at every
+       source and no starved port, in ``make unit-credit_sched``
+   * - H7
+     - Same draft. A count left 1 to 4 high by lost cells made a source
+       that offers 0.01 to 0.05 cells per slot stale whenever its last
+       credits left the recent issues, so on a crowded output it fell to
+       the trickle of one grant per 512 slots (0.18 to 0.46 of its offer
+       in a rough slot-level model of one output, 0.99 without the rule).
+     - critical
+     - Only quiet, silent and fresh sources have a stale count, so a
+       source whose cells reach the egress is never held by the third
+       rule, whatever its count. A quiet source with a lost count is held
+       on a crowded output until a trickle grant brings a take. A floor on
+       the stale count was tried and dropped (H14).
+     - the lost-count cases of ``make unit-credit_sched`` (count 40 high
+       at a quiet source, count 20 high at an output at its cap)
+   * - H8
+     - Same draft. A held source gets no issues, so its recent issues
+       fall to 0 while its cells still flow. A flow of 0.18 cells per slot
+       at a port that gives it 0.2 of its slots was held for 218 slots
+       after an epoch boundary, its credited queue ran dry, and it
+       delivered 0.922 of its offer with a worst window of 0.81 in the
+       model.
+     - major
+     - A source that is neither quiet nor fresh has a stale count of 0,
+       so a source whose cells flow is never held by the third rule. The
+       recent issues of the draft are dropped.
+     - ``make unit-credit_sched`` (random and pacing cases against the
+       testbench model)
+   * - H9
+     - Same draft. Through H6 and H8, bursts of mean 30 from 15 sources
+       at 64 ports lost 0.003 to 0.058 of their offer in the model against
+       the draft without the third rule.
+     - major
+     - Fixes of H6 and H8.
+     - ``make throughput`` at 64 and 16 ports, bursts of 10 and 30
+   * - H10
+     - Same draft. Starved ports that request before the others start
+       are not stale for 64 to 128 slots and can take the whole cap in
+       that time. In the model four such ports held 124 credits, and the
+       others then got 0.05 to 0.14 of their offer until the credit-hold
+       return.
+     - critical
+     - A source is fresh from the time its count is 0 until its next
+       take report. Fresh sources have a total of their own, and while it
+       is above half the cap no fresh source that holds a credit gets
+       another, so fresh sources that do not flow stop at half the cap.
+       The fresh sources whose cells flow hold about one turnaround of
+       credits together, so a lone flow and the start of a burst stay
+       below it.
+     - the unit case of four starved ports with the others starting 400
+       slots later, in ``make unit-credit_sched``
+   * - H11
+     - At a cap of 8 one starved port is stopped at 3 credits, and the
+       trickle of one grant per 512 slots then raises it to the whole cap.
+       At a cap of 32 two starved ports take more than the others need
+       before they are quiet, with or without the third rule, because the
+       epoch, the quiet time and the trickle do not scale with the cap.
+     - major
+     - The trickle is offered only while the stale total is at most half
+       the cap. The fixed epoch is listed in the chapter's known limits
+       and in the known-issues list.
+     - none at a lowered cap; listed
+   * - H12
+     - Through H6, the rest of a burst from a source with an old unused
+       idle credit would wait for the first cell's take report at 64
+       ports. Shown by reasoning only.
+     - minor
+     - Fix of H6.
+     - ``make latency`` and ``make throughput`` at 64 ports
+   * - H13
+     - Starved ports that start beside the others (1, 2, 4 and 8 at 16
+       ports, share 8 and 0), ports starved but for one launch in 500
+       slots, a lone flow at 0.97 at 16 and 64 ports, a hot spot of 16
+       sources at 0.1, and the lag of the summed total.
+     - none, holds
+     - None needed. The lag adds at most one credit per slot of the
+       pipeline.
+     - the starved cases of ``make unit-credit_sched``;
+       ``harness-lone-flow``
+   * - H14
+     - Second draft, with a floor of 2 on the stale count and fresh
+       sources counted at half. N starved sources keep 3 N credits when
+       quiet and 6 N to 7 N when fresh beyond the threshold, and the
+       credit-hold return makes them fresh again. In a rough model of one
+       output at 16 ports, 15 starved ports held 90 to 96 credits and a
+       16th port at 0.98 got 0.89 to 0.91 in its first windows, and at 64
+       ports 30 starved ports left a worst window of 0.811.
+     - critical
+     - No floor: while crowded every source with a stale count above 0
+       is held back. Fresh sources are not in the stale total but in a
+       fresh total of their own, bounded at half the cap.
+     - the unit cases of many starved ports in ``make
+       unit-credit_sched``
+   * - H15
+     - Idle credits are left out of the used counts, but up to 64 of them
+       can sit at silent ports at 64 ports, and the trickle adds to the
+       starved ports. With 8 starved ports and 41 idle credits the others
+       (15 at 0.06) were left about 34 credits against a need of about 43
+       in the model, 0.81 in the worst window.
+     - major
+     - Idle credits are parked only while the holders and the stale
+       total together are below half the cap, and the trickle runs only
+       while the stale total is at most half the cap.
+     - the unit case at ``CFG_64`` with parked idle credits and starved
+       ports in ``make unit-credit_sched``
+   * - H16
+     - A source with a count lost by 3 is held on a crowded output, and
+       the trickle stops while the stale total is above half the cap, so
+       it could wait for the starved ports' credit-hold return.
+     - major
+     - With H14 fixed the stale total stays near a quarter of the cap
+       once starved sources are quiet, below the trickle's limit. The
+       case is listed with H7.
+     - listed
+   * - H17
+     - The rule assumed a turnaround of at most 64 slots, but on bursts
+       of 10 at 0.98 load an output holds 90 to 106 credits, a turnaround
+       of about 100 slots, so flowing sources could count as stale.
+     - major
+     - Sources whose cells flow are not in the stale total, and a fresh
+       source counts as stale only once it is silent (H20). The burst
+       figures are measured again on the final RTL.
+     - ``make throughput`` at 64 and 16 ports
+   * - H18
+     - A starved source whose cells flowed just before it was starved is
+       neither fresh nor quiet for 64 to 128 slots, so only the first two
+       rules bound it. At 64 ports two
+       ports that had sent 0.45 cells per slot to d stopped launching
+       while no other source requested there, took 99 credits before they
+       turned quiet, and sources starting then got 0.63 to 0.68 of their
+       offer until the credit-hold return, in a rough model of one output.
+       The rules before the mend give the same.
+     - critical
+     - None in this mend. Charging every credit not covered by takes
+       against one total would also hold the start of every burst and
+       every lone flow on a congested output, and a source with a lost
+       count. The case, and a starved port that still launches a cell
+       every few tens of slots and so is never quiet, are listed in the
+       chapter's known limits and the known-issues list.
+     - listed
+   * - H19
+     - A first set of fresh starved sources took about 70 credits and
+       went quiet, leaving the fresh total, and a second set then took the
+       rest of the cap within the fresh total.
+     - critical
+     - A fresh source stays in the fresh total until it is silent, no
+       take and no zero count for 128 to 192 slots, and then counts in
+       full in the stale total. Two sets of fresh starved sources can
+       still hold half the cap each, which is listed.
+     - listed; the unit case of starved ports requesting before the
+       others
+   * - H20
+     - A fresh source on a congested output could turn quiet before its
+       first take report, 65 slots after its count left 0, while a burst
+       of 10 at 0.98 load has a turnaround of about 100 slots, so burst
+       starts would count as stale.
+     - major
+     - A fresh source counts as stale only once it is silent, after two
+       whole epochs.
+     - ``make throughput`` at 64 and 16 ports, bursts of 10 and 30
+   * - H21
+     - While the stale total is at least half the cap no idle credit is
+       parked and no trickle grant made, so a lone flow's first cell at
+       that output waits for a request round trip.
+     - minor
+     - None. The stale total stays near a quarter of the cap once starved
+       sources are held, except in the cases of H18 and H19.
+     - listed
