@@ -443,8 +443,10 @@ credits. A port whose class-3 VOQ is credited but starved by its own
 class-0 stream to another output is such a source. Its requests stay
 pending, the sparse requests of other sources often leave it the only
 candidate, and it keeps every credit it gets until the port's credit-hold
-return. Two rules therefore hold back the sources that already have many
-credits, whatever ``share_i`` is.
+return. Several such ports at one output would hold its whole cap between
+them. Three rules therefore hold back sources, whatever ``share_i`` is.
+Two of them bound each source that already has many credits, and the
+third bounds what the sources whose credits have gone stale hold together.
 
 .. list-table:: Flags and counts of source s at output d
    :header-rows: 1
@@ -460,23 +462,38 @@ credits, whatever ``share_i`` is.
    * - recent takes
      - 7 bits, one more for every take report that names s, halved at the
        end of every epoch, saturating at 127
+   * - recent issues
+     - the credits and idle credits issued to s in the present epoch and
+       in the previous one, two counts of 6 bits that saturate at 63
+   * - stale count
+     - the share count of s if s is quiet, and otherwise the share count
+       less the recent issues where that is positive, else 0
+   * - stale total
+     - the sum of the stale counts of the P sources
+   * - crowded
+     - the stale total is above ``credit_cap`` / 4
    * - reserve
      - the outstanding count, less the sources that hold an idle credit
        for d, is at least ``credit_cap`` / 2 (64 at reset)
    * - held back
      - heavy and quiet, or the share count above ``credit_cap`` / 4 plus
-       the recent takes while reserve is set
+       the recent takes while reserve is set, or crowded while the stale
+       count of s is not 0
 
-Here ``credit_cap`` is the clamped cap, and both divisions round down.
+Here ``credit_cap`` is the clamped cap, and all divisions round down.
 Epochs are 64 slots long and counted per output from reset, so a quiet
 source has had no take report for at least the last 64 slots and at most
 the last 128. A take or a zero count in the last cycle of an epoch counts
 in that epoch, and the recent takes are halved before it is added. At a
 steady rate of r cells per slot the recent takes stay between 64 r and
-128 r. The idle credit holders are the count registered in phase 0 for the
-park limit. The flags are taken at the end of phase 1 of every slot, with
-the under flags, from the counts and the outstanding count as they stood
-at the start of that cycle, and they hold for the whole of the next slot.
+128 r. An issue in the last cycle of an epoch counts in the epoch that
+ends, and the previous count then takes the present one. The idle credit
+holders are the count registered in phase 0 for the park limit. The
+flags are taken at the end of phase 1 of every slot, with the under
+flags, from the counts and the outstanding count as they stood at the
+start of that cycle, and they hold for the whole of the next slot. The
+stale total is summed in a pipeline, so crowded is taken from the stale
+counts of the slot before.
 
 A held-back source is offered to no arbiter in any class, including the
 fair pick, and it gets no idle credit. Class 0 stays strict and the turn
@@ -506,35 +523,43 @@ The rules rest on the following figures at the reset cap of 128.
   64 + 32 / r slots (96 slots at full rate). Idle credits are left out of
   the reserve because up to half the cap can be parked at an output, 63
   credits at 64 ports.
-* A flow that starts from a count of 0 is not quiet for at least 64
-  slots, which is longer than its first credit takes to come back as a
-  take report.
-* Sources that hold at most a quarter of the cap are never held back. A
-  source whose cells do not arrive has no recent takes, so it gets no
-  credit above a quarter of the cap once the credits out, idle credits
-  aside, reach half the cap. Starved sources therefore leave at least half
-  of the cap to the other sources and to idle credits. The 15 other inputs
-  of the 16-port case at 0.06 cells per slot each hold about 0.06 x 36, so
-  about 32 credits together, well within that half.
-* A starved source stops collecting once it is heavy and quiet, which is
-  at most 128 slots after its last take report, or once the output holds
-  64 credits besides its idle credits, whichever comes first. A source
-  whose cells arrive only now and then is quiet again 64 to 128 slots
-  after each take, and meanwhile the reserve bounds it. The trickle adds
-  at most one credit per 512 slots to the held-back sources of an output.
+* The cells of a source at one output are taken in about the order of
+  their credits, so a source whose turnaround is at most 64 slots holds
+  only credits issued in the present or previous epoch. Its stale count is
+  0, and the third rule never holds it back. A flow that starts from
+  nothing is in the same case, and so is a lone flow.
+* While the output is crowded, only sources with a stale count of 0 get
+  credits. Such a credit raises the share count and the recent issues of
+  its source together, so it leaves the stale total as it was. The total
+  grows only when credits age out of the recent issues, or when their
+  source turns quiet. Sources whose cells do not arrive therefore hold
+  together at most a quarter of the cap, plus what they were issued in the
+  last 128 slots before they went stale, plus one credit for each slot of
+  the pipeline. In the 16-port case of four starved inputs, with the 12
+  other inputs offering 0.075 cells per slot each to d, the others win
+  most grants, and they need only about 0.9 x 36, so about 32 credits.
+* Sources that hold at most a quarter of the cap are never held back by
+  the first two rules. A source whose cells do not arrive has no recent
+  takes, so it gets no credit above a quarter of the cap once the credits
+  out, idle credits aside, reach half the cap. A starved source stops
+  collecting once it is heavy and quiet, which is at most 128 slots after
+  its last take report, or once the output holds 64 credits besides its
+  idle credits, or once it is stale while the output is crowded,
+  whichever comes first. The trickle adds at most one credit per 512
+  slots to the held-back sources of an output.
 
 A source whose count is above a quarter of the cap only because cells of
 it were lost after the OM read (see Known limits) gets a trickle grant
 within 512 slots for each held-back source with a request. Once a cell of
 it reaches the egress it is not quiet, and it is then held back only while
-the reserve is set and its count exceeds 32 plus its recent takes. While
-the output holds half the cap besides idle credits, such a source can
-stay at the trickle rate until the clear of its output's counts, which
-does not come while idle credits are parked. Each starved source can
-reach 33 credits before it is heavy, so two starved sources at one output
-can hold about 66 credits between them, and three or more can hold 99 or
-more, which leaves the other sources fewer than they need at 0.9 cells per
-slot.
+the reserve is set and its count exceeds 32 plus its recent takes, or
+while the output is crowded. Such a source can stay at the trickle rate
+until the clear of its output's counts, which does not come while idle
+credits are parked, and a lost count adds to the stale total. Starved
+sources that are the only sources to request at an output can take its
+whole cap before any of their credits is stale, because a starved source
+cannot be told from a flow until its first cells are overdue. A source
+that starts to request there later waits for their credit-hold return.
 
 When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is
@@ -960,9 +985,11 @@ Known limits
 * The port restart is not built (see Receiving).
 * A source whose count is lost by more than a quarter of the cap plus its
   recent takes gets only the trickle of one grant per 512 slots while its
-  output holds half the cap besides idle credits (see Held sources).
-* Three or more ports starved by strict priority at one output can hold
-  more than half of its cap between them until their credit-hold returns.
+  output holds half the cap besides idle credits or is crowded (see Held
+  sources).
+* Starved ports that are the only sources to request at an output can
+  take its whole cap before their credits are stale, and a source that
+  starts later waits for their credit-hold returns.
 * A budget holds at most 15 credits and is topped up once per meeting, so
   one (source, output, class) gets at most 15 grants per k slots. At one
   grant per slot per output that is never the limit at k = 8.
