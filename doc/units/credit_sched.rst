@@ -446,7 +446,8 @@ candidate, and it keeps every credit it gets until the port's credit-hold
 return. Several such ports at one output would hold its whole cap between
 them. Three rules therefore hold back sources, whatever ``share_i`` is.
 Two of them bound each source that already has many credits, and the
-third bounds what the sources whose credits have gone stale hold together.
+third bounds what the sources whose credits are not being used hold
+together.
 
 .. list-table:: Flags and counts of source s at output d
    :header-rows: 1
@@ -459,15 +460,22 @@ third bounds what the sources whose credits have gone stale hold together.
    * - quiet
      - no take report has named s, and the share count of s has not been
        0, since the start of the previous epoch
+   * - fresh
+     - the share count of s has been 0 since the last take report that
+       named s
    * - recent takes
      - 7 bits, one more for every take report that names s, halved at the
        end of every epoch, saturating at 127
    * - recent issues
      - the credits and idle credits issued to s in the present epoch and
        in the previous one, two counts of 6 bits that saturate at 63
+   * - used count
+     - the share count of s less 1 while s holds an idle credit for d
    * - stale count
-     - the share count of s if s is quiet, and otherwise the share count
-       less the recent issues where that is positive, else 0
+     - the used count if s is quiet, half the used count (rounded down)
+       if s is fresh and not quiet, and otherwise the used count less the
+       larger of the recent issues and the recent takes where that is
+       positive, else 0
    * - stale total
      - the sum of the stale counts of the P sources
    * - crowded
@@ -478,7 +486,7 @@ third bounds what the sources whose credits have gone stale hold together.
    * - held back
      - heavy and quiet, or the share count above ``credit_cap`` / 4 plus
        the recent takes while reserve is set, or crowded while the stale
-       count of s is not 0
+       count of s is above 2
 
 Here ``credit_cap`` is the clamped cap, and all divisions round down.
 Epochs are 64 slots long and counted per output from reset, so a quiet
@@ -487,13 +495,15 @@ the last 128. A take or a zero count in the last cycle of an epoch counts
 in that epoch, and the recent takes are halved before it is added. At a
 steady rate of r cells per slot the recent takes stay between 64 r and
 128 r. An issue in the last cycle of an epoch counts in the epoch that
-ends, and the previous count then takes the present one. The idle credit
-holders are the count registered in phase 0 for the park limit. The
-flags are taken at the end of phase 1 of every slot, with the under
-flags, from the counts and the outstanding count as they stood at the
-start of that cycle, and they hold for the whole of the next slot. The
-stale total is summed in a pipeline, so crowded is taken from the stale
-counts of the slot before.
+ends, and the previous count then takes the present one. Fresh is set in
+every cycle in which the share count is 0 and cleared by a take report
+that names s in a cycle in which the count is not 0. The idle credit
+holders are the count registered in phase 0 for the park limit, and the
+idle credit of s is its hold bit. The flags are taken at the end of phase
+1 of every slot, with the under flags, from the counts and the
+outstanding count as they stood at the start of that cycle, and they hold
+for the whole of the next slot. The stale total is summed in a pipeline,
+so crowded is taken from the stale counts of the slot before.
 
 A held-back source is offered to no arbiter in any class, including the
 fair pick, and it gets no idle credit. Class 0 stays strict and the turn
@@ -502,12 +512,13 @@ An output at which every source with a budget is held back issues no
 credit and may park idle credits at other sources.
 
 Once every 8 epochs (512 slots) the output offers the held-back sources
-for one grant. The flag is set at the end of every eighth epoch, counted
-from reset, and cleared by the first grant to a held-back source. While it
-is set every source with a budget is offered as if none were held back,
-for grants only. A count left high by cells lost after the OM read cannot
-be told from a starved source at the output, and a cell that reaches the
-egress on such a grant makes the source not quiet again.
+for one grant, if the stale total is at most ``credit_cap`` / 2. The
+flag is set at the end of every eighth epoch, counted from reset, and
+cleared by the first grant to a held-back source. While it is set and the
+total allows it, every source with a budget is offered as if none were
+held back, for grants only. A count left high by cells lost after the OM
+read cannot be told from a starved source at the output, and a cell that
+reaches the egress on such a grant makes the source not quiet again.
 
 The rules rest on the following figures at the reset cap of 128.
 
@@ -521,45 +532,51 @@ The rules rest on the following figures at the reset cap of 128.
   every few slots. It is held back for the reserve only while it holds
   more than 32 + 64 r credits, that is while its turnaround exceeds
   64 + 32 / r slots (96 slots at full rate). Idle credits are left out of
-  the reserve because up to half the cap can be parked at an output, 63
-  credits at 64 ports.
+  the reserve and of the stale counts because up to half the cap can be
+  parked at an output, 63 credits at 64 ports, and a parked credit waits
+  for a cell by design.
 * The cells of a source at one output are taken in about the order of
   their credits, so a source whose turnaround is at most 64 slots holds
-  only credits issued in the present or previous epoch. Its stale count is
-  0, and the third rule never holds it back. A flow that starts from
-  nothing is in the same case, and so is a lone flow.
-* While the output is crowded, only sources with a stale count of 0 get
-  credits. Such a credit raises the share count and the recent issues of
-  its source together, so it leaves the stale total as it was. The total
-  grows only when credits age out of the recent issues, or when their
-  source turns quiet. Sources whose cells do not arrive therefore hold
-  together at most a quarter of the cap, plus what they were issued in the
-  last 128 slots before they went stale, plus one credit for each slot of
-  the pipeline. In the 16-port case of four starved inputs, with the 12
-  other inputs offering 0.075 cells per slot each to d, the others win
-  most grants, and they need only about 0.9 x 36, so about 32 credits.
+  only credits issued in the present or previous epoch, and no more than
+  its recent takes. Its stale count is 0 once it has had a take, and the
+  third rule never holds it back. A source that is held back but whose
+  cells still flow keeps earning recent takes, so it is released before
+  its credited cells run out.
+* A flow that starts from nothing is fresh until its first take, one
+  turnaround later. The output issues at most one credit per slot, so the
+  fresh sources whose cells flow hold at most about 48 credits together
+  at k = 8, and half of that counts in the stale total. A lone flow is
+  therefore never held back by the third rule, and neither is the start
+  of a burst at an output without stale credits.
+* While the output is crowded, only sources with a stale count of 2 or
+  less get credits. A credit to a source that is not fresh or quiet
+  raises its used count and its recent issues together, so the stale
+  total grows past a quarter of the cap only when credits age out of the
+  recent issues and takes, when a source turns quiet, or by the few
+  credits of sources at or below 2. Sources whose cells do not arrive
+  therefore hold together at most half the cap while they are fresh, and
+  once they are quiet at most a quarter of the cap plus 2 for each of
+  them, plus what they were issued while their recent issues or takes
+  still covered it, plus one credit for each slot of the pipeline. In the
+  16-port case of four starved inputs, with the 12 other inputs offering
+  0.075 cells per slot each to d, they need only about 0.9 x 36, so about
+  32 credits.
 * Sources that hold at most a quarter of the cap are never held back by
   the first two rules. A source whose cells do not arrive has no recent
   takes, so it gets no credit above a quarter of the cap once the credits
-  out, idle credits aside, reach half the cap. A starved source stops
-  collecting once it is heavy and quiet, which is at most 128 slots after
-  its last take report, or once the output holds 64 credits besides its
-  idle credits, or once it is stale while the output is crowded,
-  whichever comes first. The trickle adds at most one credit per 512
-  slots to the held-back sources of an output.
+  out, idle credits aside, reach half the cap. The trickle adds at most
+  one credit per 512 slots to the held-back sources of an output, and
+  none while the stale total is above half the cap.
 
 A source whose count is above a quarter of the cap only because cells of
 it were lost after the OM read (see Known limits) gets a trickle grant
-within 512 slots for each held-back source with a request. Once a cell of
-it reaches the egress it is not quiet, and it is then held back only while
-the reserve is set and its count exceeds 32 plus its recent takes, or
-while the output is crowded. Such a source can stay at the trickle rate
-until the clear of its output's counts, which does not come while idle
-credits are parked, and a lost count adds to the stale total. Starved
-sources that are the only sources to request at an output can take its
-whole cap before any of their credits is stale, because a starved source
-cannot be told from a flow until its first cells are overdue. A source
-that starts to request there later waits for their credit-hold return.
+within 512 slots for each held-back source with a request while the stale
+total is at most half the cap. Once a cell of it reaches the egress it is
+not quiet, and it is then held back only while the reserve is set and its
+count exceeds 32 plus its recent takes, or while the output is crowded and
+its lost cells leave its stale count above 2. Such a source can stay at
+the trickle rate until the clear of its output's counts, which does not
+come while idle credits are parked.
 
 When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is
@@ -984,12 +1001,12 @@ Known limits
   then saturates at zero.
 * The port restart is not built (see Receiving).
 * A source whose count is lost by more than a quarter of the cap plus its
-  recent takes gets only the trickle of one grant per 512 slots while its
-  output holds half the cap besides idle credits or is crowded (see Held
-  sources).
-* Starved ports that are the only sources to request at an output can
-  take its whole cap before their credits are stale, and a source that
-  starts later waits for their credit-hold returns.
+  recent takes, or by more than 2 while its output is crowded, gets only
+  the trickle of one grant per 512 slots, and none while the stale total
+  is above half the cap (see Held sources).
+* The epoch, the quiet time and the trickle period do not scale with
+  ``credit_cap``. At a lowered cap, starved sources can hold more than the
+  others need before they are quiet.
 * A budget holds at most 15 credits and is topped up once per meeting, so
   one (source, output, class) gets at most 15 grants per k slots. At one
   grant per slot per output that is never the limit at k = 8.
