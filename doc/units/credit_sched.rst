@@ -554,9 +554,9 @@ The rules rest on the following figures at the reset cap of 128.
   total grows past a quarter of the cap only when credits age out of the
   recent issues and takes, when a source turns quiet, or by the few
   credits of sources at or below 2. Sources whose cells do not arrive
-  therefore hold together at most half the cap while they are fresh, and
-  once they are quiet at most a quarter of the cap plus 2 for each of
-  them, plus what they were issued while their recent issues or takes
+  therefore hold together at most half the cap plus 5 for each of them
+  while they are fresh, and once they are quiet at most a quarter of the
+  cap plus 2 for each of them, plus what they were issued while their recent issues or takes
   still covered it, plus one credit for each slot of the pipeline. In the
   16-port case of four starved inputs, with the 12 other inputs offering
   0.075 cells per slot each to d, they need only about 0.9 x 36, so about
