@@ -1573,8 +1573,10 @@ module tb_credit_sched;
   int unsigned held_reserve_seen;
   int unsigned held_wait_seen;
   int unsigned trickle_seen;
+  int unsigned crowded_seen;
 
-  task automatic starved_source(input logic [7:0] share_value, input int unsigned starved);
+  task automatic starved_source(input logic [7:0] share_value, input int unsigned starved,
+                                input int unsigned lead = 0);
     int unsigned made;
     int unsigned made_total;
     int unsigned left;
@@ -1590,7 +1592,9 @@ module tb_credit_sched;
       held[5+4*x] = 1'b1;
       repeat (200) new_cell(5 + 4 * x, 0, 3);
     end
-    $display("tb_credit_sched: starved case, share %0d, %0d starved ports", share_value, starved);
+    $display("tb_credit_sched: starved case, share %0d, %0d starved ports, others start %0d slots later",
+             share_value, starved, lead);
+    run_slots(lead);
     made_total = 0;
     left_total = 0;
     worst = 1000;
@@ -1616,13 +1620,15 @@ module tb_credit_sched;
       made_total += made;
       left_total += left;
       if (left * 1000 / made < worst) worst = left * 1000 / made;
-      $display("tb_credit_sched: window %0d: others offered %0d, left %0d, starved ports hold %0d, %0d outstanding",
-               w, made, left, stuck, u_dut.outstanding[0]);
+      $display("tb_credit_sched: window %0d: others offered %0d, left %0d, starved ports hold %0d, %0d outstanding, stale total %0d",
+               w, made, left, stuck, u_dut.outstanding[0],
+               u_dut.g_out[0].u_out.u_issue_check.stale_total_before);
     end
-    $display("tb_credit_sched: starved case, share %0d: others' cells left at %0d per mille of offered over 8,000 slots, worst window %0d",
-             share_value, left_total * 1000 / made_total, worst);
+    $display("tb_credit_sched: starved case, share %0d, %0d starved ports: others' cells left at %0d per mille of offered over 8,000 slots, worst window %0d",
+             share_value, starved, left_total * 1000 / made_total, worst);
     if (worst < 950 || left_total * 1000 < made_total * 990) begin
-      $fatal(1, "starved case, share %0d: other sources held back by the starved port", share_value);
+      $fatal(1, "starved case, share %0d, %0d starved ports: other sources held back by the starved ports",
+             share_value, starved);
     end
     foreach (held[p]) held[p] = 1'b0;
     settle("starved source", 2000);
@@ -1660,6 +1666,53 @@ module tb_credit_sched;
     share_exact = 1'b1;
   endtask
 
+  // Every source holds an idle credit at every output and no port is
+  // starved, so the stale counts must never hold a source back
+  task automatic idle_stale();
+    int unsigned crowded_before[N];
+    int unsigned crowded_holds;
+    int unsigned peak;
+    share = 8'd8;
+    stop_out = '0;
+    do_reset();
+    run_slots(1200);
+    for (int d = 0; d < num_outs; d++) begin
+      int unsigned holders;
+      holders = 0;
+      for (int p = 0; p < num_ports; p++) holders += holding(p, d);
+      if (holders != P) $fatal(1, "idle stale: output %0d has %0d idle credits parked, want %0d", d, holders, P);
+    end
+    crowded_before[0] = u_dut.g_out[0].u_out.u_issue_check.held_crowded;
+    crowded_before[1] = u_dut.g_out[1].u_out.u_issue_check.held_crowded;
+    crowded_before[2] = u_dut.g_out[2].u_out.u_issue_check.held_crowded;
+    crowded_before[3] = u_dut.g_out[3].u_out.u_issue_check.held_crowded;
+    crowded_before[4] = u_dut.g_out[4].u_out.u_issue_check.held_crowded;
+    crowded_before[5] = u_dut.g_out[5].u_out.u_issue_check.held_crowded;
+    crowded_before[6] = u_dut.g_out[6].u_out.u_issue_check.held_crowded;
+    crowded_before[7] = u_dut.g_out[7].u_out.u_issue_check.held_crowded;
+
+    // Random traffic at about 0.3, then 0.9 cells per slot per output
+    traffic_on = 1'b1;
+    load_pct = 37;
+    run_slots(2000);
+    load_pct = 112;
+    run_slots(2000);
+    traffic_on = 1'b0;
+    crowded_holds = u_dut.g_out[0].u_out.u_issue_check.held_crowded - crowded_before[0]
+        + u_dut.g_out[1].u_out.u_issue_check.held_crowded - crowded_before[1]
+        + u_dut.g_out[2].u_out.u_issue_check.held_crowded - crowded_before[2]
+        + u_dut.g_out[3].u_out.u_issue_check.held_crowded - crowded_before[3]
+        + u_dut.g_out[4].u_out.u_issue_check.held_crowded - crowded_before[4]
+        + u_dut.g_out[5].u_out.u_issue_check.held_crowded - crowded_before[5]
+        + u_dut.g_out[6].u_out.u_issue_check.held_crowded - crowded_before[6]
+        + u_dut.g_out[7].u_out.u_issue_check.held_crowded - crowded_before[7];
+    peak = u_dut.g_out[0].u_out.u_issue_check.stale_total_peak;
+    $display("tb_credit_sched: idle stale: %0d source-slots held for stale credits, stale total of output 0 at most %0d",
+             crowded_holds, peak);
+    if (crowded_holds != 0) $fatal(1, "idle stale: sources held for stale credits with every idle credit parked");
+    settle("idle stale", 1500);
+  endtask
+
   // Cases of the run, in their order. Each starts with a reset of its own.
   typedef enum int {
     CASE_PLANE,
@@ -1681,6 +1734,12 @@ module tb_credit_sched;
     CASE_STARVED_PAIR,
     CASE_HELD_LEAK,
     CASE_RANDOM_SHARE,
+    CASE_STARVED4_8,
+    CASE_STARVED4_0,
+    CASE_STARVED3_8,
+    CASE_STARVED3_0,
+    CASE_STARVED_LEAD,
+    CASE_IDLE_STALE,
     CASE_COUNT
   } case_e;
 
@@ -1705,19 +1764,25 @@ module tb_credit_sched;
       64'h166D_81B3_ED74_7EA2,
       64'h56A4_664F_A58E_FA33,
       64'h78CD_5E18_3085_1CA8,
-      64'hF744_957A_B160_FCEB
+      64'hF744_957A_B160_FCEB,
+      64'h3C6E_F372_FE94_F82B,
+      64'hA54F_F53A_5F1D_36F1,
+      64'h510E_527F_ADE6_82D1,
+      64'h9B05_688C_2B3E_6C1F,
+      64'h1F83_D9AB_FB41_BD6B,
+      64'h5BE0_CD19_137E_2179
   };
 
   // Parts that make runs side by side, each a list of cases in run order
   function automatic bit in_part(input string part, input case_e c);
     case (part)
       "all": return 1'b1;
-      "plane": return c inside {CASE_PLANE, CASE_RANGE, CASE_TWO_FIELDS, CASE_IDLE_LIMIT};
-      "wrap": return c inside {CASE_BOUND_WRAP, CASE_CAP32};
-      "policy": return c inside {CASE_POLICY, CASE_SHARE, CASE_SATURATION};
-      "pacing": return c == CASE_PACING;
-      "random": return c == CASE_RANDOM;
-      "class": return c == CASE_CLASS_PAIR;
+      "plane": return c inside {CASE_PLANE, CASE_RANGE, CASE_TWO_FIELDS, CASE_IDLE_LIMIT, CASE_STARVED3_0};
+      "wrap": return c inside {CASE_BOUND_WRAP, CASE_CAP32, CASE_STARVED_LEAD};
+      "policy": return c inside {CASE_POLICY, CASE_SHARE, CASE_SATURATION, CASE_STARVED4_8};
+      "pacing": return c inside {CASE_PACING, CASE_IDLE_STALE};
+      "random": return c inside {CASE_RANDOM, CASE_STARVED3_8};
+      "class": return c inside {CASE_CLASS_PAIR, CASE_STARVED4_0};
       "leak": return c inside {CASE_LEAK2, CASE_LEAK0};
       "starved8": return c == CASE_STARVED8;
       "starved0": return c == CASE_STARVED0;
@@ -1751,6 +1816,7 @@ module tb_credit_sched;
   int unsigned reserve_before;
   int unsigned wait_before;
   int unsigned trickle_before;
+  int unsigned crowded_before;
 
   function automatic void pass_turn(input int after);
     for (int c = after + 1; c < CASE_COUNT; c++) begin
@@ -1770,15 +1836,18 @@ module tb_credit_sched;
     reserve_before = u_dut.g_out[0].u_out.u_issue_check.held_reserve;
     wait_before = u_dut.g_out[0].u_out.u_issue_check.held_waits;
     trickle_before = u_dut.g_out[0].u_out.u_issue_check.trickle_grants;
+    crowded_before = u_dut.g_out[0].u_out.u_issue_check.held_crowded;
   endfunction
 
   function automatic void case_end(input case_e c);
     // add up the held-back counts of the starved cases
-    if (c inside {CASE_STARVED8, CASE_STARVED0, CASE_STARVED_PAIR, CASE_HELD_LEAK}) begin
+    if (c inside {CASE_STARVED8, CASE_STARVED0, CASE_STARVED_PAIR, CASE_HELD_LEAK, CASE_STARVED4_8,
+                  CASE_STARVED4_0, CASE_STARVED3_8, CASE_STARVED3_0, CASE_STARVED_LEAD}) begin
       held_quiet_seen += u_dut.g_out[0].u_out.u_issue_check.held_quiet - quiet_before;
       held_reserve_seen += u_dut.g_out[0].u_out.u_issue_check.held_reserve - reserve_before;
       held_wait_seen += u_dut.g_out[0].u_out.u_issue_check.held_waits - wait_before;
       trickle_seen += u_dut.g_out[0].u_out.u_issue_check.trickle_grants - trickle_before;
+      crowded_seen += u_dut.g_out[0].u_out.u_issue_check.held_crowded - crowded_before;
     end
 
     // The cases up to the random traffic run with the share off and give
@@ -2199,6 +2268,56 @@ module tb_credit_sched;
     case_end(CASE_STARVED_PAIR);
   end
 
+  // Three and four starved ports, and four that request before the others
+  initial begin
+    wait (turn == CASE_STARVED4_8);
+    case_start(CASE_STARVED4_8);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    starved_source(8'd8, 4);
+    case_end(CASE_STARVED4_8);
+  end
+
+  initial begin
+    wait (turn == CASE_STARVED4_0);
+    case_start(CASE_STARVED4_0);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
+    starved_source(8'd0, 4);
+    case_end(CASE_STARVED4_0);
+  end
+
+  initial begin
+    wait (turn == CASE_STARVED3_8);
+    case_start(CASE_STARVED3_8);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    starved_source(8'd8, 3);
+    case_end(CASE_STARVED3_8);
+  end
+
+  initial begin
+    wait (turn == CASE_STARVED3_0);
+    case_start(CASE_STARVED3_0);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
+    starved_source(8'd0, 3);
+    case_end(CASE_STARVED3_0);
+  end
+
+  initial begin
+    wait (turn == CASE_STARVED_LEAD);
+    case_start(CASE_STARVED_LEAD);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    starved_source(8'd8, 4, 400);
+    case_end(CASE_STARVED_LEAD);
+  end
+
+  // Idle credits parked everywhere
+  initial begin
+    wait (turn == CASE_IDLE_STALE);
+    case_start(CASE_IDLE_STALE);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    idle_stale();
+    case_end(CASE_IDLE_STALE);
+  end
+
   initial begin
     wait (turn == CASE_HELD_LEAK);
     case_start(CASE_HELD_LEAK);
@@ -2232,7 +2351,7 @@ module tb_credit_sched;
     flow_cells = 0;
     stop_out = '0;
     policy_log_out = N;
-    {held_quiet_seen, held_reserve_seen, held_wait_seen, trickle_seen} = '0;
+    {held_quiet_seen, held_reserve_seen, held_wait_seen, trickle_seen, crowded_seen} = '0;
 
     // Run the cases of one part, or of all with +part=all
     if (!$value$plusargs("part=%s", part)) part = "all";
@@ -2250,8 +2369,8 @@ module tb_credit_sched;
              tally(tally_clamp));
     $display("tb_credit_sched: %0d slots taken from a class in turn, %0d grants to a class owed its turn, %0d picks past the share",
              tally(tally_swap), tally(tally_debt), tally(tally_fair));
-    $display("tb_credit_sched: held back for quiet %0d and for the reserve %0d source-slots, %0d requests passed over, %0d trickle grants",
-             held_quiet_seen, held_reserve_seen, held_wait_seen, trickle_seen);
+    $display("tb_credit_sched: held back for quiet %0d, for the reserve %0d and while crowded %0d source-slots, %0d requests passed over, %0d trickle grants",
+             held_quiet_seen, held_reserve_seen, crowded_seen, held_wait_seen, trickle_seen);
 
     // Print the cases reached, which dv/unit/credit_sched/reached.awk adds
     // up over the parts and requires above zero
@@ -2270,6 +2389,7 @@ module tb_credit_sched;
     $display("tb_credit_sched: reached held_reserve %0d", held_reserve_seen);
     $display("tb_credit_sched: reached held_wait %0d", held_wait_seen);
     $display("tb_credit_sched: reached trickle %0d", trickle_seen);
+    $display("tb_credit_sched: reached held_crowded %0d", crowded_seen);
 
     if (arb_checks < 1000 || arb_wraps < 100) begin
       $fatal(1, "arbiter check: %0d cycles and %0d wraps, too few", arb_checks, arb_wraps);

@@ -44,6 +44,7 @@ module tb_issue_check
   localparam int unsigned FairEvery = 8;
   localparam int unsigned QuietSlots = 4;
   localparam int unsigned EpochSlots = 64;
+  localparam int unsigned IssuedMax = 63;
 
   // Model state, named after the specification
   int unsigned budget      [NUM_CLS][P];
@@ -84,6 +85,11 @@ module tb_issue_check
   int unsigned took        [P];
   int unsigned trickle_cnt;
   bit          trickle;
+  bit          trickle_ok;
+  bit          fresh       [P];
+  int unsigned issued_now  [P];
+  int unsigned issued_prev [P];
+  int unsigned stale_total_before;
 
   // Tallies the testbench reads
   int unsigned checks = 0;
@@ -103,6 +109,8 @@ module tb_issue_check
   int unsigned clamps = 0;
   int unsigned held_quiet = 0;
   int unsigned held_reserve = 0;
+  int unsigned held_crowded = 0;
+  int unsigned stale_total_peak = 0;
   int unsigned held_waits = 0;
   int unsigned trickle_grants = 0;
 
@@ -143,6 +151,11 @@ module tb_issue_check
     foreach (took[s]) took[s] = 0;
     trickle_cnt = 0;
     trickle = 1'b0;
+    trickle_ok = 1'b0;
+    foreach (fresh[s]) fresh[s] = 1'b1;
+    foreach (issued_now[s]) issued_now[s] = 0;
+    foreach (issued_prev[s]) issued_prev[s] = 0;
+    stale_total_before = 0;
     for (int c = 0; c < NUM_CLS; c++) begin
       cls_any_q[c] = 1'b0;
       cls_under_q[c] = 1'b0;
@@ -211,14 +224,21 @@ module tb_issue_check
       bit held_old[P];
       bit heavy;
       bit reserve;
+      bit quiet_s;
+      bit crowded;
+      bit rule_crowded;
+      int unsigned stale[P];
+      int unsigned stale_total;
 
       // Candidates: sources under the share first, else every pending
       // source, and every eighth grant of a class from all pending sources,
       // in every case leaving out the held-back sources
       foreach (held[s]) held_old[s] = held[s];
-      foreach (pending[c, s]) pending[c][s] = budget[c][s] != 0 && (!held[s] || trickle);
+      foreach (pending[c, s]) pending[c][s] = budget[c][s] != 0 && (!held[s] || (trickle && trickle_ok));
       for (int c = 0; c < NUM_CLS; c++) begin
-        for (int s = 0; s < P; s++) if (budget[c][s] != 0 && held[s] && !trickle) held_waits++;
+        for (int s = 0; s < P; s++) begin
+          if (budget[c][s] != 0 && held[s] && !(trickle && trickle_ok)) held_waits++;
+        end
         has_under[c] = 1'b0;
         for (int s = 0; s < P; s++) has_under[c] |= pending[c][s] && under[s];
         for (int s = 0; s < P; s++) req[c][s] = pending[c][s] && (under[s] || !has_under[c]);
@@ -306,18 +326,62 @@ module tb_issue_check
         for (int s = 0; s < P; s++) under[s] = share_i == 0 || count_old[s] < 32'(share_i);
       end
 
+      // Stale counts: the used count (the share count less the idle
+      // credit, not below 0) in full while quiet, at half while fresh, else
+      // what the recent issues and the recent takes do not cover
+      stale_total = 0;
+      for (int s = 0; s < P; s++) begin
+        int unsigned used;
+        int unsigned recent;
+        used = (hold[s] && count_old[s] != 0) ? count_old[s] - 1 : count_old[s];
+        recent = issued_now[s] + issued_prev[s];
+        if (took[s] > recent) recent = took[s];
+        quiet_s = !(seen[s] || seen_prev[s]);
+        if (quiet_s) stale[s] = used;
+        else if (fresh[s]) stale[s] = used / 2;
+        else stale[s] = (used > recent) ? used - recent : 0;
+        stale_total += stale[s];
+      end
+
       // Held back: above a quarter of the cap with no take and no zero
       // count since the previous epoch began, or above a quarter of the cap
-      // plus the recent takes with half the cap out besides the idle credits
+      // plus the recent takes with half the cap out besides the idle
+      // credits, or a stale count above 2 while the stale total of the slot
+      // before is above a quarter of the cap
       reserve = outstanding >= 32'(cap_i) / 2 + hold_count_q;
+      crowded = stale_total_before > 32'(cap_i) / 4;
       for (int s = 0; s < P; s++) begin
         seen_now[s] = (take_q && take_src_q == s) || count_old[s] == 0;
         if (ph_i) begin
           heavy = count_old[s] > 32'(cap_i) / 4;
+          rule_crowded = crowded && stale[s] > 2;
           held[s] = (heavy && !(seen[s] || seen_prev[s]))
-                    || (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve);
+                    || (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve)
+                    || rule_crowded;
           if (heavy && !(seen[s] || seen_prev[s])) held_quiet++;
-          else if (held[s]) held_reserve++;
+          else if (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve) held_reserve++;
+          if (rule_crowded) held_crowded++;
+        end
+      end
+      if (ph_i) begin
+        trickle_ok = stale_total_before <= 32'(cap_i) / 2;
+        stale_total_before = stale_total;
+        if (stale_total > stale_total_peak) stale_total_peak = stale_total;
+      end
+
+      // Fresh: set while the count is 0, cleared by a take at a count above 0
+      for (int s = 0; s < P; s++) begin
+        if (count_old[s] == 0) fresh[s] = 1'b1;
+        else if (take_q && take_src_q == s) fresh[s] = 1'b0;
+      end
+
+      // Recent issues, the present count moved to the previous one at the
+      // end of the epoch after the issue of its last cycle
+      if ((issue_grant || issue_park) && issued_now[src] != IssuedMax) issued_now[src]++;
+      if (ph_i && epoch == EpochSlots - 1) begin
+        foreach (issued_now[s]) begin
+          issued_prev[s] = issued_now[s];
+          issued_now[s]  = 0;
         end
       end
       if (issue_grant && held_old[src] && trickle) trickle_grants++;
