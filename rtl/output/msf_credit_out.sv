@@ -65,6 +65,14 @@ module msf_credit_out
   localparam logic [TookW-1:0] TookMax = '1;
   localparam int unsigned TrickleEpochs = 8;
   localparam int unsigned TrickleW = $clog2(TrickleEpochs);
+  localparam int unsigned IssuedW = 6;
+  localparam logic [IssuedW-1:0] IssuedMax = '1;
+  localparam int unsigned RecentW = IssuedW + 1;
+  localparam int unsigned StaleHeld = 2;
+  localparam int unsigned GroupSize = 4;
+  localparam int unsigned StaleGroups = P / GroupSize;
+  localparam int unsigned GroupW = SHARE_W + $clog2(GroupSize);
+  localparam int unsigned StaleTotalW = SHARE_W + $clog2(P);
 
   logic [ NUM_CLS-1:0][        P-1:0][BUDGET_W-1:0] budget_q;
   logic [ NUM_CLS-1:0][        P-1:0][BUDGET_W-1:0] budget_next;
@@ -161,6 +169,20 @@ module msf_credit_out
   logic                                             epoch_end;
   logic                                             reserve;
 
+  logic [       P-1:0]                              fresh_q;
+  logic [       P-1:0][  IssuedW-1:0]               issued_now_q;
+  logic [       P-1:0][  IssuedW-1:0]               issued_prev_q;
+  logic [       P-1:0][  IssuedW-1:0]               issued_now_next;
+  logic [       P-1:0][  IssuedW-1:0]               issued_prev_next;
+  logic [       P-1:0][  SHARE_W-1:0]               stale;
+  logic [       P-1:0]                              stale_over;
+  logic [StaleGroups-1:0][GroupW-1:0]               stale_group;
+  logic [StaleGroups-1:0][GroupW-1:0]               stale_group_q;
+  logic [StaleTotalW-1:0]                           stale_total;
+  logic [StaleTotalW-1:0]                           stale_total_q;
+  logic                                             crowded;
+  logic                                             trickle_ok_q;
+
   // Flag sources with budget left
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_pend
     for (genvar s = 0; s < P; s++) begin : g_src
@@ -172,7 +194,7 @@ module msf_credit_out
   // Held-back sources are left out of every pick, so the fallback past the
   // share never reaches them.
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_share_req
-    assign offer[c]     = pending[c] & (~held_q | {P{trickle_q}});
+    assign offer[c]     = pending[c] & (~held_q | {P{trickle_q && trickle_ok_q}});
     assign cls_under[c] = (offer[c] & under_q) != '0;
     assign arb_req[c]   = cls_under[c] ? offer[c] & under_q : offer[c];
   end
@@ -579,7 +601,8 @@ module msf_credit_out
   // count of 0 counts as a take, so a flow that starts from nothing is not
   // held before its first take. A source above a quarter of the cap plus
   // its recent takes is also held back while the output holds half the cap
-  // besides its parked idle credits.
+  // besides its parked idle credits, and a source with a stale count above
+  // 2 while the stale total of the slot before is above a quarter of the cap.
   always_comb begin
     for (int s = 0; s < P; s++) begin
       seen_now[s] = (take_q && 32'(take_src_q) == s) || share_q[s] == '0;
@@ -588,13 +611,15 @@ module msf_credit_out
 
   assign epoch_end = phase_q && 32'(epoch_q) == EpochSlots - 1;
   assign reserve   = 32'(outstanding_q) >= 32'(cap_i[7:1]) + 32'(hold_count_q);
+  assign crowded   = 32'(stale_total_q) > 32'(cap_i[7:2]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q     <= '0;
-      seen_q      <= '0;
-      seen_prev_q <= '0;
-      held_q      <= '0;
+      epoch_q      <= '0;
+      seen_q       <= '0;
+      seen_prev_q  <= '0;
+      held_q       <= '0;
+      trickle_ok_q <= 1'b0;
     end else begin
       if (epoch_end) begin
         seen_q      <= '0;
@@ -603,10 +628,12 @@ module msf_credit_out
         seen_q <= seen_q | seen_now;
       end
       if (phase_q) begin
-        epoch_q <= epoch_q + 1'b1;
+        epoch_q      <= epoch_q + 1'b1;
+        trickle_ok_q <= 32'(stale_total_q) <= 32'(cap_i[7:1]);
         for (int s = 0; s < P; s++) begin
           held_q[s] <= (32'(share_q[s]) > 32'(cap_i[7:2]) && !(seen_q[s] || seen_prev_q[s]))
-              || (32'(share_q[s]) > 32'(cap_i[7:2]) + 32'(took_q[s]) && reserve);
+              || (32'(share_q[s]) > 32'(cap_i[7:2]) + 32'(took_q[s]) && reserve)
+              || (crowded && stale_over[s]);
         end
       end
     end
@@ -631,9 +658,108 @@ module msf_credit_out
     end
   end
 
+  // Mark sources whose count has been 0 since their last take
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '1;
+    end else begin
+      for (int s = 0; s < P; s++) begin
+        if (share_q[s] == '0) begin
+          fresh_q[s] <= 1'b1;
+        end else if (take_q && 32'(take_src_q) == s) begin
+          fresh_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Count the credits and idle credits issued in this epoch and the last
+  // An issue in the last cycle of an epoch counts in the epoch that ends.
+  // Both outcomes are formed from registers, as for the share counts.
+  always_comb begin
+    for (int s = 0; s < P; s++) begin
+      logic [IssuedW-1:0] bumped;
+      bumped = (issued_now_q[s] == IssuedMax) ? IssuedMax : issued_now_q[s] + 1'b1;
+      issued_now_next[s]  = issue_to[s] ? bumped : issued_now_q[s];
+      issued_prev_next[s] = issued_prev_q[s];
+      if (epoch_end) begin
+        issued_prev_next[s] = issued_now_next[s];
+        issued_now_next[s]  = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_now_q  <= '0;
+      issued_prev_q <= '0;
+    end else begin
+      issued_now_q  <= issued_now_next;
+      issued_prev_q <= issued_prev_next;
+    end
+  end
+
+  // Form the stale counts from the counts less the idle credits
+  // A quiet source counts in full and a fresh one at half. Any other counts
+  // what the larger of its recent issues and recent takes does not cover.
+  always_comb begin
+    for (int s = 0; s < P; s++) begin
+      logic [SHARE_W-1:0] used;
+      logic [RecentW-1:0] issued;
+      logic [RecentW-1:0] recent;
+      used   = share_q[s] - SHARE_W'(hold_q[s] && share_q[s] != '0);
+      issued = RecentW'(issued_now_q[s]) + RecentW'(issued_prev_q[s]);
+      recent = (issued > took_q[s]) ? issued : took_q[s];
+      if (!(seen_q[s] || seen_prev_q[s])) begin
+        stale[s] = used;
+      end else if (fresh_q[s]) begin
+        stale[s] = used >> 1;
+      end else if (used > SHARE_W'(recent)) begin
+        stale[s] = used - SHARE_W'(recent);
+      end else begin
+        stale[s] = '0;
+      end
+      stale_over[s] = 32'(stale[s]) > StaleHeld;
+    end
+  end
+
+  // Sum the stale counts in two registered stages
+  // Both stages load in every cycle, so the total in phase 1 of slot t is
+  // the sum of the stale counts in phase 1 of slot t - 1.
+  always_comb begin
+    for (int group = 0; group < StaleGroups; group++) begin
+      stale_group[group] = (GroupW'(stale[GroupSize*group]) + GroupW'(stale[GroupSize*group+1]))
+          + (GroupW'(stale[GroupSize*group+2]) + GroupW'(stale[GroupSize*group+3]));
+    end
+  end
+
+  always_comb begin
+    logic [StaleGroups-1:0][StaleTotalW-1:0] part;
+    for (int group = 0; group < StaleGroups; group++) begin
+      part[group] = StaleTotalW'(stale_group_q[group]);
+    end
+    for (int span = 1; span < StaleGroups; span = span * 2) begin
+      for (int group = 0; group + span < StaleGroups; group = group + 2 * span) begin
+        part[group] = part[group] + part[group+span];
+      end
+    end
+    stale_total = part[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_group_q <= '0;
+      stale_total_q <= '0;
+    end else begin
+      stale_group_q <= stale_group;
+      stale_total_q <= stale_total;
+    end
+  end
+
   // Offer the held-back sources for one grant every eighth epoch
   // A count left high by cells lost after the OM read looks like a starved
   // source, and only a credit whose cell reaches the egress can show it.
+  // The offer waits while the stale total is above half the cap.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trickle_cnt_q <= '0;
@@ -792,6 +918,85 @@ module msf_credit_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     grant_o |-> budget_q[grant_cls_o][grant_src_o] != '0)
   else $error("msf_credit_out: budget underflow");
+
+  // Form the stale counts again from the registers, in whole numbers
+  int unsigned stale_check[P];
+  int unsigned stale_sum;
+  logic [P-1:0] issued_to;
+
+  always_comb begin
+    stale_sum = 0;
+    for (int s = 0; s < P; s++) begin
+      int unsigned used;
+      int unsigned recent;
+      used = 32'(share_q[s]);
+      if (hold_q[s] && used != 0) used = used - 1;
+      recent = 32'(issued_now_q[s]) + 32'(issued_prev_q[s]);
+      if (32'(took_q[s]) > recent) recent = 32'(took_q[s]);
+      if (!(seen_q[s] || seen_prev_q[s])) stale_check[s] = used;
+      else if (fresh_q[s]) stale_check[s] = used / 2;
+      else stale_check[s] = (used > recent) ? used - recent : 0;
+      stale_sum += stale_check[s];
+      issued_to[s] = (grant_o && 32'(grant_src_o) == s) || (park_o && 32'(park_src_o) == s);
+    end
+  end
+
+  // Keep the crowded holds and the trickle allowance of each slot for the
+  // issue of the next one
+  int unsigned sum_lag1;
+  int unsigned sum_lag2;
+  logic [P-1:0] crowded_held;
+  logic trickle_allowed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_lag1 <= 0;
+      sum_lag2 <= 0;
+      crowded_held <= '0;
+      trickle_allowed <= 1'b0;
+    end else begin
+      sum_lag1 <= stale_sum;
+      sum_lag2 <= sum_lag1;
+      if (ph_i) begin
+        for (int s = 0; s < P; s++) begin
+          crowded_held[s] <= sum_lag2 > 32'(cap_i[7:2]) && stale_check[s] > StaleHeld;
+        end
+        trickle_allowed <= sum_lag2 <= 32'(cap_i[7:1]);
+      end
+    end
+  end
+
+  a_stale_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(stale_total_q) == sum_lag2)
+  else $error("msf_credit_out: stale total %0d, stale counts of the slot before %0d", stale_total_q,
+              sum_lag2);
+
+  a_crowded_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(grant_o && crowded_held[grant_src_o] && !(trickle_q && trickle_allowed))
+      && !(park_o && crowded_held[park_src_o]))
+  else $error("msf_credit_out: credit issued to a stale source while crowded");
+
+  a_trickle_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_o && held_q[grant_src_o] |-> trickle_q && trickle_allowed)
+  else $error("msf_credit_out: trickle grant with the stale total above half the cap");
+
+  for (genvar s = 0; s < P; s++) begin : g_issued_chk
+    a_issued_now :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> 32'(issued_now_q[s]) == ($past(epoch_end) ? 0
+          : (32'($past(issued_now_q[s])) + 32'($past(issued_to[s])) > 32'(IssuedMax))
+            ? 32'(IssuedMax) : 32'($past(issued_now_q[s])) + 32'($past(issued_to[s]))))
+    else $error("msf_credit_out: present issues to source %0d miscounted", s);
+
+    a_issued_prev :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> 32'(issued_prev_q[s]) == (!$past(epoch_end) ? 32'($past(issued_prev_q[s]))
+          : (32'($past(issued_now_q[s])) + 32'($past(issued_to[s])) > 32'(IssuedMax))
+            ? 32'(IssuedMax) : 32'($past(issued_now_q[s])) + 32'($past(issued_to[s]))))
+    else $error("msf_credit_out: previous issues to source %0d miscounted", s);
+  end
 `endif
 
 endmodule
