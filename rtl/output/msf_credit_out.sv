@@ -601,8 +601,11 @@ module msf_credit_out
   // count of 0 counts as a take, so a flow that starts from nothing is not
   // held before its first take. A source above a quarter of the cap plus
   // its recent takes is also held back while the output holds half the cap
-  // besides its parked idle credits, and a source with a stale count above
-  // 2 while the stale total of the slot before is above a quarter of the cap.
+  // besides its parked idle credits. A quiet or fresh source with a stale
+  // count above 2 is held back while the stale total of the slot before is
+  // above a quarter of the cap. A source whose cells reach the egress is
+  // left to the first two rules, because its count may be high only by
+  // cells lost after the OM read.
   always_comb begin
     for (int s = 0; s < P; s++) begin
       seen_now[s] = (take_q && 32'(take_src_q) == s) || share_q[s] == '0;
@@ -633,7 +636,7 @@ module msf_credit_out
         for (int s = 0; s < P; s++) begin
           held_q[s] <= (32'(share_q[s]) > 32'(cap_i[7:2]) && !(seen_q[s] || seen_prev_q[s]))
               || (32'(share_q[s]) > 32'(cap_i[7:2]) + 32'(took_q[s]) && reserve)
-              || (crowded && stale_over[s]);
+              || (crowded && stale_over[s] && (!(seen_q[s] || seen_prev_q[s]) || fresh_q[s]));
         end
       end
     end
@@ -702,22 +705,25 @@ module msf_credit_out
   // Form the stale counts from the counts less the idle credits
   // A quiet source counts in full and a fresh one at half. Any other counts
   // what the larger of its recent issues and recent takes does not cover.
+  // One subtraction serves every case, with the idle credit as its borrow
+  // in, and a borrow out floors the result at 0.
   always_comb begin
     for (int s = 0; s < P; s++) begin
-      logic [SHARE_W-1:0] used;
       logic [RecentW-1:0] issued;
       logic [RecentW-1:0] recent;
-      used   = share_q[s] - SHARE_W'(hold_q[s] && share_q[s] != '0);
+      logic [SHARE_W:0]   diff;
       issued = RecentW'(issued_now_q[s]) + RecentW'(issued_prev_q[s]);
       recent = (issued > took_q[s]) ? issued : took_q[s];
-      if (!(seen_q[s] || seen_prev_q[s])) begin
-        stale[s] = used;
-      end else if (fresh_q[s]) begin
-        stale[s] = used >> 1;
-      end else if (used > SHARE_W'(recent)) begin
-        stale[s] = used - SHARE_W'(recent);
-      end else begin
+      if (!(seen_q[s] || seen_prev_q[s]) || fresh_q[s]) begin
+        recent = '0;
+      end
+      diff = {1'b0, share_q[s]} - (SHARE_W + 1)'(recent) - (SHARE_W + 1)'(hold_q[s]);
+      if (diff[SHARE_W]) begin
         stale[s] = '0;
+      end else if ((seen_q[s] || seen_prev_q[s]) && fresh_q[s]) begin
+        stale[s] = diff[SHARE_W-1:0] >> 1;
+      end else begin
+        stale[s] = diff[SHARE_W-1:0];
       end
       stale_over[s] = 32'(stale[s]) > StaleHeld;
     end
@@ -959,7 +965,8 @@ module msf_credit_out
       sum_lag2 <= sum_lag1;
       if (ph_i) begin
         for (int s = 0; s < P; s++) begin
-          crowded_held[s] <= sum_lag2 > 32'(cap_i[7:2]) && stale_check[s] > StaleHeld;
+          crowded_held[s] <= sum_lag2 > 32'(cap_i[7:2]) && stale_check[s] > StaleHeld
+              && (!(seen_q[s] || seen_prev_q[s]) || fresh_q[s]);
         end
         trickle_allowed <= sum_lag2 <= 32'(cap_i[7:1]);
       end

@@ -1707,7 +1707,7 @@ module tb_credit_sched;
         + u_dut.g_out[6].u_out.u_issue_check.held_crowded - crowded_before[6]
         + u_dut.g_out[7].u_out.u_issue_check.held_crowded - crowded_before[7];
     peak = u_dut.g_out[0].u_out.u_issue_check.stale_total_peak;
-    $display("tb_credit_sched: idle stale: %0d source-slots held for stale credits, stale total of output 0 at most %0d",
+    $display("tb_credit_sched: idle stale: %0d source-slots held for stale credits, stale total of output 0 at most %0d since the reset",
              crowded_holds, peak);
     if (crowded_holds != 0) $fatal(1, "idle stale: sources held for stale credits with every idle credit parked");
     settle("idle stale", 1500);

@@ -156,6 +156,7 @@ module tb_issue_check
     foreach (issued_now[s]) issued_now[s] = 0;
     foreach (issued_prev[s]) issued_prev[s] = 0;
     stale_total_before = 0;
+    stale_total_peak = 0;
     for (int c = 0; c < NUM_CLS; c++) begin
       cls_any_q[c] = 1'b0;
       cls_under_q[c] = 1'b0;
@@ -346,15 +347,15 @@ module tb_issue_check
       // Held back: above a quarter of the cap with no take and no zero
       // count since the previous epoch began, or above a quarter of the cap
       // plus the recent takes with half the cap out besides the idle
-      // credits, or a stale count above 2 while the stale total of the slot
-      // before is above a quarter of the cap
+      // credits, or quiet or fresh with a stale count above 2 while the
+      // stale total of the slot before is above a quarter of the cap
       reserve = outstanding >= 32'(cap_i) / 2 + hold_count_q;
       crowded = stale_total_before > 32'(cap_i) / 4;
       for (int s = 0; s < P; s++) begin
         seen_now[s] = (take_q && take_src_q == s) || count_old[s] == 0;
         if (ph_i) begin
           heavy = count_old[s] > 32'(cap_i) / 4;
-          rule_crowded = crowded && stale[s] > 2;
+          rule_crowded = crowded && stale[s] > 2 && (!(seen[s] || seen_prev[s]) || fresh[s]);
           held[s] = (heavy && !(seen[s] || seen_prev[s]))
                     || (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve)
                     || rule_crowded;
