@@ -385,10 +385,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_om``
    * - ``msf_credit_sched``
-     - 853,519
-     - 112,647
+     - 968,102
+     - 120,703
      - 336 x ``fakeregfile_32x46``
-     - 166.4 (in2reg)
+     - 20.5 (in2reg)
      - 0
      - ``make synth-unit-msf_credit_sched``
    * - ``msf_stats_acc``
@@ -532,10 +532,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_credit_build``
    * - ``msf_credit_out``
-     - 31,891
-     - 2,626
+     - 46,001
+     - 3,633
      - none
-     - 186.4 (in2out)
+     - 80.0 (in2out)
      - 0
      - ``make synth-unit-msf_credit_out``
    * - ``msf_clos_xbar_slice``
@@ -659,9 +659,12 @@ module below the top.
      - ``make synth-unit-msf_fabric_cell_16``, through models of its
        leaves
 
-Every leaf is under the budget of 40,000 cells. The largest is
-``msf_credit_out`` with 31,891 cells, and the ``leaf`` lines of each
-summary give the rest. ``msf_clos_lane_dly`` is small at its defaults and
+Every leaf except ``msf_credit_out`` is under the budget of 40,000 cells.
+``msf_credit_out`` has 46,001 cells since its third held-back rule (45,934
+as a leaf of ``msf_credit_sched``), and the ``leaf`` lines of each summary
+give the rest. The worst path of ``msf_credit_sched`` runs from ``cfg_i``
+(the cap) into the outstanding count of an output, with 20.5 ps to spare.
+The rows of the 16-port fabric were not synthesized again with the rule. ``msf_clos_lane_dly`` is small at its defaults and
 ``msf_clos_sel_lookup`` with its rotation table, and both are timed at
 their full size inside ``msf_clos_core``.
 

@@ -470,7 +470,8 @@ together.
      - the credits and idle credits issued to s in the present epoch and
        in the previous one, two counts of 6 bits that saturate at 63
    * - used count
-     - the share count of s less 1 while s holds an idle credit for d
+     - the share count of s less 1 while s holds an idle credit for d, but
+       not below 0
    * - stale count
      - the used count if s is quiet, half the used count (rounded down)
        if s is fresh and not quiet, and otherwise the used count less the
@@ -485,8 +486,8 @@ together.
        for d, is at least ``credit_cap`` / 2 (64 at reset)
    * - held back
      - heavy and quiet, or the share count above ``credit_cap`` / 4 plus
-       the recent takes while reserve is set, or crowded while the stale
-       count of s is above 2
+       the recent takes while reserve is set, or crowded while s is quiet
+       or fresh and its stale count is above 2
 
 Here ``credit_cap`` is the clamped cap, and all divisions round down.
 Epochs are 64 slots long and counted per output from reset, so a quiet
@@ -499,11 +500,16 @@ ends, and the previous count then takes the present one. Fresh is set in
 every cycle in which the share count is 0 and cleared by a take report
 that names s in a cycle in which the count is not 0. The idle credit
 holders are the count registered in phase 0 for the park limit, and the
-idle credit of s is its hold bit. The flags are taken at the end of phase
+idle credit of s is its hold bit. The count can be 0 while the hold bit is
+still set, when a cell sent on the idle credit has reached the egress
+before its idle use clears the bit, and the used count is then 0. The flags are taken at the end of phase
 1 of every slot, with the under flags, from the counts and the
 outstanding count as they stood at the start of that cycle, and they hold
-for the whole of the next slot. The stale total is summed in a pipeline,
-so crowded is taken from the stale counts of the slot before.
+for the whole of the next slot. The stale total is summed in two
+registered stages that load in every cycle, so the crowded flag used for
+the flags taken at the end of phase 1 of slot t compares the stale counts
+as they stood at the start of phase 1 of slot t - 1. The trickle allowance
+below is registered with the flags from the same total.
 
 A held-back source is offered to no arbiter in any class, including the
 fair pick, and it gets no idle credit. Class 0 stays strict and the turn
@@ -538,10 +544,18 @@ The rules rest on the following figures at the reset cap of 128.
 * The cells of a source at one output are taken in about the order of
   their credits, so a source whose turnaround is at most 64 slots holds
   only credits issued in the present or previous epoch, and no more than
-  its recent takes. Its stale count is 0 once it has had a take, and the
-  third rule never holds it back. A source that is held back but whose
-  cells still flow keeps earning recent takes, so it is released before
-  its credited cells run out.
+  its recent takes. Its stale count is 0 once it has had a take.
+* The third rule holds back only quiet or fresh sources, that is sources
+  with no take since the start of the previous epoch, or with no take
+  since their count was last 0. A source that has had a take since then still
+  counts in the stale total but is left to the first two rules, because a
+  count left high by cells lost after the OM read cannot be told from
+  credits that are not used. Without this condition such a source is held
+  at the trickle rate whenever the output is crowded, and the cases of a
+  count left 40 and 20 high in the section Verification fail (7 of 20 cells
+  left within 3,000 slots, and a class-2 source served 1,459 grants of its
+  class apart against the bound of 512). With the condition the first
+  case passes and the second still fails (see Known limits).
 * A flow that starts from nothing is fresh until its first take, one
   turnaround later. The output issues at most one credit per slot, so the
   fresh sources whose cells flow hold at most about 48 credits together
@@ -549,8 +563,9 @@ The rules rest on the following figures at the reset cap of 128.
   therefore never held back by the third rule, and neither is the start
   of a burst at an output without stale credits.
 * While the output is crowded, only sources with a stale count of 2 or
-  less get credits. A credit to a source that is not fresh or quiet
-  raises its used count and its recent issues together, so the stale
+  less and sources that are neither quiet nor fresh get credits. A credit
+  to a source that is not fresh or quiet raises its used count and its
+  recent issues together, so the stale
   total grows past a quarter of the cap only when credits age out of the
   recent issues and takes, when a source turns quiet, or by the few
   credits of sources at or below 2. Sources whose cells do not arrive
@@ -573,8 +588,7 @@ it were lost after the OM read (see Known limits) gets a trickle grant
 within 512 slots for each held-back source with a request while the stale
 total is at most half the cap. Once a cell of it reaches the egress it is
 not quiet, and it is then held back only while the reserve is set and its
-count exceeds 32 plus its recent takes, or while the output is crowded and
-its lost cells leave its stale count above 2. Such a source can stay at
+count exceeds 32 plus its recent takes. Such a source can stay at
 the trickle rate until the clear of its output's counts, which does not
 come while idle credits are parked.
 
@@ -828,7 +842,9 @@ Every ``msf_credit_out`` has a model of its own bound to it
 the unit's inputs in every cycle (budget top-ups, returns, idle credit
 clears, ``freed``, ``stop``, the pace report, the cap, limit, weights and
 share) and keeps its own budgets, arbiter pointers, turn, owed counts,
-tokens, outstanding count and share counts. In every cycle it checks the
+tokens, outstanding count and share counts, and the flags and counts of
+the section Held sources (fresh flags, recent issues, stale counts and the
+stale total of the slot before). In every cycle it checks the
 grant, its class and source, the idle credit and its source, the
 outstanding count and all P share counts. The cases above run with
 ``share_i`` at 0, and the share's own cases with a share of 8:
@@ -858,26 +874,89 @@ outstanding count and all P share counts. The cases above run with
   classes. After 500 slots the others' cells that leave the output must be
   at least 0.95 of their offer in each of eight windows of 1,000 slots and
   0.99 over all of them, at a share of 8 and of 0, and with ports 5 and 9
-  both starved at a share of 8 (measured 1.005, 1.000 and 0.999 over all,
-  0.983 in the worst window of each, with the starved ports holding 36 to
-  50 and 69 to 83 credits),
+  both starved at a share of 8 (measured 1.002, 1.000 and 1.000 over all,
+  0.985, 0.983 and 0.984 in the worst window, with the starved ports
+  holding 36 to 50, 36 to 50 and 40 to 53 credits),
+* three starved ports (5, 9 and 13) and four (5, 9, 13 and 17) against
+  the same offer from ports 32 to 46 and with the same window checks, at a
+  share of 8 and of 0,
+* four starved ports that request 400 slots before ports 32 to 46 start,
+  at a share of 8, with the same window checks from 500 slots after the
+  others start,
+* every source holding an idle credit at every output (cap 128, limit 64),
+  then random traffic at about 0.3 and then 0.9 cells per slot per output
+  for 2,000 slots each, with no port starved. The model of every output
+  must find no source whose stale count holds it back,
 * a count left 40 high by cells dropped in the OM at a source that then
   goes quiet, after which its 20 new cells must all leave the output
   within 3,000 slots while 15 other sources offer 0.05 cells per slot
   each.
+
+The starved cases of three and four ports gave the following figures,
+first on the RTL before the third held-back rule and then on the present
+design. The runs without the rule used the same testbench, built
+separately with the third rule and the trickle allowance taken out of the
+model, and the same parts. The holdings are those of the starved ports at
+the end of the first and the last window.
+
+.. list-table:: Others' cells left at output 0, per mille of their offer
+   :header-rows: 1
+
+   * - Starved ports
+     - Share
+     - Without the rule, over all / worst window
+     - Without the rule, starved ports hold
+     - With the rule, over all / worst window
+     - With the rule, starved ports hold
+   * - 3
+     - 8
+     - 923 / 721
+     - 101 to 114
+     - 997 / 981
+     - 39 to 53
+   * - 3
+     - 0
+     - 897 / 705
+     - 102 to 115
+     - 1,004 / 988
+     - 40 to 54
+   * - 4
+     - 8
+     - 603 / 340
+     - 100 to 124
+     - 1,004 / 988
+     - 40 to 54
+   * - 4
+     - 0
+     - 221 / 129
+     - 124 to 126
+     - 1,000 / 976
+     - 40 to 54
+   * - 4, others 400 slots later
+     - 8
+     - 0 / 0
+     - 128
+     - 1,000 / 982
+     - 43 to 53
+
+The starved ports gain about 2 credits per 1,000 slots from the trickle,
+which the design withholds while the stale total is above half the cap.
+In the case of parked idle credits the stale total of output 0 stayed at
+11 or below, and no source was held back by the third rule at any output.
 
 The test fails unless every share case above is reached: grants over the
 share, grants decided by it, class 0 over it ahead of weighted classes,
 picks past it, slots taken from the class in turn and grants to a class
 owed its turn, falls by take reports and returns, clears, an issue in the
 cycle of a clear and a clamp. It also fails unless the starved cases hold
-a source back for quiet and for the reserve, pass over a request of a
-held-back source and make a trickle grant.
+a source back for quiet, for the reserve and for its stale count while the
+output is crowded, pass over a request of a held-back source and make a
+trickle grant.
 
 Parts
 ~~~~~
 
-The scenarios above are 19 cases, and every case begins with a reset of the
+The scenarios above are 25 cases, and every case begins with a reset of the
 unit and of the testbench model. The cases run in the parts below, which
 make runs side by side from one build. ``make unit-credit_sched-PART`` runs
 one part and records ``unit/credit_sched-PART``. ``make unit-credit_sched``
@@ -903,44 +982,55 @@ of them.
      - Run time
    * - ``starved-pair``
      - ports 5 and 9 starved at a share of 8
-     - 97 s
+     - 151 s
    * - ``starved8``
      - port 5 starved at a share of 8
-     - 75 s
+     - 150 s
    * - ``starved0``
      - port 5 starved at a share of 0
-     - 74 s
+     - 146 s
    * - ``held``
      - count 40 high at a quiet source, random traffic with the share
-     - 66 s
+     - 100 s
    * - ``leak``
      - count 20 high in class 2 and in class 0
-     - 64 s
+     - fails at the first case after 42 s
    * - ``pacing``
-     - egress pacing
-     - 49 s
+     - egress pacing, idle credits parked at every source
+     - 131 s
    * - ``wrap``
-     - bound wrap, cap 32 flow
-     - 43 s
+     - bound wrap, cap 32 flow, four starved ports ahead of the others
+     - 208 s
    * - ``plane``
      - idle parking, faulty words, idle-credited drop and return race,
        range checks, two fields of one group and corrected words, idle
-       limit
-     - 42 s
+       limit, three starved ports at a share of 0
+     - 187 s
    * - ``random``
-     - random traffic with the share off
-     - 41 s
+     - random traffic with the share off, three starved ports at a share
+       of 8
+     - 200 s
    * - ``class``
-     - class pair
-     - 32 s
+     - class pair, four starved ports at a share of 0
+     - 172 s
    * - ``policy``
-     - class policy and stopped output, directed share cases, saturation
-     - 31 s
+     - class policy and stopped output, directed share cases, saturation,
+       four starved ports at a share of 8
+     - 175 s
 
-The run times were measured with ``make unit-credit_sched`` on one core,
-without coverage, while the machine ran other jobs (load about 11 on eight
-cores). The parts took 614 s together, against 826 s for the single
-simulation measured the same way beforehand (load about 8).
+The run times were measured with ``make -j3 unit-credit_sched``, without
+coverage, while the machine ran other jobs (load about 10 on eight cores).
+That run stopped at the failure of ``leak``, and the last five parts were
+run from the same build with the commands of the make target. The new
+cases take seeds of their own in ``CaseSeed``. Under that load the longest
+part takes about twice the longest of the earlier parts, and the parts
+without the new cases were not timed again at a lower load.
+
+The check over the parts fails for two reasons, both listed in Known
+limits. The ``leak`` part fails at its first case, so its class-0 case
+does not run, and no case holds a source back for the reserve any more,
+because the third rule keeps the starved ports below the reserve rule's
+threshold.
 
 Timing
 ------
@@ -973,9 +1063,21 @@ chapter for the query). ``CFG_16`` was not synthesized.
 The held-back flags, the recent takes and the trickle flag are registered,
 and the flags are formed from registered counts, so they add one gate at
 the arbiter requests and nothing behind the return sum. The figures above
-were taken before the held-back rule. With it, ``msf_credit_out`` meets
-the period in synthesis with 186.4 ps to spare, from ``park_en_i`` to
-``park_src_o`` (:doc:`../timing`).
+were taken before the held-back rules. With the first two,
+``msf_credit_out`` met the period in synthesis with 186.4 ps to spare, from
+``park_en_i`` to ``park_src_o``.
+
+The stale counts are formed from registers, and the stale total is summed
+in two registered stages, groups of four sources in the first and the
+group sums in the second. Neither stage follows the return sum, and the
+crowded flag and the trickle allowance are compared from the registered
+total. With the third rule ``make synth-unit-msf_credit_out`` gives 46,001
+cells (3,633 flops) and a worst slack of 80.0 ps, from ``cap_i`` to
+``park_o``. The stage from the issue counts to the group sums has 575.7 ps
+to spare. The unit is over the leaf budget of about 40,000 cells (see
+Known limits). The 14,110 cells added hold the 64 stale counts, each with
+its issue sum, larger-of choice and subtraction, the two issue counts of
+every source and the 63 adders of the total. Their split was not measured.
 
 Known limits
 ------------
@@ -1001,9 +1103,28 @@ Known limits
   then saturates at zero.
 * The port restart is not built (see Receiving).
 * A source whose count is lost by more than a quarter of the cap plus its
-  recent takes, or by more than 2 while its output is crowded, gets only
-  the trickle of one grant per 512 slots, and none while the stale total
-  is above half the cap (see Held sources).
+  recent takes gets only the trickle of one grant per 512 slots, and none
+  while the stale total is above half the cap (see Held sources). Its lost
+  count also stays in the stale total, so the output is crowded sooner.
+* A source whose cells reach the egress only now and then, such as a port
+  whose class-3 cells for the output are mostly starved by its own class-0
+  stream, is neither quiet nor fresh, so the third rule does not hold it.
+  Each such source is bounded only by the first two rules, and several of
+  them can together hold more than a quarter of the cap. No test runs this
+  case.
+* No case of ``make unit-credit_sched`` holds a source back for the
+  reserve since the third rule was added, so the check over its parts
+  fails on that case.
+* ``msf_credit_out`` has 46,001 cells at ``CFG_64`` with the third held-back
+  rule, over the leaf budget of about 40,000 cells, and it has not been
+  laid out at that size.
+* A count left 20 high by cells dropped in the OM at a class-2 source that
+  is fresh (none of its cells has reached the egress since its count was
+  0) keeps the source held while the output is crowded, and the trickle
+  grant goes to any held-back source, including fresh flows of the 40
+  others. The share leak case then fails: the source waited 1,351 grants
+  of its class against the bound of 8 P (512). Without the condition on
+  quiet or fresh sources it waited 1,459.
 * The epoch, the quiet time and the trickle period do not scale with
   ``credit_cap``. At a lowered cap, starved sources can hold more than the
   others need before they are quiet.
