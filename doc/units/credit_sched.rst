@@ -444,10 +444,9 @@ class-0 stream to another output is such a source. Its requests stay
 pending, the sparse requests of other sources often leave it the only
 candidate, and it keeps every credit it gets until the port's credit-hold
 return. Several such ports at one output would hold its whole cap between
-them. Three rules therefore hold back sources, whatever ``share_i`` is.
-Two of them bound each source that already has many credits, and the
-third bounds what the sources whose credits are not being used hold
-together.
+them. Four rules therefore hold back sources, whatever ``share_i`` is.
+Two of them bound each source that already has many credits, and two
+bound what the sources whose credits are not being used hold together.
 
 .. list-table:: Flags and counts of source s at output d
    :header-rows: 1
@@ -472,21 +471,26 @@ together.
    * - used count
      - the share count of s less 1 while s holds an idle credit for d
    * - stale count
-     - the used count if s is quiet, half the used count (rounded down)
-       if s is fresh and not quiet, and otherwise the used count less the
-       larger of the recent issues and the recent takes where that is
-       positive, else 0
+     - the used count if s is quiet, 0 if s is fresh and not quiet, and
+       otherwise the used count less the larger of the recent issues and
+       twice the recent takes where that is positive, else 0
    * - stale total
      - the sum of the stale counts of the P sources
+   * - fresh total
+     - the sum of the used counts of the sources that are fresh and not
+       quiet
    * - crowded
      - the stale total is above ``credit_cap`` / 4
+   * - fresh-full
+     - the fresh total is above ``credit_cap`` / 2
    * - reserve
      - the outstanding count, less the sources that hold an idle credit
        for d, is at least ``credit_cap`` / 2 (64 at reset)
    * - held back
      - heavy and quiet, or the share count above ``credit_cap`` / 4 plus
        the recent takes while reserve is set, or crowded while the stale
-       count of s is above 2
+       count of s is not 0, or fresh-full while s is fresh, not quiet and
+       its used count is not 0
 
 Here ``credit_cap`` is the clamped cap, and all divisions round down.
 Epochs are 64 slots long and counted per output from reset, so a quiet
@@ -502,8 +506,8 @@ holders are the count registered in phase 0 for the park limit, and the
 idle credit of s is its hold bit. The flags are taken at the end of phase
 1 of every slot, with the under flags, from the counts and the
 outstanding count as they stood at the start of that cycle, and they hold
-for the whole of the next slot. The stale total is summed in a pipeline,
-so crowded is taken from the stale counts of the slot before.
+for the whole of the next slot. The two totals are summed in a pipeline,
+so crowded and fresh-full are taken from the counts of the slot before.
 
 A held-back source is offered to no arbiter in any class, including the
 fair pick, and it gets no idle credit. Class 0 stays strict and the turn
@@ -527,46 +531,49 @@ The rules rest on the following figures at the reset cap of 128.
   That is the ``GRANT`` lag of the plane chapter (2 k + 1 + ``LANE_LAT``,
   11 slots at k = 4 and 19 at k = 8), up to 3 slots to the port's credited
   count, and about 18 + w slots from the report to the egress, so up to
-  about 36 slots at k = 4 and 48 at k = 8 with empty VOMQs.
+  about 36 slots at k = 4 and 48 at k = 8 with empty VOMQs. Congestion
+  at the ingress lengthens it, to about 100 slots on bursts of 10 at 0.98
+  load (Slot-level performance model, section "Source share").
 * A source whose cells flow is never quiet, because a take report comes
   every few slots. It is held back for the reserve only while it holds
   more than 32 + 64 r credits, that is while its turnaround exceeds
   64 + 32 / r slots (96 slots at full rate). Idle credits are left out of
-  the reserve and of the stale counts because up to half the cap can be
+  the reserve and of the used counts because up to half the cap can be
   parked at an output, 63 credits at 64 ports, and a parked credit waits
   for a cell by design.
-* The cells of a source at one output are taken in about the order of
-  their credits, so a source whose turnaround is at most 64 slots holds
-  only credits issued in the present or previous epoch, and no more than
-  its recent takes. Its stale count is 0 once it has had a take, and the
-  third rule never holds it back. A source that is held back but whose
-  cells still flow keeps earning recent takes, so it is released before
-  its credited cells run out.
+* A source whose cells flow with a turnaround of at most 128 slots holds
+  no more than twice its recent takes, and one whose turnaround is at
+  most 64 slots holds only credits of its recent issues. Its stale count
+  is 0, and the third rule never holds it back. A source that is held
+  back but whose cells still flow keeps earning recent takes, so it is
+  released before its credited cells run out.
 * A flow that starts from nothing is fresh until its first take, one
   turnaround later. The output issues at most one credit per slot, so the
-  fresh sources whose cells flow hold at most about 48 credits together
-  at k = 8, and half of that counts in the stale total. A lone flow is
-  therefore never held back by the third rule, and neither is the start
-  of a burst at an output without stale credits.
-* While the output is crowded, only sources with a stale count of 2 or
-  less get credits. A credit to a source that is not fresh or quiet
-  raises its used count and its recent issues together, so the stale
-  total grows past a quarter of the cap only when credits age out of the
-  recent issues and takes, when a source turns quiet, or by the few
-  credits of sources at or below 2. Sources whose cells do not arrive
-  therefore hold together at most half the cap plus 5 for each of them
+  fresh sources whose cells flow hold about one turnaround of credits
+  together, and a lone flow, or the start of a burst, stays well below
+  half the cap.
+* While the output is crowded, only sources with a stale count of 0 get
+  credits, and while it is fresh-full, no fresh source with a credit gets
+  another. A credit to a source whose stale count is 0 and that is not
+  fresh raises its used count and its recent issues together, so the
+  stale total grows past a quarter of the cap only when credits age out
+  of the recent issues and takes, or when a source turns quiet. Sources
+  whose cells do not arrive therefore hold together at most half the cap
   while they are fresh, and once they are quiet at most a quarter of the
-  cap plus 2 for each of them, plus what they were issued while their recent issues or takes
+  cap, plus what they were issued while their recent issues or takes
   still covered it, plus one credit for each slot of the pipeline. In the
   16-port case of four starved inputs, with the 12 other inputs offering
-  0.075 cells per slot each to d, they need only about 0.9 x 36, so about
-  32 credits.
+  0.075 cells per slot each to d, the others need only about 0.9 x 36, so
+  about 32 credits.
 * Sources that hold at most a quarter of the cap are never held back by
   the first two rules. A source whose cells do not arrive has no recent
   takes, so it gets no credit above a quarter of the cap once the credits
   out, idle credits aside, reach half the cap. The trickle adds at most
   one credit per 512 slots to the held-back sources of an output, and
-  none while the stale total is above half the cap.
+  none while the stale total is above half the cap. Idle credits are
+  parked only while the idle credit holders and the stale total together
+  are below half the cap, so parked and stale credits leave the others
+  half the cap.
 
 A source whose count is above a quarter of the cap only because cells of
 it were lost after the OM read (see Known limits) gets a trickle grant
@@ -574,14 +581,15 @@ within 512 slots for each held-back source with a request while the stale
 total is at most half the cap. Once a cell of it reaches the egress it is
 not quiet, and it is then held back only while the reserve is set and its
 count exceeds 32 plus its recent takes, or while the output is crowded and
-its lost cells leave its stale count above 2. Such a source can stay at
+its lost cells leave its stale count above 0. Such a source can stay at
 the trickle rate until the clear of its output's counts, which does not
 come while idle credits are parked.
 
 When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is
-set, as long as fewer than min(``idle_limit``, cap / 2) sources hold one.
-A park sets the source's hold bit and its park pending bit, and the next
+set, as long as fewer than min(``idle_limit``, cap / 2) sources hold one
+and the sources that hold one, with the stale total (see Held sources),
+are fewer than cap / 2. A park sets the source's hold bit and its park pending bit, and the next
 snapshot of that source folds the pending park into the parked count.
 
 Budgets grow by the top-ups at the end of phase 0 and fall by the grant at
@@ -1001,9 +1009,12 @@ Known limits
   then saturates at zero.
 * The port restart is not built (see Receiving).
 * A source whose count is lost by more than a quarter of the cap plus its
-  recent takes, or by more than 2 while its output is crowded, gets only
+  recent takes, or by any amount while its output is crowded, gets only
   the trickle of one grant per 512 slots, and none while the stale total
   is above half the cap (see Held sources).
+* Starved sources that are fresh take up to half the cap before they are
+  quiet. Once they are quiet, a second set of fresh starved sources can
+  take as much again.
 * The epoch, the quiet time and the trickle period do not scale with
   ``credit_cap``. At a lowered cap, starved sources can hold more than the
   others need before they are quiet.
