@@ -462,6 +462,9 @@ bound what the sources whose credits are not being used hold together.
    * - fresh
      - the share count of s has been 0 since the last take report that
        named s
+   * - silent
+     - no take report has named s, and the share count of s has not been
+       0, since the start of the epoch before the previous one
    * - recent takes
      - 7 bits, one more for every take report that names s, halved at the
        end of every epoch, saturating at 127
@@ -471,14 +474,15 @@ bound what the sources whose credits are not being used hold together.
    * - used count
      - the share count of s less 1 while s holds an idle credit for d
    * - stale count
-     - the used count if s is quiet, 0 if s is fresh and not quiet, and
+     - for a fresh source, the used count if s is silent and otherwise
+       0, and for any other source, the used count if s is quiet and
        otherwise the used count less the larger of the recent issues and
        twice the recent takes where that is positive, else 0
    * - stale total
      - the sum of the stale counts of the P sources
    * - fresh total
      - the sum of the used counts of the sources that are fresh and not
-       quiet
+       silent
    * - crowded
      - the stale total is above ``credit_cap`` / 4
    * - fresh-full
@@ -489,13 +493,14 @@ bound what the sources whose credits are not being used hold together.
    * - held back
      - heavy and quiet, or the share count above ``credit_cap`` / 4 plus
        the recent takes while reserve is set, or crowded while the stale
-       count of s is not 0, or fresh-full while s is fresh, not quiet and
-       its used count is not 0
+       count of s is not 0, or fresh-full while s is fresh, not silent
+       and its used count is not 0
 
 Here ``credit_cap`` is the clamped cap, and all divisions round down.
 Epochs are 64 slots long and counted per output from reset, so a quiet
 source has had no take report for at least the last 64 slots and at most
-the last 128. A take or a zero count in the last cycle of an epoch counts
+the last 128, and a silent one for at least the last 128 and at most the
+last 192. A take or a zero count in the last cycle of an epoch counts
 in that epoch, and the recent takes are halved before it is added. At a
 steady rate of r cells per slot the recent takes stay between 64 r and
 128 r. An issue in the last cycle of an epoch counts in the epoch that
@@ -548,19 +553,20 @@ The rules rest on the following figures at the reset cap of 128.
   back but whose cells still flow keeps earning recent takes, so it is
   released before its credited cells run out.
 * A flow that starts from nothing is fresh until its first take, one
-  turnaround later. The output issues at most one credit per slot, so the
-  fresh sources whose cells flow hold about one turnaround of credits
-  together, and a lone flow, or the start of a burst, stays well below
-  half the cap.
+  turnaround later, and it is not silent before 128 slots, so the start
+  of a burst is never stale even on a congested output. The output issues
+  at most one credit per slot, so the fresh sources whose cells flow hold
+  about one turnaround of credits together, and a lone flow stays well
+  below half the cap.
 * While the output is crowded, only sources with a stale count of 0 get
   credits, and while it is fresh-full, no fresh source with a credit gets
   another. A credit to a source whose stale count is 0 and that is not
   fresh raises its used count and its recent issues together, so the
   stale total grows past a quarter of the cap only when credits age out
-  of the recent issues and takes, or when a source turns quiet. Sources
-  whose cells do not arrive therefore hold together at most half the cap
-  while they are fresh, and once they are quiet at most a quarter of the
-  cap, plus what they were issued while their recent issues or takes
+  of the recent issues and takes, or when a source turns quiet or
+  silent. Sources whose cells do not arrive therefore hold together at
+  most half the cap while they are fresh, and once they are quiet or
+  silent at most a quarter of the cap, plus what they were issued while their recent issues or takes
   still covered it, plus one credit for each slot of the pipeline. In the
   16-port case of four starved inputs, with the 12 other inputs offering
   0.075 cells per slot each to d, the others need only about 0.9 x 36, so
@@ -1013,8 +1019,12 @@ Known limits
   the trickle of one grant per 512 slots, and none while the stale total
   is above half the cap (see Held sources).
 * Starved sources that are fresh take up to half the cap before they are
-  quiet. Once they are quiet, a second set of fresh starved sources can
-  take as much again.
+  silent. Once they are silent, a second set of fresh starved sources can
+  take as much again. A starved source whose cells flowed just before is
+  covered by its recent takes for a few epochs, so several such sources
+  can take the whole cap while no other source requests at the output.
+  In both cases a source that starts later waits for their credit-hold
+  returns.
 * The epoch, the quiet time and the trickle period do not scale with
   ``credit_cap``. At a lowered cap, starved sources can hold more than the
   others need before they are quiet.
