@@ -468,16 +468,11 @@ bound what the sources whose credits are not being used hold together.
    * - recent takes
      - 7 bits, one more for every take report that names s, halved at the
        end of every epoch, saturating at 127
-   * - recent issues
-     - the credits and idle credits issued to s in the present epoch and
-       in the previous one, two counts of 6 bits that saturate at 63
    * - used count
      - the share count of s less 1 while s holds an idle credit for d
    * - stale count
-     - for a fresh source, the used count if s is silent and otherwise
-       0, and for any other source, the used count if s is quiet and
-       otherwise the used count less the larger of the recent issues and
-       twice the recent takes where that is positive, else 0
+     - the used count if s is fresh and silent, or not fresh and quiet,
+       and otherwise 0
    * - stale total
      - the sum of the stale counts of the P sources
    * - fresh total
@@ -503,8 +498,7 @@ the last 128, and a silent one for at least the last 128 and at most the
 last 192. A take or a zero count in the last cycle of an epoch counts
 in that epoch, and the recent takes are halved before it is added. At a
 steady rate of r cells per slot the recent takes stay between 64 r and
-128 r. An issue in the last cycle of an epoch counts in the epoch that
-ends, and the previous count then takes the present one. Fresh is set in
+128 r. Fresh is set in
 every cycle in which the share count is 0 and cleared by a take report
 that names s in a cycle in which the count is not 0. The idle credit
 holders are the count registered in phase 0 for the park limit, and the
@@ -546,12 +540,12 @@ The rules rest on the following figures at the reset cap of 128.
   the reserve and of the used counts because up to half the cap can be
   parked at an output, 63 credits at 64 ports, and a parked credit waits
   for a cell by design.
-* A source whose cells flow with a turnaround of at most 128 slots holds
-  no more than twice its recent takes, and one whose turnaround is at
-  most 64 slots holds only credits of its recent issues. Its stale count
-  is 0, and the third rule never holds it back. A source that is held
-  back but whose cells still flow keeps earning recent takes, so it is
-  released before its credited cells run out.
+* A source whose cells reach the egress is neither quiet nor silent, so
+  its stale count is 0 and the third rule never holds it back, however
+  long its turnaround. Its count may be high only because cells of it
+  were lost after the OM read, so it is left to the first two rules. A
+  source held back for a stale count is released by the first take that
+  names it.
 * A flow that starts from nothing is fresh until its first take, one
   turnaround later, and it is not silent before 128 slots, so the start
   of a burst is never stale even on a congested output. The output issues
@@ -560,14 +554,12 @@ The rules rest on the following figures at the reset cap of 128.
   below half the cap.
 * While the output is crowded, only sources with a stale count of 0 get
   credits, and while it is fresh-full, no fresh source with a credit gets
-  another. A credit to a source whose stale count is 0 and that is not
-  fresh raises its used count and its recent issues together, so the
-  stale total grows past a quarter of the cap only when credits age out
-  of the recent issues and takes, or when a source turns quiet or
-  silent. Sources whose cells do not arrive therefore hold together at
+  another. The stale total therefore grows past a quarter of the cap only
+  when a source turns quiet or silent. Sources whose cells do not arrive therefore hold together at
   most half the cap while they are fresh, and once they are quiet or
-  silent at most a quarter of the cap, plus what they were issued while their recent issues or takes
-  still covered it, plus one credit for each slot of the pipeline. In the
+  silent at most a quarter of the cap, plus what they were issued before
+  they turned quiet or silent, plus one credit for each slot of the
+  pipeline. In the
   16-port case of four starved inputs, with the 12 other inputs offering
   0.075 cells per slot each to d, the others need only about 0.9 x 36, so
   about 32 credits.
@@ -1021,10 +1013,11 @@ Known limits
 * Starved sources that are fresh take up to half the cap before they are
   silent. Once they are silent, a second set of fresh starved sources can
   take as much again. A starved source whose cells flowed just before is
-  covered by its recent takes for a few epochs, so several such sources
-  can take the whole cap while no other source requests at the output.
-  In both cases a source that starts later waits for their credit-hold
-  returns.
+  bounded only by the first two rules until it is quiet, 64 to 128 slots
+  after its last take, so several such sources can take the whole cap
+  while no other source requests at the output. A starved port that
+  still launches a cell every few tens of slots is never quiet. In these
+  cases a source that starts later waits for the credit-hold returns.
 * The epoch, the quiet time and the trickle period do not scale with
   ``credit_cap``. At a lowered cap, starved sources can hold more than the
   others need before they are quiet.
