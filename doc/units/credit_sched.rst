@@ -498,8 +498,7 @@ the last 128, and a silent one for at least the last 128 and at most the
 last 192. A take or a zero count in the last cycle of an epoch counts
 in that epoch, and the recent takes are halved before it is added. At a
 steady rate of r cells per slot the recent takes stay between 64 r and
-128 r. Fresh is set in
-every cycle in which the share count is 0 and cleared by a take report
+128 r. Fresh is set in every cycle in which the share count is 0 and cleared by a take report
 that names s in a cycle in which the count is not 0. The idle credit
 holders are the count registered in phase 0 for the park limit, and the
 idle credit of s is its hold bit. The flags are taken at the end of phase
@@ -554,13 +553,12 @@ The rules rest on the following figures at the reset cap of 128.
   below half the cap.
 * While the output is crowded, only sources with a stale count of 0 get
   credits, and while it is fresh-full, no fresh source with a credit gets
-  another. The stale total therefore grows past a quarter of the cap only
-  when a source turns quiet or silent. Sources whose cells do not arrive therefore hold together at
-  most half the cap while they are fresh, and once they are quiet or
-  silent at most a quarter of the cap, plus what they were issued before
-  they turned quiet or silent, plus one credit for each slot of the
-  pipeline. In the
-  16-port case of four starved inputs, with the 12 other inputs offering
+  another. The stale total grows past a quarter of the cap only when a
+  source turns quiet or silent. Sources whose cells do not arrive hold
+  together at most half the cap while they are fresh, and once they are
+  quiet or silent at most a quarter of the cap, plus what they were
+  issued before they turned quiet or silent, plus one credit for each
+  slot of the pipeline. In the 16-port case of four starved inputs, with the 12 other inputs offering
   0.075 cells per slot each to d, the others need only about 0.9 x 36, so
   about 32 credits.
 * Sources that hold at most a quarter of the cap are never held back by
@@ -578,8 +576,7 @@ it were lost after the OM read (see Known limits) gets a trickle grant
 within 512 slots for each held-back source with a request while the stale
 total is at most half the cap. Once a cell of it reaches the egress it is
 not quiet, and it is then held back only while the reserve is set and its
-count exceeds 32 plus its recent takes, or while the output is crowded and
-its lost cells leave its stale count above 0. Such a source can stay at
+count exceeds 32 plus its recent takes. Such a source can stay at
 the trickle rate until the clear of its output's counts, which does not
 come while idle credits are parked.
 
@@ -587,8 +584,8 @@ When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is
 set, as long as fewer than min(``idle_limit``, cap / 2) sources hold one
 and the sources that hold one, with the stale total (see Held sources),
-are fewer than cap / 2. A park sets the source's hold bit and its park pending bit, and the next
-snapshot of that source folds the pending park into the parked count.
+are fewer than cap / 2. A park sets the source's hold bit and its park
+pending bit, and the next snapshot of that source folds the pending park into the parked count.
 
 Budgets grow by the top-ups at the end of phase 0 and fall by the grant at
 the end of phase 1, so a budget never grows under a pick already made and
@@ -1007,9 +1004,9 @@ Known limits
   then saturates at zero.
 * The port restart is not built (see Receiving).
 * A source whose count is lost by more than a quarter of the cap plus its
-  recent takes, or by any amount while its output is crowded, gets only
-  the trickle of one grant per 512 slots, and none while the stale total
-  is above half the cap (see Held sources).
+  recent takes gets only the trickle of one grant per 512 slots while its
+  output holds half the cap besides idle credits, and none while the
+  stale total is above half the cap (see Held sources).
 * Starved sources that are fresh take up to half the cap before they are
   silent. Once they are silent, a second set of fresh starved sources can
   take as much again. A starved source whose cells flowed just before is
