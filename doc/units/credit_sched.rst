@@ -444,10 +444,9 @@ class-0 stream to another output is such a source. Its requests stay
 pending, the sparse requests of other sources often leave it the only
 candidate, and it keeps every credit it gets until the port's credit-hold
 return. Several such ports at one output would hold its whole cap between
-them. Three rules therefore hold back sources, whatever ``share_i`` is.
-Two of them bound each source that already has many credits, and the
-third bounds what the sources whose credits are not being used hold
-together.
+them. Four rules therefore hold back sources, whatever ``share_i`` is.
+Two of them bound each source that already has many credits, and two
+bound what the sources whose credits are not being used hold together.
 
 .. list-table:: Flags and counts of source s at output d
    :header-rows: 1
@@ -463,53 +462,62 @@ together.
    * - fresh
      - the share count of s has been 0 since the last take report that
        named s
+   * - silent
+     - no take report has named s, and the share count of s has not been
+       0, since the start of the epoch before the previous one
    * - recent takes
      - 7 bits, one more for every take report that names s, halved at the
        end of every epoch, saturating at 127
-   * - recent issues
-     - the credits and idle credits issued to s in the present epoch and
-       in the previous one, two counts of 6 bits that saturate at 63
    * - used count
-     - the share count of s less 1 while s holds an idle credit for d, but
-       not below 0
+     - the share count of s less 1 while s holds an idle credit for d,
+       but not below 0
    * - stale count
-     - the used count if s is quiet, half the used count (rounded down)
-       if s is fresh and not quiet, and otherwise the used count less the
-       larger of the recent issues and the recent takes where that is
-       positive, else 0
+     - the used count if s is fresh and silent, or not fresh and quiet,
+       and otherwise 0
    * - stale total
      - the sum of the stale counts of the P sources
+   * - fresh total
+     - the sum of the used counts of the sources that are fresh and not
+       silent
    * - crowded
      - the stale total is above ``credit_cap`` / 4
+   * - fresh-full
+     - the fresh total is above ``credit_cap`` / 2
    * - reserve
      - the outstanding count, less the sources that hold an idle credit
        for d, is at least ``credit_cap`` / 2 (64 at reset)
    * - held back
      - heavy and quiet, or the share count above ``credit_cap`` / 4 plus
-       the recent takes while reserve is set, or crowded while s is quiet
-       or fresh and its stale count is above 2
+       the recent takes while reserve is set, or crowded while the stale
+       count of s is not 0, or fresh-full while s is fresh, not silent
+       and its used count is not 0
 
 Here ``credit_cap`` is the clamped cap, and all divisions round down.
 Epochs are 64 slots long and counted per output from reset, so a quiet
 source has had no take report for at least the last 64 slots and at most
-the last 128. A take or a zero count in the last cycle of an epoch counts
+the last 128, and a silent one for at least the last 128 and at most the
+last 192. A take or a zero count in the last cycle of an epoch counts
 in that epoch, and the recent takes are halved before it is added. At a
 steady rate of r cells per slot the recent takes stay between 64 r and
-128 r. An issue in the last cycle of an epoch counts in the epoch that
-ends, and the previous count then takes the present one. Fresh is set in
-every cycle in which the share count is 0 and cleared by a take report
+128 r. Fresh is set in every cycle in which the share count is 0 and cleared by a take report
 that names s in a cycle in which the count is not 0. The idle credit
 holders are the count registered in phase 0 for the park limit, and the
-idle credit of s is its hold bit. The count can be 0 while the hold bit is
-still set, when a cell sent on the idle credit has reached the egress
-before its idle use clears the bit, and the used count is then 0. The flags are taken at the end of phase
+idle credit of s is its hold bit. The share count can be 0 while the
+hold bit is still set, when a cell sent on the idle credit has reached
+the egress before its idle use clears the bit, so the used count is
+floored at 0. The flags are taken at the end of phase
 1 of every slot, with the under flags, from the counts and the
 outstanding count as they stood at the start of that cycle, and they hold
-for the whole of the next slot. The stale total is summed in two
-registered stages that load in every cycle, so the crowded flag used for
-the flags taken at the end of phase 1 of slot t compares the stale counts
-as they stood at the start of phase 1 of slot t - 1. The trickle allowance
-below is registered with the flags from the same total.
+for the whole of the next slot. The two totals are summed in a pipeline,
+so crowded and fresh-full are taken from the counts of the slot before.
+Both totals share one adder tree of two registered stages, which takes
+the stale terms in phase 1 and the fresh terms in phase 0. The flags taken
+at the end of phase 1 of slot t therefore compare the stale total of the
+counts at the start of phase 1 of slot t - 1 and the fresh total of the
+counts at the start of phase 0 of slot t - 1. The trickle allowance is
+taken with the flags from the same stale total. Every used count is
+clamped at 127 before it is summed, which leaves every comparison of a
+total exact, because no threshold is above 64.
 
 A held-back source is offered to no arbiter in any class, including the
 fair pick, and it gets no idle credit. Class 0 stays strict and the turn
@@ -533,55 +541,47 @@ The rules rest on the following figures at the reset cap of 128.
   That is the ``GRANT`` lag of the plane chapter (2 k + 1 + ``LANE_LAT``,
   11 slots at k = 4 and 19 at k = 8), up to 3 slots to the port's credited
   count, and about 18 + w slots from the report to the egress, so up to
-  about 36 slots at k = 4 and 48 at k = 8 with empty VOMQs.
+  about 36 slots at k = 4 and 48 at k = 8 with empty VOMQs. Congestion
+  at the ingress lengthens it, to about 100 slots on bursts of 10 at 0.98
+  load (Slot-level performance model, section "Source share").
 * A source whose cells flow is never quiet, because a take report comes
   every few slots. It is held back for the reserve only while it holds
   more than 32 + 64 r credits, that is while its turnaround exceeds
   64 + 32 / r slots (96 slots at full rate). Idle credits are left out of
-  the reserve and of the stale counts because up to half the cap can be
+  the reserve and of the used counts because up to half the cap can be
   parked at an output, 63 credits at 64 ports, and a parked credit waits
   for a cell by design.
-* The cells of a source at one output are taken in about the order of
-  their credits, so a source whose turnaround is at most 64 slots holds
-  only credits issued in the present or previous epoch, and no more than
-  its recent takes. Its stale count is 0 once it has had a take.
-* The third rule holds back only quiet or fresh sources, that is sources
-  with no take since the start of the previous epoch, or with no take
-  since their count was last 0. A source that has had a take since then still
-  counts in the stale total but is left to the first two rules, because a
-  count left high by cells lost after the OM read cannot be told from
-  credits that are not used. Without this condition such a source is held
-  at the trickle rate whenever the output is crowded, and the cases of a
-  count left 40 and 20 high in the section Verification fail (7 of 20 cells
-  left within 3,000 slots, and a class-2 source served 1,459 grants of its
-  class apart against the bound of 512). With the condition the first
-  case passes and the second still fails (see Known limits).
+* A source whose cells reach the egress is neither quiet nor silent, so
+  its stale count is 0 and the third rule never holds it back, however
+  long its turnaround. Its count may be high only because cells of it
+  were lost after the OM read, so it is left to the first two rules. A
+  source held back for a stale count is released by the first take that
+  names it.
 * A flow that starts from nothing is fresh until its first take, one
-  turnaround later. The output issues at most one credit per slot, so the
-  fresh sources whose cells flow hold at most about 48 credits together
-  at k = 8, and half of that counts in the stale total. A lone flow is
-  therefore never held back by the third rule, and neither is the start
-  of a burst at an output without stale credits.
-* While the output is crowded, only sources with a stale count of 2 or
-  less and sources that are neither quiet nor fresh get credits. A credit
-  to a source that is not fresh or quiet raises its used count and its
-  recent issues together, so the stale
-  total grows past a quarter of the cap only when credits age out of the
-  recent issues and takes, when a source turns quiet, or by the few
-  credits of sources at or below 2. Sources whose cells do not arrive
-  therefore hold together at most half the cap plus 5 for each of them
-  while they are fresh, and once they are quiet at most a quarter of the
-  cap plus 2 for each of them, plus what they were issued while their recent issues or takes
-  still covered it, plus one credit for each slot of the pipeline. In the
-  16-port case of four starved inputs, with the 12 other inputs offering
-  0.075 cells per slot each to d, they need only about 0.9 x 36, so about
-  32 credits.
+  turnaround later, and it is not silent before 128 slots, so the start
+  of a burst is never stale even on a congested output. The output issues
+  at most one credit per slot, so the fresh sources whose cells flow hold
+  about one turnaround of credits together, and a lone flow stays well
+  below half the cap.
+* While the output is crowded, only sources with a stale count of 0 get
+  credits, and while it is fresh-full, no fresh source with a credit gets
+  another. The stale total grows past a quarter of the cap only when a
+  source turns quiet or silent. Sources whose cells do not arrive hold
+  together at most half the cap while they are fresh, and once they are
+  quiet or silent at most a quarter of the cap, plus what they were
+  issued before they turned quiet or silent, plus one credit for each
+  slot of the pipeline. In the 16-port case of four starved inputs, with the 12 other inputs offering
+  0.075 cells per slot each to d, the others need only about 0.9 x 36, so
+  about 32 credits.
 * Sources that hold at most a quarter of the cap are never held back by
   the first two rules. A source whose cells do not arrive has no recent
   takes, so it gets no credit above a quarter of the cap once the credits
   out, idle credits aside, reach half the cap. The trickle adds at most
   one credit per 512 slots to the held-back sources of an output, and
-  none while the stale total is above half the cap.
+  none while the stale total is above half the cap. Idle credits are
+  parked only while the idle credit holders and the stale total together
+  are below half the cap, so parked and stale credits leave the others
+  half the cap.
 
 A source whose count is above a quarter of the cap only because cells of
 it were lost after the OM read (see Known limits) gets a trickle grant
@@ -594,9 +594,12 @@ come while idle credits are parked.
 
 When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is
-set, as long as fewer than min(``idle_limit``, cap / 2) sources hold one.
-A park sets the source's hold bit and its park pending bit, and the next
-snapshot of that source folds the pending park into the parked count.
+set, as long as fewer than min(``idle_limit``, cap / 2) sources hold one
+and the sources that hold one, with the stale total (see Held sources),
+are fewer than cap / 2. The holders are counted in phase 0 of the slot of
+the park, and the stale total is the one that the crowded flag holding in
+that slot was taken from. A park sets the source's hold bit and its park
+pending bit, and the next snapshot of that source folds the pending park into the parked count.
 
 Budgets grow by the top-ups at the end of phase 0 and fall by the grant at
 the end of phase 1, so a budget never grows under a pick already made and
@@ -1103,28 +1106,17 @@ Known limits
   then saturates at zero.
 * The port restart is not built (see Receiving).
 * A source whose count is lost by more than a quarter of the cap plus its
-  recent takes gets only the trickle of one grant per 512 slots, and none
-  while the stale total is above half the cap (see Held sources). Its lost
-  count also stays in the stale total, so the output is crowded sooner.
-* A source whose cells reach the egress only now and then, such as a port
-  whose class-3 cells for the output are mostly starved by its own class-0
-  stream, is neither quiet nor fresh, so the third rule does not hold it.
-  Each such source is bounded only by the first two rules, and several of
-  them can together hold more than a quarter of the cap. No test runs this
-  case.
-* No case of ``make unit-credit_sched`` holds a source back for the
-  reserve since the third rule was added, so the check over its parts
-  fails on that case.
-* ``msf_credit_out`` has 46,001 cells at ``CFG_64`` with the third held-back
-  rule, over the leaf budget of about 40,000 cells, and it has not been
-  laid out at that size.
-* A count left 20 high by cells dropped in the OM at a class-2 source that
-  is fresh (none of its cells has reached the egress since its count was
-  0) keeps the source held while the output is crowded, and the trickle
-  grant goes to any held-back source, including fresh flows of the 40
-  others. The share leak case then fails: the source waited 1,351 grants
-  of its class against the bound of 8 P (512). Without the condition on
-  quiet or fresh sources it waited 1,459.
+  recent takes gets only the trickle of one grant per 512 slots while its
+  output holds half the cap besides idle credits, and none while the
+  stale total is above half the cap (see Held sources).
+* Starved sources that are fresh take up to half the cap before they are
+  silent. Once they are silent, a second set of fresh starved sources can
+  take as much again. A starved source whose cells flowed just before is
+  bounded only by the first two rules until it is quiet, 64 to 128 slots
+  after its last take, so several such sources can take the whole cap
+  while no other source requests at the output. A starved port that
+  still launches a cell every few tens of slots is never quiet. In these
+  cases a source that starts later waits for the credit-hold returns.
 * The epoch, the quiet time and the trickle period do not scale with
   ``credit_cap``. At a lowered cap, starved sources can hold more than the
   others need before they are quiet.
