@@ -65,14 +65,12 @@ module msf_credit_out
   localparam logic [TookW-1:0] TookMax = '1;
   localparam int unsigned TrickleEpochs = 8;
   localparam int unsigned TrickleW = $clog2(TrickleEpochs);
-  localparam int unsigned IssuedW = 6;
-  localparam logic [IssuedW-1:0] IssuedMax = '1;
-  localparam int unsigned RecentW = IssuedW + 1;
-  localparam int unsigned StaleHeld = 2;
+  localparam int unsigned UsedW = 7;
+  localparam logic [UsedW-1:0] UsedMax = '1;
   localparam int unsigned GroupSize = 4;
-  localparam int unsigned StaleGroups = P / GroupSize;
-  localparam int unsigned GroupW = SHARE_W + $clog2(GroupSize);
-  localparam int unsigned StaleTotalW = SHARE_W + $clog2(P);
+  localparam int unsigned Groups = P / GroupSize;
+  localparam int unsigned GroupW = UsedW + $clog2(GroupSize);
+  localparam int unsigned TotalW = UsedW + $clog2(P);
 
   logic [ NUM_CLS-1:0][        P-1:0][BUDGET_W-1:0] budget_q;
   logic [ NUM_CLS-1:0][        P-1:0][BUDGET_W-1:0] budget_next;
@@ -170,18 +168,23 @@ module msf_credit_out
   logic                                             reserve;
 
   logic [       P-1:0]                              fresh_q;
-  logic [       P-1:0][  IssuedW-1:0]               issued_now_q;
-  logic [       P-1:0][  IssuedW-1:0]               issued_prev_q;
-  logic [       P-1:0][  IssuedW-1:0]               issued_now_next;
-  logic [       P-1:0][  IssuedW-1:0]               issued_prev_next;
-  logic [       P-1:0][  SHARE_W-1:0]               stale;
-  logic [       P-1:0]                              stale_over;
-  logic [StaleGroups-1:0][GroupW-1:0]               stale_group;
-  logic [StaleGroups-1:0][GroupW-1:0]               stale_group_q;
-  logic [StaleTotalW-1:0]                           stale_total;
-  logic [StaleTotalW-1:0]                           stale_total_q;
+  logic [       P-1:0]                              seen_old_q;
+  logic [       P-1:0]                              quiet;
+  logic [       P-1:0]                              silent;
+  logic [       P-1:0][    UsedW-1:0]               used;
+  logic [       P-1:0]                              used_any;
+  logic [       P-1:0]                              stale_in;
+  logic [       P-1:0]                              fresh_in;
+  logic [       P-1:0][    UsedW-1:0]               addend;
+  logic [  Groups-1:0][   GroupW-1:0]               group_sum;
+  logic [  Groups-1:0][   GroupW-1:0]               group_q;
+  logic [  TotalW-1:0]                              total;
+  logic [  TotalW-1:0]                              total_q;
+  logic [  TotalW-1:0]                              stale_slot_q;
   logic                                             crowded;
+  logic [  TotalW-1:0]                              fresh_slot_q;
   logic                                             trickle_ok_q;
+  logic                                             park_room_q;
 
   // Flag sources with budget left
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_pend
@@ -311,6 +314,7 @@ module msf_credit_out
       debt_q       <= 1'b0;
       wrr_more_q   <= 1'b0;
       hold_count_q <= '0;
+      park_room_q  <= 1'b0;
     end else if (!phase_q) begin
       cls_any_q    <= arb_vld;
       cls_idx_q    <= cand_idx;
@@ -322,6 +326,7 @@ module msf_credit_out
       debt_q       <= !arb_vld[0] && owed_debt;
       wrr_more_q   <= wrr_more;
       hold_count_q <= hold_count;
+      park_room_q  <= 32'(hold_count) + 32'(stale_slot_q) < 32'(cap_i[7:1]);
     end
   end
 
@@ -416,7 +421,8 @@ module msf_credit_out
   end
 
   assign idle_cap   = (idle_limit_i < cap_i[7:1]) ? idle_limit_i : cap_i[7:1];
-  assign issue_park = ph_i && room && !pick_any && park_vld && 32'(hold_count_q) < 32'(idle_cap);
+  assign issue_park = ph_i && room && !pick_any && park_vld && 32'(hold_count_q) < 32'(idle_cap)
+      && park_room_q;
 
   // Update budgets, holds and parked flags
   // Top-ups land at the end of phase 0 and grants at the end of phase 1, so
@@ -601,11 +607,10 @@ module msf_credit_out
   // count of 0 counts as a take, so a flow that starts from nothing is not
   // held before its first take. A source above a quarter of the cap plus
   // its recent takes is also held back while the output holds half the cap
-  // besides its parked idle credits. A quiet or fresh source with a stale
-  // count above 2 is held back while the stale total of the slot before is
-  // above a quarter of the cap. A source whose cells reach the egress is
-  // left to the first two rules, because its count may be high only by
-  // cells lost after the OM read.
+  // besides its parked idle credits. While the stale total is above a
+  // quarter of the cap every source with a stale count is held back, and
+  // while the fresh total is above half the cap every fresh, not silent
+  // source with a used count.
   always_comb begin
     for (int s = 0; s < P; s++) begin
       seen_now[s] = (take_q && 32'(take_src_q) == s) || share_q[s] == '0;
@@ -614,29 +619,34 @@ module msf_credit_out
 
   assign epoch_end = phase_q && 32'(epoch_q) == EpochSlots - 1;
   assign reserve   = 32'(outstanding_q) >= 32'(cap_i[7:1]) + 32'(hold_count_q);
-  assign crowded   = 32'(stale_total_q) > 32'(cap_i[7:2]);
+  assign crowded   = 32'(total_q) > 32'(cap_i[7:2]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_q      <= '0;
       seen_q       <= '0;
       seen_prev_q  <= '0;
+      seen_old_q   <= '0;
       held_q       <= '0;
       trickle_ok_q <= 1'b0;
+      stale_slot_q <= '0;
     end else begin
       if (epoch_end) begin
         seen_q      <= '0;
         seen_prev_q <= seen_q | seen_now;
+        seen_old_q  <= seen_prev_q;
       end else begin
         seen_q <= seen_q | seen_now;
       end
       if (phase_q) begin
         epoch_q      <= epoch_q + 1'b1;
-        trickle_ok_q <= 32'(stale_total_q) <= 32'(cap_i[7:1]);
+        trickle_ok_q <= 32'(total_q) <= 32'(cap_i[7:1]);
+        stale_slot_q <= total_q;
         for (int s = 0; s < P; s++) begin
-          held_q[s] <= (32'(share_q[s]) > 32'(cap_i[7:2]) && !(seen_q[s] || seen_prev_q[s]))
+          held_q[s] <= (32'(share_q[s]) > 32'(cap_i[7:2]) && quiet[s])
               || (32'(share_q[s]) > 32'(cap_i[7:2]) + 32'(took_q[s]) && reserve)
-              || (crowded && stale_over[s] && (!(seen_q[s] || seen_prev_q[s]) || fresh_q[s]));
+              || (crowded && stale_in[s] && used_any[s])
+              || (32'(fresh_slot_q) > 32'(cap_i[7:1]) && fresh_in[s] && used_any[s]);
         end
       end
     end
@@ -676,89 +686,58 @@ module msf_credit_out
     end
   end
 
-  // Count the credits and idle credits issued in this epoch and the last
-  // An issue in the last cycle of an epoch counts in the epoch that ends.
-  // Both outcomes are formed from registers, as for the share counts.
+  // Form the used counts and the totals' terms
+  // A used count is clamped at 127 before it is summed. The thresholds are
+  // at most 64, so every comparison of a total gives the exact result.
   always_comb begin
     for (int s = 0; s < P; s++) begin
-      logic [IssuedW-1:0] bumped;
-      bumped = (issued_now_q[s] == IssuedMax) ? IssuedMax : issued_now_q[s] + 1'b1;
-      issued_now_next[s]  = issue_to[s] ? bumped : issued_now_q[s];
-      issued_prev_next[s] = issued_prev_q[s];
-      if (epoch_end) begin
-        issued_prev_next[s] = issued_now_next[s];
-        issued_now_next[s]  = '0;
-      end
+      logic [SHARE_W-1:0] less;
+      less        = share_q[s] - SHARE_W'(hold_q[s] && share_q[s] != '0);
+      used[s]     = (less > SHARE_W'(UsedMax)) ? UsedMax : UsedW'(less);
+      used_any[s] = less != '0;
+      quiet[s]    = !(seen_q[s] || seen_prev_q[s]);
+      silent[s]   = quiet[s] && !seen_old_q[s];
+      stale_in[s] = fresh_q[s] ? silent[s] : quiet[s];
+      fresh_in[s] = fresh_q[s] && !silent[s];
+      addend[s]   = (phase_q ? stale_in[s] : fresh_in[s]) ? used[s] : '0;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issued_now_q  <= '0;
-      issued_prev_q <= '0;
-    end else begin
-      issued_now_q  <= issued_now_next;
-      issued_prev_q <= issued_prev_next;
-    end
-  end
-
-  // Form the stale counts from the counts less the idle credits
-  // A quiet source counts in full and a fresh one at half. Any other counts
-  // what the larger of its recent issues and recent takes does not cover.
-  // One subtraction serves every case, with the idle credit as its borrow
-  // in, and a borrow out floors the result at 0.
+  // Sum both totals on one adder tree, in two registered stages
+  // The stale terms enter in phase 1 and the fresh terms in phase 0, so the
+  // total register holds the stale total in phase 1 and the fresh total in
+  // phase 0, each from the counts of two cycles before.
   always_comb begin
-    for (int s = 0; s < P; s++) begin
-      logic [RecentW-1:0] issued;
-      logic [RecentW-1:0] recent;
-      logic [SHARE_W:0]   diff;
-      issued = RecentW'(issued_now_q[s]) + RecentW'(issued_prev_q[s]);
-      recent = (issued > took_q[s]) ? issued : took_q[s];
-      if (!(seen_q[s] || seen_prev_q[s]) || fresh_q[s]) begin
-        recent = '0;
-      end
-      diff = {1'b0, share_q[s]} - (SHARE_W + 1)'(recent) - (SHARE_W + 1)'(hold_q[s]);
-      if (diff[SHARE_W]) begin
-        stale[s] = '0;
-      end else if ((seen_q[s] || seen_prev_q[s]) && fresh_q[s]) begin
-        stale[s] = diff[SHARE_W-1:0] >> 1;
-      end else begin
-        stale[s] = diff[SHARE_W-1:0];
-      end
-      stale_over[s] = 32'(stale[s]) > StaleHeld;
-    end
-  end
-
-  // Sum the stale counts in two registered stages
-  // Both stages load in every cycle, so the total in phase 1 of slot t is
-  // the sum of the stale counts in phase 1 of slot t - 1.
-  always_comb begin
-    for (int group = 0; group < StaleGroups; group++) begin
-      stale_group[group] = (GroupW'(stale[GroupSize*group]) + GroupW'(stale[GroupSize*group+1]))
-          + (GroupW'(stale[GroupSize*group+2]) + GroupW'(stale[GroupSize*group+3]));
+    for (int group = 0; group < Groups; group++) begin
+      group_sum[group] = (GroupW'(addend[GroupSize*group]) + GroupW'(addend[GroupSize*group+1]))
+          + (GroupW'(addend[GroupSize*group+2]) + GroupW'(addend[GroupSize*group+3]));
     end
   end
 
   always_comb begin
-    logic [StaleGroups-1:0][StaleTotalW-1:0] part;
-    for (int group = 0; group < StaleGroups; group++) begin
-      part[group] = StaleTotalW'(stale_group_q[group]);
+    logic [Groups-1:0][TotalW-1:0] part;
+    for (int group = 0; group < Groups; group++) begin
+      part[group] = TotalW'(group_q[group]);
     end
-    for (int span = 1; span < StaleGroups; span = span * 2) begin
-      for (int group = 0; group + span < StaleGroups; group = group + 2 * span) begin
+    for (int span = 1; span < Groups; span = span * 2) begin
+      for (int group = 0; group + span < Groups; group = group + 2 * span) begin
         part[group] = part[group] + part[group+span];
       end
     end
-    stale_total = part[0];
+    total = part[0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stale_group_q <= '0;
-      stale_total_q <= '0;
+      group_q      <= '0;
+      total_q      <= '0;
+      fresh_slot_q <= '0;
     end else begin
-      stale_group_q <= stale_group;
-      stale_total_q <= stale_total;
+      group_q <= group_sum;
+      total_q <= total;
+      if (!phase_q) begin
+        fresh_slot_q <= total_q;
+      end
     end
   end
 
@@ -925,58 +904,84 @@ module msf_credit_out
     grant_o |-> budget_q[grant_cls_o][grant_src_o] != '0)
   else $error("msf_credit_out: budget underflow");
 
-  // Form the stale counts again from the registers, in whole numbers
+  // Form the terms again from the registers, in whole numbers
   int unsigned stale_check[P];
   int unsigned stale_sum;
-  logic [P-1:0] issued_to;
+  int unsigned fresh_sum;
+  logic [P-1:0] stale_hold;
+  logic [P-1:0] fresh_hold;
 
   always_comb begin
     stale_sum = 0;
+    fresh_sum = 0;
     for (int s = 0; s < P; s++) begin
-      int unsigned used;
-      int unsigned recent;
-      used = 32'(share_q[s]);
-      if (hold_q[s] && used != 0) used = used - 1;
-      recent = 32'(issued_now_q[s]) + 32'(issued_prev_q[s]);
-      if (32'(took_q[s]) > recent) recent = 32'(took_q[s]);
-      if (!(seen_q[s] || seen_prev_q[s])) stale_check[s] = used;
-      else if (fresh_q[s]) stale_check[s] = used / 2;
-      else stale_check[s] = (used > recent) ? used - recent : 0;
-      stale_sum += stale_check[s];
-      issued_to[s] = (grant_o && 32'(grant_src_o) == s) || (park_o && 32'(park_src_o) == s);
+      int unsigned whole;
+      bit quiet_s;
+      bit silent_s;
+      whole = 32'(share_q[s]);
+      if (hold_q[s] && whole != 0) whole = whole - 1;
+      quiet_s = !(seen_q[s] || seen_prev_q[s]);
+      silent_s = quiet_s && !seen_old_q[s];
+      stale_check[s] = ((fresh_q[s] && silent_s) || (!fresh_q[s] && quiet_s)) ? whole : 0;
+      stale_hold[s] = stale_check[s] != 0;
+      fresh_hold[s] = fresh_q[s] && !silent_s && whole != 0;
+      stale_sum += (stale_check[s] > 32'(UsedMax)) ? 32'(UsedMax) : stale_check[s];
+      if (fresh_q[s] && !silent_s) fresh_sum += (whole > 32'(UsedMax)) ? 32'(UsedMax) : whole;
     end
   end
 
-  // Keep the crowded holds and the trickle allowance of each slot for the
-  // issue of the next one
-  int unsigned sum_lag1;
-  int unsigned sum_lag2;
+  // Keep the sums of the last two cycles and the holds they cause
+  int unsigned stale_lag1;
+  int unsigned stale_lag2;
+  int unsigned fresh_lag1;
+  int unsigned fresh_lag2;
+  int unsigned fresh_kept;
+  int unsigned stale_kept;
   logic [P-1:0] crowded_held;
+  logic [P-1:0] fresh_full_held;
   logic trickle_allowed;
+  logic [6:0] park_half;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sum_lag1 <= 0;
-      sum_lag2 <= 0;
+      stale_lag1 <= 0;
+      stale_lag2 <= 0;
+      fresh_lag1 <= 0;
+      fresh_lag2 <= 0;
+      fresh_kept <= 0;
+      stale_kept <= 0;
       crowded_held <= '0;
+      fresh_full_held <= '0;
       trickle_allowed <= 1'b0;
+      park_half <= '0;
     end else begin
-      sum_lag1 <= stale_sum;
-      sum_lag2 <= sum_lag1;
-      if (ph_i) begin
+      stale_lag1 <= stale_sum;
+      stale_lag2 <= stale_lag1;
+      fresh_lag1 <= fresh_sum;
+      fresh_lag2 <= fresh_lag1;
+      if (!ph_i) begin
+        fresh_kept <= fresh_lag2;
+        park_half  <= cap_i[7:1];
+      end else begin
+        stale_kept <= stale_lag2;
         for (int s = 0; s < P; s++) begin
-          crowded_held[s] <= sum_lag2 > 32'(cap_i[7:2]) && stale_check[s] > StaleHeld
-              && (!(seen_q[s] || seen_prev_q[s]) || fresh_q[s]);
+          crowded_held[s] <= stale_lag2 > 32'(cap_i[7:2]) && stale_hold[s];
+          fresh_full_held[s] <= fresh_kept > 32'(cap_i[7:1]) && fresh_hold[s];
         end
-        trickle_allowed <= sum_lag2 <= 32'(cap_i[7:1]);
+        trickle_allowed <= stale_lag2 <= 32'(cap_i[7:1]);
       end
     end
   end
 
   a_stale_total :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(stale_total_q) == sum_lag2)
-  else $error("msf_credit_out: stale total %0d, stale counts of the slot before %0d", stale_total_q,
-              sum_lag2);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ph_i |-> 32'(total_q) == stale_lag2)
+  else $error("msf_credit_out: stale total %0d, stale counts of the slot before %0d", total_q,
+              stale_lag2);
+
+  a_fresh_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ph_i |-> 32'(total_q) == fresh_lag2)
+  else $error("msf_credit_out: fresh total %0d, fresh counts of the slot before %0d", total_q,
+              fresh_lag2);
 
   a_crowded_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -984,26 +989,22 @@ module msf_credit_out
       && !(park_o && crowded_held[park_src_o]))
   else $error("msf_credit_out: credit issued to a stale source while crowded");
 
+  a_fresh_full_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(grant_o && fresh_full_held[grant_src_o] && !(trickle_q && trickle_allowed))
+      && !(park_o && fresh_full_held[park_src_o]))
+  else $error("msf_credit_out: credit issued to a fresh source while fresh-full");
+
   a_trickle_total :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     grant_o && held_q[grant_src_o] |-> trickle_q && trickle_allowed)
   else $error("msf_credit_out: trickle grant with the stale total above half the cap");
 
-  for (genvar s = 0; s < P; s++) begin : g_issued_chk
-    a_issued_now :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      1'b1 |=> 32'(issued_now_q[s]) == ($past(epoch_end) ? 0
-          : (32'($past(issued_now_q[s])) + 32'($past(issued_to[s])) > 32'(IssuedMax))
-            ? 32'(IssuedMax) : 32'($past(issued_now_q[s])) + 32'($past(issued_to[s]))))
-    else $error("msf_credit_out: present issues to source %0d miscounted", s);
-
-    a_issued_prev :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      1'b1 |=> 32'(issued_prev_q[s]) == (!$past(epoch_end) ? 32'($past(issued_prev_q[s]))
-          : (32'($past(issued_now_q[s])) + 32'($past(issued_to[s])) > 32'(IssuedMax))
-            ? 32'(IssuedMax) : 32'($past(issued_now_q[s])) + 32'($past(issued_to[s]))))
-    else $error("msf_credit_out: previous issues to source %0d miscounted", s);
-  end
+  a_park_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    park_o |-> 32'(hold_count_q) + stale_kept < 32'(park_half))
+  else $error("msf_credit_out: idle credit parked with %0d holders and a stale total of %0d",
+              hold_count_q, stale_kept);
 `endif
 
 endmodule

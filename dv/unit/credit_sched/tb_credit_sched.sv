@@ -1574,6 +1574,7 @@ module tb_credit_sched;
   int unsigned held_wait_seen;
   int unsigned trickle_seen;
   int unsigned crowded_seen;
+  int unsigned fresh_full_seen;
 
   task automatic starved_source(input logic [7:0] share_value, input int unsigned starved,
                                 input int unsigned lead = 0);
@@ -1814,6 +1815,7 @@ module tb_credit_sched;
   int unsigned cases_run = 0;
   int unsigned quiet_before;
   int unsigned reserve_before;
+  int unsigned fresh_full_before;
   int unsigned wait_before;
   int unsigned trickle_before;
   int unsigned crowded_before;
@@ -1837,6 +1839,7 @@ module tb_credit_sched;
     wait_before = u_dut.g_out[0].u_out.u_issue_check.held_waits;
     trickle_before = u_dut.g_out[0].u_out.u_issue_check.trickle_grants;
     crowded_before = u_dut.g_out[0].u_out.u_issue_check.held_crowded;
+    fresh_full_before = u_dut.g_out[0].u_out.u_issue_check.held_fresh;
   endfunction
 
   function automatic void case_end(input case_e c);
@@ -1848,6 +1851,7 @@ module tb_credit_sched;
       held_wait_seen += u_dut.g_out[0].u_out.u_issue_check.held_waits - wait_before;
       trickle_seen += u_dut.g_out[0].u_out.u_issue_check.trickle_grants - trickle_before;
       crowded_seen += u_dut.g_out[0].u_out.u_issue_check.held_crowded - crowded_before;
+      fresh_full_seen += u_dut.g_out[0].u_out.u_issue_check.held_fresh - fresh_full_before;
     end
 
     // The cases up to the random traffic run with the share off and give
@@ -2352,6 +2356,7 @@ module tb_credit_sched;
     stop_out = '0;
     policy_log_out = N;
     {held_quiet_seen, held_reserve_seen, held_wait_seen, trickle_seen, crowded_seen} = '0;
+    fresh_full_seen = 0;
 
     // Run the cases of one part, or of all with +part=all
     if (!$value$plusargs("part=%s", part)) part = "all";
@@ -2369,8 +2374,9 @@ module tb_credit_sched;
              tally(tally_clamp));
     $display("tb_credit_sched: %0d slots taken from a class in turn, %0d grants to a class owed its turn, %0d picks past the share",
              tally(tally_swap), tally(tally_debt), tally(tally_fair));
-    $display("tb_credit_sched: held back for quiet %0d, for the reserve %0d and while crowded %0d source-slots, %0d requests passed over, %0d trickle grants",
-             held_quiet_seen, held_reserve_seen, crowded_seen, held_wait_seen, trickle_seen);
+    $display("tb_credit_sched: held back for quiet %0d, for the reserve %0d, while crowded %0d and while fresh-full %0d source-slots, %0d requests passed over, %0d trickle grants",
+             held_quiet_seen, held_reserve_seen, crowded_seen, fresh_full_seen, held_wait_seen,
+             trickle_seen);
 
     // Print the cases reached, which dv/unit/credit_sched/reached.awk adds
     // up over the parts and requires above zero
@@ -2390,6 +2396,7 @@ module tb_credit_sched;
     $display("tb_credit_sched: reached held_wait %0d", held_wait_seen);
     $display("tb_credit_sched: reached trickle %0d", trickle_seen);
     $display("tb_credit_sched: reached held_crowded %0d", crowded_seen);
+    $display("tb_credit_sched: reached held_fresh %0d", fresh_full_seen);
 
     if (arb_checks < 1000 || arb_wraps < 100) begin
       $fatal(1, "arbiter check: %0d cycles and %0d wraps, too few", arb_checks, arb_wraps);

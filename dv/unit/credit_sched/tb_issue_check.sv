@@ -44,7 +44,6 @@ module tb_issue_check
   localparam int unsigned FairEvery = 8;
   localparam int unsigned QuietSlots = 4;
   localparam int unsigned EpochSlots = 64;
-  localparam int unsigned IssuedMax = 63;
 
   // Model state, named after the specification
   int unsigned budget      [NUM_CLS][P];
@@ -87,9 +86,12 @@ module tb_issue_check
   bit          trickle;
   bit          trickle_ok;
   bit          fresh       [P];
-  int unsigned issued_now  [P];
-  int unsigned issued_prev [P];
+  bit          seen_old    [P];
   int unsigned stale_total_before;
+  int unsigned fresh_total_before;
+  int unsigned fresh_total_latest;
+  int unsigned park_stale;
+  bit          park_room_q;
 
   // Tallies the testbench reads
   int unsigned checks = 0;
@@ -110,6 +112,8 @@ module tb_issue_check
   int unsigned held_quiet = 0;
   int unsigned held_reserve = 0;
   int unsigned held_crowded = 0;
+  int unsigned held_fresh = 0;
+  int unsigned park_limited = 0;
   int unsigned stale_total_peak = 0;
   int unsigned held_waits = 0;
   int unsigned trickle_grants = 0;
@@ -153,9 +157,12 @@ module tb_issue_check
     trickle = 1'b0;
     trickle_ok = 1'b0;
     foreach (fresh[s]) fresh[s] = 1'b1;
-    foreach (issued_now[s]) issued_now[s] = 0;
-    foreach (issued_prev[s]) issued_prev[s] = 0;
+    foreach (seen_old[s]) seen_old[s] = 1'b0;
     stale_total_before = 0;
+    fresh_total_before = 0;
+    fresh_total_latest = 0;
+    park_stale = 0;
+    park_room_q = 1'b0;
     stale_total_peak = 0;
     for (int c = 0; c < NUM_CLS; c++) begin
       cls_any_q[c] = 1'b0;
@@ -228,8 +235,13 @@ module tb_issue_check
       bit quiet_s;
       bit crowded;
       bit rule_crowded;
+      bit rule_fresh;
+      bit silent_s;
+      bit fresh_full;
+      int unsigned used[P];
       int unsigned stale[P];
       int unsigned stale_total;
+      int unsigned fresh_total;
 
       // Candidates: sources under the share first, else every pending
       // source, and every eighth grant of a class from all pending sources,
@@ -265,7 +277,8 @@ module tb_issue_check
         foreach (park_req[s]) park_req[s] = !hold[s] && park_en_i[s] && !held[s];
         park_idx = pick(park_req, park_ptr);
         idle_cap = (32'(idle_limit_i) < 32'(cap_i[7:1])) ? 32'(idle_limit_i) : 32'(cap_i[7:1]);
-        issue_park = room && !issue_grant && park_idx >= 0 && hold_count_q < idle_cap;
+        issue_park = room && !issue_grant && park_idx >= 0 && hold_count_q < idle_cap && park_room_q;
+        if (room && !issue_grant && park_idx >= 0 && hold_count_q < idle_cap && !park_room_q) park_limited++;
         if (issue_park) src = park_idx;
       end
 
@@ -327,47 +340,55 @@ module tb_issue_check
         for (int s = 0; s < P; s++) under[s] = share_i == 0 || count_old[s] < 32'(share_i);
       end
 
-      // Stale counts: the used count (the share count less the idle
-      // credit, not below 0) in full while quiet, at half while fresh, else
-      // what the recent issues and the recent takes do not cover
+      // Used counts: the share count less the idle credit, not below 0.
+      // Stale counts: the used count while fresh and silent or not fresh
+      // and quiet. Fresh total: the used counts of fresh, not silent sources.
       stale_total = 0;
+      fresh_total = 0;
       for (int s = 0; s < P; s++) begin
-        int unsigned used;
-        int unsigned recent;
-        used = (hold[s] && count_old[s] != 0) ? count_old[s] - 1 : count_old[s];
-        recent = issued_now[s] + issued_prev[s];
-        if (took[s] > recent) recent = took[s];
+        used[s] = (hold[s] && count_old[s] != 0) ? count_old[s] - 1 : count_old[s];
         quiet_s = !(seen[s] || seen_prev[s]);
-        if (quiet_s) stale[s] = used;
-        else if (fresh[s]) stale[s] = used / 2;
-        else stale[s] = (used > recent) ? used - recent : 0;
+        silent_s = quiet_s && !seen_old[s];
+        stale[s] = ((fresh[s] && silent_s) || (!fresh[s] && quiet_s)) ? used[s] : 0;
         stale_total += stale[s];
+        if (fresh[s] && !silent_s) fresh_total += used[s];
       end
 
       // Held back: above a quarter of the cap with no take and no zero
       // count since the previous epoch began, or above a quarter of the cap
       // plus the recent takes with half the cap out besides the idle
-      // credits, or quiet or fresh with a stale count above 2 while the
-      // stale total of the slot before is above a quarter of the cap
+      // credits, or a stale count above 0 while crowded, or fresh, not
+      // silent and a used count above 0 while fresh-full. Crowded takes the
+      // stale total of phase 1 of the slot before, and fresh-full the fresh
+      // total of phase 0 of the slot before.
       reserve = outstanding >= 32'(cap_i) / 2 + hold_count_q;
       crowded = stale_total_before > 32'(cap_i) / 4;
+      fresh_full = fresh_total_before > 32'(cap_i) / 2;
       for (int s = 0; s < P; s++) begin
         seen_now[s] = (take_q && take_src_q == s) || count_old[s] == 0;
         if (ph_i) begin
           heavy = count_old[s] > 32'(cap_i) / 4;
-          rule_crowded = crowded && stale[s] > 2 && (!(seen[s] || seen_prev[s]) || fresh[s]);
-          held[s] = (heavy && !(seen[s] || seen_prev[s]))
+          quiet_s = !(seen[s] || seen_prev[s]);
+          silent_s = quiet_s && !seen_old[s];
+          rule_crowded = crowded && stale[s] != 0;
+          rule_fresh = fresh_full && fresh[s] && !silent_s && used[s] != 0;
+          held[s] = (heavy && quiet_s)
                     || (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve)
-                    || rule_crowded;
-          if (heavy && !(seen[s] || seen_prev[s])) held_quiet++;
+                    || rule_crowded || rule_fresh;
+          if (heavy && quiet_s) held_quiet++;
           else if (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve) held_reserve++;
           if (rule_crowded) held_crowded++;
+          if (rule_fresh) held_fresh++;
         end
       end
       if (ph_i) begin
         trickle_ok = stale_total_before <= 32'(cap_i) / 2;
+        park_stale = stale_total_before;
         stale_total_before = stale_total;
         if (stale_total > stale_total_peak) stale_total_peak = stale_total;
+      end else begin
+        fresh_total_before = fresh_total_latest;
+        fresh_total_latest = fresh_total;
       end
 
       // Fresh: set while the count is 0, cleared by a take at a count above 0
@@ -376,15 +397,6 @@ module tb_issue_check
         else if (take_q && take_src_q == s) fresh[s] = 1'b0;
       end
 
-      // Recent issues, the present count moved to the previous one at the
-      // end of the epoch after the issue of its last cycle
-      if ((issue_grant || issue_park) && issued_now[src] != IssuedMax) issued_now[src]++;
-      if (ph_i && epoch == EpochSlots - 1) begin
-        foreach (issued_now[s]) begin
-          issued_prev[s] = issued_now[s];
-          issued_now[s]  = 0;
-        end
-      end
       if (issue_grant && held_old[src] && trickle) trickle_grants++;
       if (ph_i && epoch == EpochSlots - 1) begin
         if (trickle_cnt == 7) trickle = 1'b1;
@@ -401,6 +413,7 @@ module tb_issue_check
       end
       if (ph_i && epoch == EpochSlots - 1) begin
         foreach (seen[s]) begin
+          seen_old[s] = seen_prev[s];
           seen_prev[s] = seen[s] || seen_now[s];
           seen[s] = 1'b0;
         end
@@ -445,6 +458,7 @@ module tb_issue_check
         holders = 0;
         foreach (hold[s]) holders += hold[s];
         hold_count_q = holders;
+        park_room_q = holders + park_stale < 32'(cap_i[7:1]);
       end
 
       // Pointers, the turn, owed grants and the grant count of the class
