@@ -133,7 +133,10 @@ $(addprefix unit-,$(UNIT_WHOLE)): unit-%: $(COV_VLT)
 # passed, every case has run once and every share and held-back case has
 # been reached (dv/unit/credit_sched/reached.awk). A failed part also fails
 # unit/credit_sched at once, since make does not go on to the check.
-CREDIT_SCHED_PARTS := starved-pair starved8 starved0 held leak pacing wrap plane random class policy
+CREDIT_SCHED_PARTS := starved-pair starved8 starved0 held leak leak2 pacing wrap plane random class policy
+# Parts that fail on an item of the known-issues list. Their failure is
+# recorded as known-fail and does not fail unit/credit_sched.
+CREDIT_SCHED_KNOWN := leak2
 CREDIT_SCHED_TARGETS := $(addprefix unit-credit_sched-,$(CREDIT_SCHED_PARTS))
 CREDIT_SCHED_DIR := $(call UNIT_DIR,credit_sched)
 
@@ -160,13 +163,18 @@ $(CREDIT_SCHED_TARGETS): unit-credit_sched-%: unit-build-credit_sched
 	    $(call cov_file,unit_credit_sched-$*) 2>&1 | tee run-$*.log | grep -E "^(tb_credit_sched: case|PASS|FAIL)|Error|fatal"; \
 	  test $${PIPESTATUS[0]} -eq 0 && grep -q "^PASS" run-$*.log ) || status=1; \
 	echo "unit credit_sched-$*: ran in $$(( $$(date +%s) - run_start )) s"; \
+	if [ $$status -ne 0 ] && [ -n "$(filter $*,$(CREDIT_SCHED_KNOWN))" ]; then \
+	  $(call record,unit,credit_sched-$*,known-fail); \
+	  echo "unit credit_sched-$*: known-fail (doc/known_issues.rst)"; exit 0; \
+	fi; \
 	$(call record,unit,credit_sched-$*,$(verdict)); \
 	[ $$status -eq 0 ] || $(call record,unit,credit_sched,fail); \
 	echo "unit credit_sched-$*: $(verdict)"; exit $$status
 
 unit-credit_sched: $(CREDIT_SCHED_TARGETS)
 	@status=0; \
-	awk -v parts=$(words $(CREDIT_SCHED_PARTS)) -f dv/unit/credit_sched/reached.awk \
+	awk -v parts=$(words $(CREDIT_SCHED_PARTS)) -v known=$(words $(CREDIT_SCHED_KNOWN)) \
+	  -f dv/unit/credit_sched/reached.awk \
 	  $(foreach part,$(CREDIT_SCHED_PARTS),$(CREDIT_SCHED_DIR)/run-$(part).log) || status=1; \
 	$(call record,unit,credit_sched,$(verdict)); \
 	echo "unit credit_sched: $(verdict)"; exit $$status

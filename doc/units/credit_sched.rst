@@ -464,7 +464,7 @@ bound what the sources whose credits are not being used hold together.
        named s
    * - silent
      - no take report has named s, and the share count of s has not been
-       0, since the start of the epoch before the previous one
+       0, since the start of the third epoch before the present one
    * - recent takes
      - 7 bits, one more for every take report that names s, halved at the
        end of every epoch, saturating at 127
@@ -472,7 +472,8 @@ bound what the sources whose credits are not being used hold together.
      - the share count of s less 1 while s holds an idle credit for d,
        but not below 0
    * - stale count
-     - the used count if s is fresh and silent, or not fresh and quiet,
+     - the used count less ``credit_cap`` / 32 (4 at reset), if s is fresh
+       and silent, or not fresh and quiet, and the used count is above it,
        and otherwise 0
    * - stale total
      - the sum of the stale counts of the P sources
@@ -495,8 +496,8 @@ bound what the sources whose credits are not being used hold together.
 Here ``credit_cap`` is the clamped cap, and all divisions round down.
 Epochs are 64 slots long and counted per output from reset, so a quiet
 source has had no take report for at least the last 64 slots and at most
-the last 128, and a silent one for at least the last 128 and at most the
-last 192. A take or a zero count in the last cycle of an epoch counts
+the last 128, and a silent one for at least the last 192 and at most the
+last 256. A take or a zero count in the last cycle of an epoch counts
 in that epoch, and the recent takes are halved before it is added. At a
 steady rate of r cells per slot the recent takes stay between 64 r and
 128 r. Fresh is set in every cycle in which the share count is 0 and cleared by a take report
@@ -551,16 +552,21 @@ The rules rest on the following figures at the reset cap of 128.
   the reserve and of the used counts because up to half the cap can be
   parked at an output, 63 credits at 64 ports, and a parked credit waits
   for a cell by design.
-* A source whose cells reach the egress is neither quiet nor silent, so
-  its stale count is 0 and the third rule never holds it back, however
-  long its turnaround. Its count may be high only because cells of it
-  were lost after the OM read, so it is left to the first two rules. A
-  source held back for a stale count is released by the first take that
-  names it.
+* A source whose cells reach the egress every few slots is neither quiet
+  nor silent, so its stale count is 0 and the third rule never holds it
+  back, however long its turnaround. Its count may be high only because
+  cells of it were lost after the OM read, so it is left to the first two
+  rules. At an output at its cap shared by many sources, a source can go
+  64 slots without a take while it holds a few credits, and the
+  allowance of ``credit_cap`` / 32 keeps such sources out of the stale
+  total. A source held back for a stale count is released by the first
+  take that names it.
 * A flow that starts from nothing is fresh until its first take, one
-  turnaround later, and it is not silent before 128 slots, so the start
-  of a burst is never stale even on a congested output. The output issues
-  at most one credit per slot, so the fresh sources whose cells flow hold
+  turnaround later, and it is not silent before 192 slots, so the start
+  of a burst is never stale even on a congested output, nor a new source
+  at an output at its cap, where the turnaround is about the cap over the
+  output's rate (128 slots at full rate). The output issues at most one
+  credit per slot, so the fresh sources whose cells flow hold
   about one turnaround of credits together, and a lone flow stays well
   below half the cap.
 * While the output is crowded, only sources with a stale count of 0 get
@@ -568,9 +574,10 @@ The rules rest on the following figures at the reset cap of 128.
   another. The stale total grows past a quarter of the cap only when a
   source turns quiet or silent. Sources whose cells do not arrive hold
   together at most half the cap while they are fresh, and once they are
-  quiet or silent at most a quarter of the cap, plus what they were
-  issued before they turned quiet or silent, plus one credit for each
-  slot of the pipeline. In the 16-port case of four starved inputs, with the 12 other inputs offering
+  quiet or silent at most a quarter of the cap plus ``credit_cap`` / 32
+  for each of them, plus what they were issued before they turned quiet
+  or silent, plus one credit for each slot of the pipeline. In the
+  16-port case of four starved inputs, with the 12 other inputs offering
   0.075 cells per slot each to d, the others need only about 0.9 x 36, so
   about 32 credits.
 * Sources that hold at most a quarter of the cap are never held back by

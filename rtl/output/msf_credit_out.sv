@@ -169,10 +169,13 @@ module msf_credit_out
 
   logic [       P-1:0]                              fresh_q;
   logic [       P-1:0]                              seen_old_q;
+  logic [       P-1:0]                              seen_older_q;
   logic [       P-1:0]                              quiet;
   logic [       P-1:0]                              silent;
   logic [       P-1:0][    UsedW-1:0]               used;
   logic [       P-1:0]                              used_any;
+  logic [       P-1:0][    UsedW-1:0]               stale_used;
+  logic [       P-1:0]                              stale_any;
   logic [       P-1:0]                              stale_in;
   logic [       P-1:0]                              fresh_in;
   logic [       P-1:0][    UsedW-1:0]               addend;
@@ -420,7 +423,7 @@ module msf_credit_out
     end
   end
 
-  assign idle_cap   = (idle_limit_i < cap_i[7:1]) ? idle_limit_i : cap_i[7:1];
+  assign idle_cap = (idle_limit_i < cap_i[7:1]) ? idle_limit_i : cap_i[7:1];
   assign issue_park = ph_i && room && !pick_any && park_vld && 32'(hold_count_q) < 32'(idle_cap)
       && park_room_q;
 
@@ -627,14 +630,16 @@ module msf_credit_out
       seen_q       <= '0;
       seen_prev_q  <= '0;
       seen_old_q   <= '0;
+      seen_older_q <= '0;
       held_q       <= '0;
       trickle_ok_q <= 1'b0;
       stale_slot_q <= '0;
     end else begin
       if (epoch_end) begin
-        seen_q      <= '0;
-        seen_prev_q <= seen_q | seen_now;
-        seen_old_q  <= seen_prev_q;
+        seen_q       <= '0;
+        seen_prev_q  <= seen_q | seen_now;
+        seen_old_q   <= seen_prev_q;
+        seen_older_q <= seen_old_q;
       end else begin
         seen_q <= seen_q | seen_now;
       end
@@ -645,7 +650,7 @@ module msf_credit_out
         for (int s = 0; s < P; s++) begin
           held_q[s] <= (32'(share_q[s]) > 32'(cap_i[7:2]) && quiet[s])
               || (32'(share_q[s]) > 32'(cap_i[7:2]) + 32'(took_q[s]) && reserve)
-              || (crowded && stale_in[s] && used_any[s])
+              || (crowded && stale_any[s])
               || (32'(fresh_slot_q) > 32'(cap_i[7:1]) && fresh_in[s] && used_any[s]);
         end
       end
@@ -692,14 +697,16 @@ module msf_credit_out
   always_comb begin
     for (int s = 0; s < P; s++) begin
       logic [SHARE_W-1:0] less;
-      less        = share_q[s] - SHARE_W'(hold_q[s] && share_q[s] != '0);
-      used[s]     = (less > SHARE_W'(UsedMax)) ? UsedMax : UsedW'(less);
-      used_any[s] = less != '0;
-      quiet[s]    = !(seen_q[s] || seen_prev_q[s]);
-      silent[s]   = quiet[s] && !seen_old_q[s];
-      stale_in[s] = fresh_q[s] ? silent[s] : quiet[s];
-      fresh_in[s] = fresh_q[s] && !silent[s];
-      addend[s]   = (phase_q ? stale_in[s] : fresh_in[s]) ? used[s] : '0;
+      less          = share_q[s] - SHARE_W'(hold_q[s] && share_q[s] != '0);
+      used[s]       = (less > SHARE_W'(UsedMax)) ? UsedMax : UsedW'(less);
+      used_any[s]   = less != '0;
+      quiet[s]      = !(seen_q[s] || seen_prev_q[s]);
+      silent[s]     = quiet[s] && !seen_old_q[s] && !seen_older_q[s];
+      stale_in[s]   = fresh_q[s] ? silent[s] : quiet[s];
+      fresh_in[s]   = fresh_q[s] && !silent[s];
+      stale_any[s]  = stale_in[s] && less > SHARE_W'(cap_i[7:5]);
+      stale_used[s] = stale_any[s] ? used[s] - UsedW'(cap_i[7:5]) : '0;
+      addend[s]     = phase_q ? stale_used[s] : (fresh_in[s] ? used[s] : '0);
     end
   end
 
@@ -921,8 +928,9 @@ module msf_credit_out
       whole = 32'(share_q[s]);
       if (hold_q[s] && whole != 0) whole = whole - 1;
       quiet_s = !(seen_q[s] || seen_prev_q[s]);
-      silent_s = quiet_s && !seen_old_q[s];
-      stale_check[s] = ((fresh_q[s] && silent_s) || (!fresh_q[s] && quiet_s)) ? whole : 0;
+      silent_s = quiet_s && !seen_old_q[s] && !seen_older_q[s];
+      stale_check[s] = ((fresh_q[s] && silent_s) || (!fresh_q[s] && quiet_s))
+          && whole > 32'(cap_i[7:5]) ? whole - 32'(cap_i[7:5]) : 0;
       stale_hold[s] = stale_check[s] != 0;
       fresh_hold[s] = fresh_q[s] && !silent_s && whole != 0;
       stale_sum += (stale_check[s] > 32'(UsedMax)) ? 32'(UsedMax) : stale_check[s];
@@ -975,13 +983,17 @@ module msf_credit_out
 
   a_stale_total :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ph_i |-> 32'(total_q) == stale_lag2)
-  else $error("msf_credit_out: stale total %0d, stale counts of the slot before %0d", total_q,
-              stale_lag2);
+  else
+    $error(
+        "msf_credit_out: stale total %0d, stale counts of the slot before %0d", total_q, stale_lag2
+    );
 
   a_fresh_total :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ph_i |-> 32'(total_q) == fresh_lag2)
-  else $error("msf_credit_out: fresh total %0d, fresh counts of the slot before %0d", total_q,
-              fresh_lag2);
+  else
+    $error(
+        "msf_credit_out: fresh total %0d, fresh counts of the slot before %0d", total_q, fresh_lag2
+    );
 
   a_crowded_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1003,8 +1015,12 @@ module msf_credit_out
   a_park_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     park_o |-> 32'(hold_count_q) + stale_kept < 32'(park_half))
-  else $error("msf_credit_out: idle credit parked with %0d holders and a stale total of %0d",
-              hold_count_q, stale_kept);
+  else
+    $error(
+        "msf_credit_out: idle credit parked with %0d holders and a stale total of %0d",
+        hold_count_q,
+        stale_kept
+    );
 `endif
 
 endmodule

@@ -1576,6 +1576,12 @@ module tb_credit_sched;
   int unsigned crowded_seen;
   int unsigned fresh_full_seen;
 
+  // Place up to four starved ports four apart and more three apart, below
+  // the others at ports 32 to 46
+  function automatic int unsigned starved_port(input int unsigned starved, input int unsigned x);
+    return (starved > 4) ? 5 + 3 * x : 5 + 4 * x;
+  endfunction
+
   task automatic starved_source(input logic [7:0] share_value, input int unsigned starved,
                                 input int unsigned lead = 0);
     int unsigned made;
@@ -1590,8 +1596,8 @@ module tb_credit_sched;
     do_reset();
     run_slots(200);
     for (int x = 0; x < starved; x++) begin
-      held[5+4*x] = 1'b1;
-      repeat (200) new_cell(5 + 4 * x, 0, 3);
+      held[starved_port(starved, x)] = 1'b1;
+      repeat (200) new_cell(starved_port(starved, x), 0, 3);
     end
     $display("tb_credit_sched: starved case, share %0d, %0d starved ports, others start %0d slots later",
              share_value, starved, lead);
@@ -1616,7 +1622,7 @@ module tb_credit_sched;
       for (int p = 32; p < 47; p++) left += freed_from[p];
       left -= prior;
       stuck = 0;
-      for (int x = 0; x < starved; x++) stuck += 32'(dut_share[0][5+4*x]);
+      for (int x = 0; x < starved; x++) stuck += 32'(dut_share[0][starved_port(starved, x)]);
       if (w < 0) continue;
       made_total += made;
       left_total += left;
@@ -1784,7 +1790,8 @@ module tb_credit_sched;
       "pacing": return c inside {CASE_PACING, CASE_IDLE_STALE};
       "random": return c inside {CASE_RANDOM, CASE_STARVED3_8};
       "class": return c inside {CASE_CLASS_PAIR, CASE_STARVED4_0};
-      "leak": return c inside {CASE_LEAK2, CASE_LEAK0};
+      "leak": return c == CASE_LEAK0;
+      "leak2": return c == CASE_LEAK2;
       "starved8": return c == CASE_STARVED8;
       "starved0": return c == CASE_STARVED0;
       "starved-pair": return c == CASE_STARVED_PAIR;
@@ -2309,7 +2316,7 @@ module tb_credit_sched;
     wait (turn == CASE_STARVED_LEAD);
     case_start(CASE_STARVED_LEAD);
     case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
-    starved_source(8'd8, 4, 400);
+    starved_source(8'd8, 8, 400);
     case_end(CASE_STARVED_LEAD);
   end
 

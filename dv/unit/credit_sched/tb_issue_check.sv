@@ -87,6 +87,7 @@ module tb_issue_check
   bit          trickle_ok;
   bit          fresh       [P];
   bit          seen_old    [P];
+  bit          seen_older  [P];
   int unsigned stale_total_before;
   int unsigned fresh_total_before;
   int unsigned fresh_total_latest;
@@ -158,6 +159,7 @@ module tb_issue_check
     trickle_ok = 1'b0;
     foreach (fresh[s]) fresh[s] = 1'b1;
     foreach (seen_old[s]) seen_old[s] = 1'b0;
+    foreach (seen_older[s]) seen_older[s] = 1'b0;
     stale_total_before = 0;
     fresh_total_before = 0;
     fresh_total_latest = 0;
@@ -348,8 +350,9 @@ module tb_issue_check
       for (int s = 0; s < P; s++) begin
         used[s] = (hold[s] && count_old[s] != 0) ? count_old[s] - 1 : count_old[s];
         quiet_s = !(seen[s] || seen_prev[s]);
-        silent_s = quiet_s && !seen_old[s];
-        stale[s] = ((fresh[s] && silent_s) || (!fresh[s] && quiet_s)) ? used[s] : 0;
+        silent_s = quiet_s && !seen_old[s] && !seen_older[s];
+        stale[s] = ((fresh[s] && silent_s) || (!fresh[s] && quiet_s)) && used[s] > 32'(cap_i) / 32
+                   ? used[s] - 32'(cap_i) / 32 : 0;
         stale_total += stale[s];
         if (fresh[s] && !silent_s) fresh_total += used[s];
       end
@@ -369,7 +372,7 @@ module tb_issue_check
         if (ph_i) begin
           heavy = count_old[s] > 32'(cap_i) / 4;
           quiet_s = !(seen[s] || seen_prev[s]);
-          silent_s = quiet_s && !seen_old[s];
+          silent_s = quiet_s && !seen_old[s] && !seen_older[s];
           rule_crowded = crowded && stale[s] != 0;
           rule_fresh = fresh_full && fresh[s] && !silent_s && used[s] != 0;
           held[s] = (heavy && quiet_s)
@@ -413,6 +416,7 @@ module tb_issue_check
       end
       if (ph_i && epoch == EpochSlots - 1) begin
         foreach (seen[s]) begin
+          seen_older[s] = seen_old[s];
           seen_old[s] = seen_prev[s];
           seen_prev[s] = seen[s] || seen_now[s];
           seen[s] = 1'b0;
