@@ -443,8 +443,10 @@ credits. A port whose class-3 VOQ is credited but starved by its own
 class-0 stream to another output is such a source. Its requests stay
 pending, the sparse requests of other sources often leave it the only
 candidate, and it keeps every credit it gets until the port's credit-hold
-return. Two rules therefore hold back the sources that already have many
-credits, whatever ``share_i`` is.
+return. Several such ports at one output would hold its whole cap between
+them. Four rules therefore hold back sources, whatever ``share_i`` is.
+Two of them bound each source that already has many credits, and two
+bound what the sources whose credits are not being used hold together.
 
 .. list-table:: Flags and counts of source s at output d
    :header-rows: 1
@@ -457,26 +459,66 @@ credits, whatever ``share_i`` is.
    * - quiet
      - no take report has named s, and the share count of s has not been
        0, since the start of the previous epoch
+   * - fresh
+     - the share count of s has been 0 since the last take report that
+       named s
+   * - silent
+     - no take report has named s, and the share count of s has not been
+       0, since the start of the third epoch before the present one
    * - recent takes
      - 7 bits, one more for every take report that names s, halved at the
        end of every epoch, saturating at 127
+   * - used count
+     - the share count of s less 1 while s holds an idle credit for d,
+       but not below 0
+   * - stale count
+     - the used count less ``credit_cap`` / 32 (4 at reset), if s is fresh
+       and silent, or not fresh and quiet, and the used count is above it,
+       and otherwise 0
+   * - stale total
+     - the sum of the stale counts of the P sources
+   * - fresh total
+     - the sum of the used counts of the sources that are fresh and not
+       silent
+   * - crowded
+     - the stale total is above ``credit_cap`` / 4
+   * - fresh-full
+     - the fresh total is above ``credit_cap`` / 2
    * - reserve
      - the outstanding count, less the sources that hold an idle credit
        for d, is at least ``credit_cap`` / 2 (64 at reset)
    * - held back
      - heavy and quiet, or the share count above ``credit_cap`` / 4 plus
-       the recent takes while reserve is set
+       the recent takes while reserve is set, or crowded while the stale
+       count of s is not 0, or fresh-full while s is fresh, not silent
+       and its used count is not 0
 
-Here ``credit_cap`` is the clamped cap, and both divisions round down.
+Here ``credit_cap`` is the clamped cap, and all divisions round down.
 Epochs are 64 slots long and counted per output from reset, so a quiet
 source has had no take report for at least the last 64 slots and at most
-the last 128. A take or a zero count in the last cycle of an epoch counts
+the last 128, and a silent one for at least the last 192 and at most the
+last 256. A take or a zero count in the last cycle of an epoch counts
 in that epoch, and the recent takes are halved before it is added. At a
 steady rate of r cells per slot the recent takes stay between 64 r and
-128 r. The idle credit holders are the count registered in phase 0 for the
-park limit. The flags are taken at the end of phase 1 of every slot, with
-the under flags, from the counts and the outstanding count as they stood
-at the start of that cycle, and they hold for the whole of the next slot.
+128 r. Fresh is set in every cycle in which the share count is 0 and cleared by a take report
+that names s in a cycle in which the count is not 0. The idle credit
+holders are the count registered in phase 0 for the park limit, and the
+idle credit of s is its hold bit. The share count can be 0 while the
+hold bit is still set, when a cell sent on the idle credit has reached
+the egress before its idle use clears the bit, so the used count is
+floored at 0. The flags are taken at the end of phase
+1 of every slot, with the under flags, from the counts and the
+outstanding count as they stood at the start of that cycle, and they hold
+for the whole of the next slot. The two totals are summed in a pipeline,
+so crowded and fresh-full are taken from the counts of the slot before.
+Both totals share one adder tree of two registered stages, which takes
+the stale terms in phase 1 and the fresh terms in phase 0. The flags taken
+at the end of phase 1 of slot t therefore compare the stale total of the
+counts at the start of phase 1 of slot t - 1 and the fresh total of the
+counts at the start of phase 0 of slot t - 1. The trickle allowance is
+taken with the flags from the same stale total. Every used count is
+clamped at 127 before it is summed, which leaves every comparison of a
+total exact, because no threshold is above 64.
 
 A held-back source is offered to no arbiter in any class, including the
 fair pick, and it gets no idle credit. Class 0 stays strict and the turn
@@ -485,12 +527,13 @@ An output at which every source with a budget is held back issues no
 credit and may park idle credits at other sources.
 
 Once every 8 epochs (512 slots) the output offers the held-back sources
-for one grant. The flag is set at the end of every eighth epoch, counted
-from reset, and cleared by the first grant to a held-back source. While it
-is set every source with a budget is offered as if none were held back,
-for grants only. A count left high by cells lost after the OM read cannot
-be told from a starved source at the output, and a cell that reaches the
-egress on such a grant makes the source not quiet again.
+for one grant, if the stale total is at most ``credit_cap`` / 2. The
+flag is set at the end of every eighth epoch, counted from reset, and
+cleared by the first grant to a held-back source. While it is set and the
+total allows it, every source with a budget is offered as if none were
+held back, for grants only. A count left high by cells lost after the OM
+read cannot be told from a starved source at the output, and a cell that
+reaches the egress on such a grant makes the source not quiet again.
 
 The rules rest on the following figures at the reset cap of 128.
 
@@ -499,48 +542,71 @@ The rules rest on the following figures at the reset cap of 128.
   That is the ``GRANT`` lag of the plane chapter (2 k + 1 + ``LANE_LAT``,
   11 slots at k = 4 and 19 at k = 8), up to 3 slots to the port's credited
   count, and about 18 + w slots from the report to the egress, so up to
-  about 36 slots at k = 4 and 48 at k = 8 with empty VOMQs.
+  about 36 slots at k = 4 and 48 at k = 8 with empty VOMQs. Congestion
+  at the ingress lengthens it, to about 100 slots on bursts of 10 at 0.98
+  load (Slot-level performance model, section "Source share").
 * A source whose cells flow is never quiet, because a take report comes
   every few slots. It is held back for the reserve only while it holds
   more than 32 + 64 r credits, that is while its turnaround exceeds
   64 + 32 / r slots (96 slots at full rate). Idle credits are left out of
-  the reserve because up to half the cap can be parked at an output, 63
-  credits at 64 ports.
-* A flow that starts from a count of 0 is not quiet for at least 64
-  slots, which is longer than its first credit takes to come back as a
-  take report.
-* Sources that hold at most a quarter of the cap are never held back. A
-  source whose cells do not arrive has no recent takes, so it gets no
-  credit above a quarter of the cap once the credits out, idle credits
-  aside, reach half the cap. Starved sources therefore leave at least half
-  of the cap to the other sources and to idle credits. The 15 other inputs
-  of the 16-port case at 0.06 cells per slot each hold about 0.06 x 36, so
-  about 32 credits together, well within that half.
-* A starved source stops collecting once it is heavy and quiet, which is
-  at most 128 slots after its last take report, or once the output holds
-  64 credits besides its idle credits, whichever comes first. A source
-  whose cells arrive only now and then is quiet again 64 to 128 slots
-  after each take, and meanwhile the reserve bounds it. The trickle adds
-  at most one credit per 512 slots to the held-back sources of an output.
+  the reserve and of the used counts because up to half the cap can be
+  parked at an output, 63 credits at 64 ports, and a parked credit waits
+  for a cell by design.
+* A source whose cells reach the egress every few slots is neither quiet
+  nor silent, so its stale count is 0 and the third rule never holds it
+  back, however long its turnaround. Its count may be high only because
+  cells of it were lost after the OM read, so it is left to the first two
+  rules. At an output at its cap shared by many sources, a source can go
+  64 slots without a take while it holds a few credits, and the
+  allowance of ``credit_cap`` / 32 keeps such sources out of the stale
+  total. A source held back for a stale count is released by the first
+  take that names it.
+* A flow that starts from nothing is fresh until its first take, one
+  turnaround later, and it is not silent before 192 slots, so the start
+  of a burst is never stale even on a congested output, nor a new source
+  at an output at its cap, where the turnaround is about the cap over the
+  output's rate (128 slots at full rate). The output issues at most one
+  credit per slot, so the fresh sources whose cells flow hold
+  about one turnaround of credits together, and a lone flow stays well
+  below half the cap.
+* While the output is crowded, only sources with a stale count of 0 get
+  credits, and while it is fresh-full, no fresh source with a credit gets
+  another. The stale total grows past a quarter of the cap only when a
+  source turns quiet or silent. Sources whose cells do not arrive hold
+  together at most half the cap while they are fresh, and once they are
+  quiet or silent at most a quarter of the cap plus ``credit_cap`` / 32
+  for each of them, plus what they were issued before they turned quiet
+  or silent, plus one credit for each slot of the pipeline. In the
+  16-port case of four starved inputs, with the 12 other inputs offering
+  0.075 cells per slot each to d, the others need only about 0.9 x 36, so
+  about 32 credits.
+* Sources that hold at most a quarter of the cap are never held back by
+  the first two rules. A source whose cells do not arrive has no recent
+  takes, so it gets no credit above a quarter of the cap once the credits
+  out, idle credits aside, reach half the cap. The trickle adds at most
+  one credit per 512 slots to the held-back sources of an output, and
+  none while the stale total is above half the cap. Idle credits are
+  parked only while the idle credit holders and the stale total together
+  are below half the cap, so parked and stale credits leave the others
+  half the cap.
 
 A source whose count is above a quarter of the cap only because cells of
 it were lost after the OM read (see Known limits) gets a trickle grant
-within 512 slots for each held-back source with a request. Once a cell of
-it reaches the egress it is not quiet, and it is then held back only while
-the reserve is set and its count exceeds 32 plus its recent takes. While
-the output holds half the cap besides idle credits, such a source can
-stay at the trickle rate until the clear of its output's counts, which
-does not come while idle credits are parked. Each starved source can
-reach 33 credits before it is heavy, so two starved sources at one output
-can hold about 66 credits between them, and three or more can hold 99 or
-more, which leaves the other sources fewer than they need at 0.9 cells per
-slot.
+within 512 slots for each held-back source with a request while the stale
+total is at most half the cap. Once a cell of it reaches the egress it is
+not quiet, and it is then held back only while the reserve is set and its
+count exceeds 32 plus its recent takes. Such a source can stay at
+the trickle rate until the clear of its output's counts, which does not
+come while idle credits are parked.
 
 When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is
-set, as long as fewer than min(``idle_limit``, cap / 2) sources hold one.
-A park sets the source's hold bit and its park pending bit, and the next
-snapshot of that source folds the pending park into the parked count.
+set, as long as fewer than min(``idle_limit``, cap / 2) sources hold one
+and the sources that hold one, with the stale total (see Held sources),
+are fewer than cap / 2. The holders are counted in phase 0 of the slot of
+the park, and the stale total is the one that the crowded flag holding in
+that slot was taken from. A park sets the source's hold bit and its park
+pending bit, and the next snapshot of that source folds the pending park into the parked count.
 
 Budgets grow by the top-ups at the end of phase 0 and fall by the grant at
 the end of phase 1, so a budget never grows under a pick already made and
@@ -786,7 +852,9 @@ Every ``msf_credit_out`` has a model of its own bound to it
 the unit's inputs in every cycle (budget top-ups, returns, idle credit
 clears, ``freed``, ``stop``, the pace report, the cap, limit, weights and
 share) and keeps its own budgets, arbiter pointers, turn, owed counts,
-tokens, outstanding count and share counts. In every cycle it checks the
+tokens, outstanding count and share counts, and the flags and counts of
+the section Held sources (fresh flags, recent issues, stale counts and the
+stale total of the slot before). In every cycle it checks the
 grant, its class and source, the idle credit and its source, the
 outstanding count and all P share counts. The cases above run with
 ``share_i`` at 0, and the share's own cases with a share of 8:
@@ -816,26 +884,89 @@ outstanding count and all P share counts. The cases above run with
   classes. After 500 slots the others' cells that leave the output must be
   at least 0.95 of their offer in each of eight windows of 1,000 slots and
   0.99 over all of them, at a share of 8 and of 0, and with ports 5 and 9
-  both starved at a share of 8 (measured 1.005, 1.000 and 0.999 over all,
-  0.983 in the worst window of each, with the starved ports holding 36 to
-  50 and 69 to 83 credits),
+  both starved at a share of 8 (measured 1.002, 1.000 and 1.000 over all,
+  0.985, 0.983 and 0.984 in the worst window, with the starved ports
+  holding 36 to 50, 36 to 50 and 40 to 53 credits),
+* three starved ports (5, 9 and 13) and four (5, 9, 13 and 17) against
+  the same offer from ports 32 to 46 and with the same window checks, at a
+  share of 8 and of 0,
+* four starved ports that request 400 slots before ports 32 to 46 start,
+  at a share of 8, with the same window checks from 500 slots after the
+  others start,
+* every source holding an idle credit at every output (cap 128, limit 64),
+  then random traffic at about 0.3 and then 0.9 cells per slot per output
+  for 2,000 slots each, with no port starved. The model of every output
+  must find no source whose stale count holds it back,
 * a count left 40 high by cells dropped in the OM at a source that then
   goes quiet, after which its 20 new cells must all leave the output
   within 3,000 slots while 15 other sources offer 0.05 cells per slot
   each.
+
+The starved cases of three and four ports gave the following figures,
+first on the RTL before the third held-back rule and then on the present
+design. The runs without the rule used the same testbench, built
+separately with the third rule and the trickle allowance taken out of the
+model, and the same parts. The holdings are those of the starved ports at
+the end of the first and the last window.
+
+.. list-table:: Others' cells left at output 0, per mille of their offer
+   :header-rows: 1
+
+   * - Starved ports
+     - Share
+     - Without the rule, over all / worst window
+     - Without the rule, starved ports hold
+     - With the rule, over all / worst window
+     - With the rule, starved ports hold
+   * - 3
+     - 8
+     - 923 / 721
+     - 101 to 114
+     - 997 / 981
+     - 39 to 53
+   * - 3
+     - 0
+     - 897 / 705
+     - 102 to 115
+     - 1,004 / 988
+     - 40 to 54
+   * - 4
+     - 8
+     - 603 / 340
+     - 100 to 124
+     - 1,004 / 988
+     - 40 to 54
+   * - 4
+     - 0
+     - 221 / 129
+     - 124 to 126
+     - 1,000 / 976
+     - 40 to 54
+   * - 4, others 400 slots later
+     - 8
+     - 0 / 0
+     - 128
+     - 1,000 / 982
+     - 43 to 53
+
+The starved ports gain about 2 credits per 1,000 slots from the trickle,
+which the design withholds while the stale total is above half the cap.
+In the case of parked idle credits the stale total of output 0 stayed at
+11 or below, and no source was held back by the third rule at any output.
 
 The test fails unless every share case above is reached: grants over the
 share, grants decided by it, class 0 over it ahead of weighted classes,
 picks past it, slots taken from the class in turn and grants to a class
 owed its turn, falls by take reports and returns, clears, an issue in the
 cycle of a clear and a clamp. It also fails unless the starved cases hold
-a source back for quiet and for the reserve, pass over a request of a
-held-back source and make a trickle grant.
+a source back for quiet, for the reserve and for its stale count while the
+output is crowded, pass over a request of a held-back source and make a
+trickle grant.
 
 Parts
 ~~~~~
 
-The scenarios above are 19 cases, and every case begins with a reset of the
+The scenarios above are 25 cases, and every case begins with a reset of the
 unit and of the testbench model. The cases run in the parts below, which
 make runs side by side from one build. ``make unit-credit_sched-PART`` runs
 one part and records ``unit/credit_sched-PART``. ``make unit-credit_sched``
@@ -861,44 +992,55 @@ of them.
      - Run time
    * - ``starved-pair``
      - ports 5 and 9 starved at a share of 8
-     - 97 s
+     - 151 s
    * - ``starved8``
      - port 5 starved at a share of 8
-     - 75 s
+     - 150 s
    * - ``starved0``
      - port 5 starved at a share of 0
-     - 74 s
+     - 146 s
    * - ``held``
      - count 40 high at a quiet source, random traffic with the share
-     - 66 s
+     - 100 s
    * - ``leak``
      - count 20 high in class 2 and in class 0
-     - 64 s
+     - fails at the first case after 42 s
    * - ``pacing``
-     - egress pacing
-     - 49 s
+     - egress pacing, idle credits parked at every source
+     - 131 s
    * - ``wrap``
-     - bound wrap, cap 32 flow
-     - 43 s
+     - bound wrap, cap 32 flow, four starved ports ahead of the others
+     - 208 s
    * - ``plane``
      - idle parking, faulty words, idle-credited drop and return race,
        range checks, two fields of one group and corrected words, idle
-       limit
-     - 42 s
+       limit, three starved ports at a share of 0
+     - 187 s
    * - ``random``
-     - random traffic with the share off
-     - 41 s
+     - random traffic with the share off, three starved ports at a share
+       of 8
+     - 200 s
    * - ``class``
-     - class pair
-     - 32 s
+     - class pair, four starved ports at a share of 0
+     - 172 s
    * - ``policy``
-     - class policy and stopped output, directed share cases, saturation
-     - 31 s
+     - class policy and stopped output, directed share cases, saturation,
+       four starved ports at a share of 8
+     - 175 s
 
-The run times were measured with ``make unit-credit_sched`` on one core,
-without coverage, while the machine ran other jobs (load about 11 on eight
-cores). The parts took 614 s together, against 826 s for the single
-simulation measured the same way beforehand (load about 8).
+The run times were measured with ``make -j3 unit-credit_sched``, without
+coverage, while the machine ran other jobs (load about 10 on eight cores).
+That run stopped at the failure of ``leak``, and the last five parts were
+run from the same build with the commands of the make target. The new
+cases take seeds of their own in ``CaseSeed``. Under that load the longest
+part takes about twice the longest of the earlier parts, and the parts
+without the new cases were not timed again at a lower load.
+
+The check over the parts fails for two reasons, both listed in Known
+limits. The ``leak`` part fails at its first case, so its class-0 case
+does not run, and no case holds a source back for the reserve any more,
+because the third rule keeps the starved ports below the reserve rule's
+threshold.
 
 Timing
 ------
@@ -931,9 +1073,21 @@ chapter for the query). ``CFG_16`` was not synthesized.
 The held-back flags, the recent takes and the trickle flag are registered,
 and the flags are formed from registered counts, so they add one gate at
 the arbiter requests and nothing behind the return sum. The figures above
-were taken before the held-back rule. With it, ``msf_credit_out`` meets
-the period in synthesis with 186.4 ps to spare, from ``park_en_i`` to
-``park_src_o`` (:doc:`../timing`).
+were taken before the held-back rules. With the first two,
+``msf_credit_out`` met the period in synthesis with 186.4 ps to spare, from
+``park_en_i`` to ``park_src_o``.
+
+The stale counts are formed from registers, and the stale total is summed
+in two registered stages, groups of four sources in the first and the
+group sums in the second. Neither stage follows the return sum, and the
+crowded flag and the trickle allowance are compared from the registered
+total. With the third rule ``make synth-unit-msf_credit_out`` gives 46,001
+cells (3,633 flops) and a worst slack of 80.0 ps, from ``cap_i`` to
+``park_o``. The stage from the issue counts to the group sums has 575.7 ps
+to spare. The unit is over the leaf budget of about 40,000 cells (see
+Known limits). The 14,110 cells added hold the 64 stale counts, each with
+its issue sum, larger-of choice and subtraction, the two issue counts of
+every source and the 63 adders of the total. Their split was not measured.
 
 Known limits
 ------------
@@ -960,9 +1114,19 @@ Known limits
 * The port restart is not built (see Receiving).
 * A source whose count is lost by more than a quarter of the cap plus its
   recent takes gets only the trickle of one grant per 512 slots while its
-  output holds half the cap besides idle credits (see Held sources).
-* Three or more ports starved by strict priority at one output can hold
-  more than half of its cap between them until their credit-hold returns.
+  output holds half the cap besides idle credits, and none while the
+  stale total is above half the cap (see Held sources).
+* Starved sources that are fresh take up to half the cap before they are
+  silent. Once they are silent, a second set of fresh starved sources can
+  take as much again. A starved source whose cells flowed just before is
+  bounded only by the first two rules until it is quiet, 64 to 128 slots
+  after its last take, so several such sources can take the whole cap
+  while no other source requests at the output. A starved port that
+  still launches a cell every few tens of slots is never quiet. In these
+  cases a source that starts later waits for the credit-hold returns.
+* The epoch, the quiet time and the trickle period do not scale with
+  ``credit_cap``. At a lowered cap, starved sources can hold more than the
+  others need before they are quiet.
 * A budget holds at most 15 credits and is topped up once per meeting, so
   one (source, output, class) gets at most 15 grants per k slots. At one
   grant per slot per output that is never the limit at k = 8.

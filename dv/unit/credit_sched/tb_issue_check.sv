@@ -84,6 +84,15 @@ module tb_issue_check
   int unsigned took        [P];
   int unsigned trickle_cnt;
   bit          trickle;
+  bit          trickle_ok;
+  bit          fresh       [P];
+  bit          seen_old    [P];
+  bit          seen_older  [P];
+  int unsigned stale_total_before;
+  int unsigned fresh_total_before;
+  int unsigned fresh_total_latest;
+  int unsigned park_stale;
+  bit          park_room_q;
 
   // Tallies the testbench reads
   int unsigned checks = 0;
@@ -103,6 +112,10 @@ module tb_issue_check
   int unsigned clamps = 0;
   int unsigned held_quiet = 0;
   int unsigned held_reserve = 0;
+  int unsigned held_crowded = 0;
+  int unsigned held_fresh = 0;
+  int unsigned park_limited = 0;
+  int unsigned stale_total_peak = 0;
   int unsigned held_waits = 0;
   int unsigned trickle_grants = 0;
 
@@ -143,6 +156,16 @@ module tb_issue_check
     foreach (took[s]) took[s] = 0;
     trickle_cnt = 0;
     trickle = 1'b0;
+    trickle_ok = 1'b0;
+    foreach (fresh[s]) fresh[s] = 1'b1;
+    foreach (seen_old[s]) seen_old[s] = 1'b0;
+    foreach (seen_older[s]) seen_older[s] = 1'b0;
+    stale_total_before = 0;
+    fresh_total_before = 0;
+    fresh_total_latest = 0;
+    park_stale = 0;
+    park_room_q = 1'b0;
+    stale_total_peak = 0;
     for (int c = 0; c < NUM_CLS; c++) begin
       cls_any_q[c] = 1'b0;
       cls_under_q[c] = 1'b0;
@@ -211,14 +234,26 @@ module tb_issue_check
       bit held_old[P];
       bit heavy;
       bit reserve;
+      bit quiet_s;
+      bit crowded;
+      bit rule_crowded;
+      bit rule_fresh;
+      bit silent_s;
+      bit fresh_full;
+      int unsigned used[P];
+      int unsigned stale[P];
+      int unsigned stale_total;
+      int unsigned fresh_total;
 
       // Candidates: sources under the share first, else every pending
       // source, and every eighth grant of a class from all pending sources,
       // in every case leaving out the held-back sources
       foreach (held[s]) held_old[s] = held[s];
-      foreach (pending[c, s]) pending[c][s] = budget[c][s] != 0 && (!held[s] || trickle);
+      foreach (pending[c, s]) pending[c][s] = budget[c][s] != 0 && (!held[s] || (trickle && trickle_ok));
       for (int c = 0; c < NUM_CLS; c++) begin
-        for (int s = 0; s < P; s++) if (budget[c][s] != 0 && held[s] && !trickle) held_waits++;
+        for (int s = 0; s < P; s++) begin
+          if (budget[c][s] != 0 && held[s] && !(trickle && trickle_ok)) held_waits++;
+        end
         has_under[c] = 1'b0;
         for (int s = 0; s < P; s++) has_under[c] |= pending[c][s] && under[s];
         for (int s = 0; s < P; s++) req[c][s] = pending[c][s] && (under[s] || !has_under[c]);
@@ -244,7 +279,8 @@ module tb_issue_check
         foreach (park_req[s]) park_req[s] = !hold[s] && park_en_i[s] && !held[s];
         park_idx = pick(park_req, park_ptr);
         idle_cap = (32'(idle_limit_i) < 32'(cap_i[7:1])) ? 32'(idle_limit_i) : 32'(cap_i[7:1]);
-        issue_park = room && !issue_grant && park_idx >= 0 && hold_count_q < idle_cap;
+        issue_park = room && !issue_grant && park_idx >= 0 && hold_count_q < idle_cap && park_room_q;
+        if (room && !issue_grant && park_idx >= 0 && hold_count_q < idle_cap && !park_room_q) park_limited++;
         if (issue_park) src = park_idx;
       end
 
@@ -306,20 +342,64 @@ module tb_issue_check
         for (int s = 0; s < P; s++) under[s] = share_i == 0 || count_old[s] < 32'(share_i);
       end
 
+      // Used counts: the share count less the idle credit, not below 0.
+      // Stale counts: the used count while fresh and silent or not fresh
+      // and quiet. Fresh total: the used counts of fresh, not silent sources.
+      stale_total = 0;
+      fresh_total = 0;
+      for (int s = 0; s < P; s++) begin
+        used[s] = (hold[s] && count_old[s] != 0) ? count_old[s] - 1 : count_old[s];
+        quiet_s = !(seen[s] || seen_prev[s]);
+        silent_s = quiet_s && !seen_old[s] && !seen_older[s];
+        stale[s] = ((fresh[s] && silent_s) || (!fresh[s] && quiet_s)) && used[s] > 32'(cap_i) / 32
+                   ? used[s] - 32'(cap_i) / 32 : 0;
+        stale_total += stale[s];
+        if (fresh[s] && !silent_s) fresh_total += used[s];
+      end
+
       // Held back: above a quarter of the cap with no take and no zero
       // count since the previous epoch began, or above a quarter of the cap
-      // plus the recent takes with half the cap out besides the idle credits
+      // plus the recent takes with half the cap out besides the idle
+      // credits, or a stale count above 0 while crowded, or fresh, not
+      // silent and a used count above 0 while fresh-full. Crowded takes the
+      // stale total of phase 1 of the slot before, and fresh-full the fresh
+      // total of phase 0 of the slot before.
       reserve = outstanding >= 32'(cap_i) / 2 + hold_count_q;
+      crowded = stale_total_before > 32'(cap_i) / 4;
+      fresh_full = fresh_total_before > 32'(cap_i) / 2;
       for (int s = 0; s < P; s++) begin
         seen_now[s] = (take_q && take_src_q == s) || count_old[s] == 0;
         if (ph_i) begin
           heavy = count_old[s] > 32'(cap_i) / 4;
-          held[s] = (heavy && !(seen[s] || seen_prev[s]))
-                    || (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve);
-          if (heavy && !(seen[s] || seen_prev[s])) held_quiet++;
-          else if (held[s]) held_reserve++;
+          quiet_s = !(seen[s] || seen_prev[s]);
+          silent_s = quiet_s && !seen_old[s] && !seen_older[s];
+          rule_crowded = crowded && stale[s] != 0;
+          rule_fresh = fresh_full && fresh[s] && !silent_s && used[s] != 0;
+          held[s] = (heavy && quiet_s)
+                    || (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve)
+                    || rule_crowded || rule_fresh;
+          if (heavy && quiet_s) held_quiet++;
+          else if (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve) held_reserve++;
+          if (rule_crowded) held_crowded++;
+          if (rule_fresh) held_fresh++;
         end
       end
+      if (ph_i) begin
+        trickle_ok = stale_total_before <= 32'(cap_i) / 2;
+        park_stale = stale_total_before;
+        stale_total_before = stale_total;
+        if (stale_total > stale_total_peak) stale_total_peak = stale_total;
+      end else begin
+        fresh_total_before = fresh_total_latest;
+        fresh_total_latest = fresh_total;
+      end
+
+      // Fresh: set while the count is 0, cleared by a take at a count above 0
+      for (int s = 0; s < P; s++) begin
+        if (count_old[s] == 0) fresh[s] = 1'b1;
+        else if (take_q && take_src_q == s) fresh[s] = 1'b0;
+      end
+
       if (issue_grant && held_old[src] && trickle) trickle_grants++;
       if (ph_i && epoch == EpochSlots - 1) begin
         if (trickle_cnt == 7) trickle = 1'b1;
@@ -336,6 +416,8 @@ module tb_issue_check
       end
       if (ph_i && epoch == EpochSlots - 1) begin
         foreach (seen[s]) begin
+          seen_older[s] = seen_old[s];
+          seen_old[s] = seen_prev[s];
           seen_prev[s] = seen[s] || seen_now[s];
           seen[s] = 1'b0;
         end
@@ -380,6 +462,7 @@ module tb_issue_check
         holders = 0;
         foreach (hold[s]) holders += hold[s];
         hold_count_q = holders;
+        park_room_q = holders + park_stale < 32'(cap_i[7:1]);
       end
 
       // Pointers, the turn, owed grants and the grant count of the class
