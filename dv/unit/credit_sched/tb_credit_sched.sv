@@ -1593,6 +1593,10 @@ module tb_credit_sched;
     int unsigned stuck;
     share = share_value;
     stop_out = '0;
+
+    // Park no idle credits when the others start later, so that the
+    // starved ports can take more than half the cap while they are fresh
+    if (lead != 0) cfg.idle_limit = 7'd0;
     do_reset();
     run_slots(200);
     for (int x = 0; x < starved; x++) begin
@@ -1639,6 +1643,7 @@ module tb_credit_sched;
     end
     foreach (held[p]) held[p] = 1'b0;
     settle("starved source", 2000);
+    if (lead != 0) cfg.idle_limit = 7'd64;
   endtask
 
   // A count left 40 high by cells dropped in the OM makes a quiet source
