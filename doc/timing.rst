@@ -532,10 +532,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_credit_build``
    * - ``msf_credit_out``
-     - 46,001
-     - 3,633
+     - 39,080
+     - 3,003
      - none
-     - 80.0 (in2out)
+     - 219.1 (in2out)
      - 0
      - ``make synth-unit-msf_credit_out``
    * - ``msf_clos_xbar_slice``
@@ -659,12 +659,11 @@ module below the top.
      - ``make synth-unit-msf_fabric_cell_16``, through models of its
        leaves
 
-Every leaf except ``msf_credit_out`` is under the budget of 40,000 cells.
-``msf_credit_out`` has 46,001 cells since its third held-back rule (45,934
-as a leaf of ``msf_credit_sched``), and the ``leaf`` lines of each summary
-give the rest. The worst path of ``msf_credit_sched`` runs from ``cfg_i``
-(the cap) into the outstanding count of an output, with 20.5 ps to spare.
-The rows of the 16-port fabric were not synthesized again with the rule. ``msf_clos_lane_dly`` is small at its defaults and
+Every leaf is under the budget of 40,000 cells. The largest is
+``msf_credit_out`` with 39,080 cells, and the ``leaf`` lines of each
+summary give the rest. The rows of the 16-port fabric were not
+synthesized again with the held-back rules of stale and fresh sources.
+``msf_clos_lane_dly`` is small at its defaults and
 ``msf_clos_sel_lookup`` with its rotation table, and both are timed at
 their full size inside ``msf_clos_core``.
 

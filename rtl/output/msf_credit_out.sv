@@ -173,9 +173,9 @@ module msf_credit_out
   logic [       P-1:0]                              quiet;
   logic [       P-1:0]                              silent;
   logic [       P-1:0][    UsedW-1:0]               used;
-  logic [       P-1:0]                              used_any;
   logic [       P-1:0][    UsedW-1:0]               stale_used;
   logic [       P-1:0]                              stale_any;
+  logic [       P-1:0]                              fresh_over;
   logic [       P-1:0]                              stale_in;
   logic [       P-1:0]                              fresh_in;
   logic [       P-1:0][    UsedW-1:0]               addend;
@@ -651,7 +651,7 @@ module msf_credit_out
           held_q[s] <= (32'(share_q[s]) > 32'(cap_i[7:2]) && quiet[s])
               || (32'(share_q[s]) > 32'(cap_i[7:2]) + 32'(took_q[s]) && reserve)
               || (crowded && stale_any[s])
-              || (32'(fresh_slot_q) > 32'(cap_i[7:1]) && fresh_in[s] && used_any[s]);
+              || (32'(fresh_slot_q) > 32'(cap_i[7:1]) && fresh_over[s]);
         end
       end
     end
@@ -699,12 +699,12 @@ module msf_credit_out
       logic [SHARE_W-1:0] less;
       less          = share_q[s] - SHARE_W'(hold_q[s] && share_q[s] != '0);
       used[s]       = (less > SHARE_W'(UsedMax)) ? UsedMax : UsedW'(less);
-      used_any[s]   = less != '0;
       quiet[s]      = !(seen_q[s] || seen_prev_q[s]);
       silent[s]     = quiet[s] && !seen_old_q[s] && !seen_older_q[s];
       stale_in[s]   = fresh_q[s] ? silent[s] : quiet[s];
       fresh_in[s]   = fresh_q[s] && !silent[s];
       stale_any[s]  = stale_in[s] && less > SHARE_W'(cap_i[7:5]);
+      fresh_over[s] = fresh_in[s] && less > SHARE_W'(cap_i[7:5]);
       stale_used[s] = stale_any[s] ? used[s] - UsedW'(cap_i[7:5]) : '0;
       addend[s]     = phase_q ? stale_used[s] : (fresh_in[s] ? used[s] : '0);
     end
@@ -932,7 +932,7 @@ module msf_credit_out
       stale_check[s] = ((fresh_q[s] && silent_s) || (!fresh_q[s] && quiet_s))
           && whole > 32'(cap_i[7:5]) ? whole - 32'(cap_i[7:5]) : 0;
       stale_hold[s] = stale_check[s] != 0;
-      fresh_hold[s] = fresh_q[s] && !silent_s && whole != 0;
+      fresh_hold[s] = fresh_q[s] && !silent_s && whole > 32'(cap_i[7:5]);
       stale_sum += (stale_check[s] > 32'(UsedMax)) ? 32'(UsedMax) : stale_check[s];
       if (fresh_q[s] && !silent_s) fresh_sum += (whole > 32'(UsedMax)) ? 32'(UsedMax) : whole;
     end

@@ -374,7 +374,7 @@ module tb_issue_check
           quiet_s = !(seen[s] || seen_prev[s]);
           silent_s = quiet_s && !seen_old[s] && !seen_older[s];
           rule_crowded = crowded && stale[s] != 0;
-          rule_fresh = fresh_full && fresh[s] && !silent_s && used[s] != 0;
+          rule_fresh = fresh_full && fresh[s] && !silent_s && used[s] > 32'(cap_i) / 32;
           held[s] = (heavy && quiet_s)
                     || (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve)
                     || rule_crowded || rule_fresh;
