@@ -460,8 +460,8 @@ bound what the sources whose credits are not being used hold together.
      - no take report has named s, and the share count of s has not been
        0, since the start of the previous epoch
    * - fresh
-     - the share count of s has been 0 since the last take report that
-       named s
+     - the last take report that named s left its share count at 0, or
+       no take has named s since the counts were last cleared
    * - silent
      - no take report has named s, and the share count of s has not been
        0, since the start of the third epoch before the present one
@@ -500,8 +500,11 @@ the last 128, and a silent one for at least the last 192 and at most the
 last 256. A take or a zero count in the last cycle of an epoch counts
 in that epoch, and the recent takes are halved before it is added. At a
 steady rate of r cells per slot the recent takes stay between 64 r and
-128 r. Fresh is set in every cycle in which the share count is 0 and cleared by a take report
-that names s in a cycle in which the count is not 0. The idle credit
+128 r. Fresh is set by reset and by the clear of the counts, and a take report
+that names s sets it when the changes of its cycle, an issue aside, leave
+the count at 0, and clears it otherwise. A count that falls to 0 by
+returns leaves the flag as it was, so a starved source whose credits come
+back by the credit-hold return is not fresh again. The idle credit
 holders are the count registered in phase 0 for the park limit, and the
 idle credit of s is its hold bit. The share count can be 0 while the
 hold bit is still set, when a cell sent on the idle credit has reached

@@ -176,6 +176,7 @@ module msf_credit_out
   logic [       P-1:0][    UsedW-1:0]               stale_used;
   logic [       P-1:0]                              stale_any;
   logic [       P-1:0]                              fresh_over;
+  logic [       P-1:0]                              kept_zero;
   logic [       P-1:0]                              stale_in;
   logic [       P-1:0]                              fresh_in;
   logic [       P-1:0][    UsedW-1:0]               addend;
@@ -581,6 +582,7 @@ module msf_credit_out
         base = base - SumShareW'(ret_q[s%LANES]);
       end
       next_kept     = share_clamp(base);
+      kept_zero[s]  = next_kept == '0;
       next_issued   = share_clamp(base + SumShareW'(1));
       issue_to[s]   = (issue_grant && 32'(grant_src) == s) || (issue_park && park_gnt[s]);
       share_sum[s]  = base + SumShareW'(issue_to[s]);
@@ -676,16 +678,18 @@ module msf_credit_out
     end
   end
 
-  // Mark sources whose count has been 0 since their last take
+  // Mark sources whose last take left their count at 0
+  // A count that falls to 0 by returns leaves the flag as it was, so the
+  // credit-hold return of a starved source does not make it fresh again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_q <= '1;
+    end else if (share_clear) begin
+      fresh_q <= '1;
     end else begin
       for (int s = 0; s < P; s++) begin
-        if (share_q[s] == '0) begin
-          fresh_q[s] <= 1'b1;
-        end else if (take_q && 32'(take_src_q) == s) begin
-          fresh_q[s] <= 1'b0;
+        if (take_q && 32'(take_src_q) == s) begin
+          fresh_q[s] <= kept_zero[s];
         end
       end
     end

@@ -86,6 +86,7 @@ module tb_issue_check
   bit          trickle;
   bit          trickle_ok;
   bit          fresh       [P];
+  bit          kept_zero   [P];
   bit          seen_old    [P];
   bit          seen_older  [P];
   int unsigned stale_total_before;
@@ -323,6 +324,7 @@ module tb_issue_check
       if ((issue_grant || issue_park) && clear) clear_issues++;
       for (int s = 0; s < P; s++) begin
         int sum;
+        int kept;
         count_old[s] = count[s];
         sum = clear ? 0 : int'(count[s]);
         if (clear && count[s] != 0) clears++;
@@ -335,6 +337,8 @@ module tb_issue_check
           sum -= int'(ret_q[s%LANES]);
           if (ret_q[s%LANES] != 0 && count[s] != 0) ret_falls++;
         end
+        kept = ((issue_grant || issue_park) && src == s) ? sum - 1 : sum;
+        kept_zero[s] = kept <= 0;
         if (sum < 0 || sum > int'(ShareMax)) clamps++;
         count[s] = (sum < 0) ? 0 : (sum > int'(ShareMax)) ? ShareMax : sum;
       end
@@ -394,10 +398,11 @@ module tb_issue_check
         fresh_total_latest = fresh_total;
       end
 
-      // Fresh: set while the count is 0, cleared by a take at a count above 0
+      // Fresh: set by a clear, and by a take that leaves the count at 0
+      // with the issue of the cycle aside; cleared by any other take
       for (int s = 0; s < P; s++) begin
-        if (count_old[s] == 0) fresh[s] = 1'b1;
-        else if (take_q && take_src_q == s) fresh[s] = 1'b0;
+        if (clear) fresh[s] = 1'b1;
+        else if (take_q && take_src_q == s) fresh[s] = kept_zero[s];
       end
 
       if (issue_grant && held_old[src] && trickle) trickle_grants++;
