@@ -530,7 +530,8 @@ An output at which every source with a budget is held back issues no
 credit and may park idle credits at other sources.
 
 Once every 8 epochs (512 slots) the output offers the held-back sources
-for one grant, if the stale total is at most ``credit_cap`` / 2. The
+for one grant, if the stale total is at most ``credit_cap`` / 4 plus
+``credit_cap`` / 8 (48 at reset). The
 flag is set at the end of every eighth epoch, counted from reset, and
 cleared by the first grant to a held-back source. While it is set and the
 total allows it, every source with a budget is offered as if none were
@@ -590,7 +591,8 @@ The rules rest on the following figures at the reset cap of 128.
   takes, so it gets no credit above a quarter of the cap once the credits
   out, idle credits aside, reach half the cap. The trickle adds at most
   one credit per 512 slots to the held-back sources of an output, and
-  none while the stale total is above half the cap. Idle credits are
+  none while the stale total is above 48, so the trickle cannot raise
+  starved sources far above the bound of the third rule. Idle credits are
   parked only while the idle credit holders and the stale total together
   are below half the cap, so parked and stale credits leave the others
   half the cap.
@@ -598,7 +600,7 @@ The rules rest on the following figures at the reset cap of 128.
 A source whose count is above a quarter of the cap only because cells of
 it were lost after the OM read (see Known limits) gets a trickle grant
 within 512 slots for each held-back source with a request while the stale
-total is at most half the cap. Once a cell of it reaches the egress it is
+total is at most 48. Once a cell of it reaches the egress it is
 not quiet, and it is then held back only while the reserve is set and its
 count exceeds 32 plus its recent takes. Such a source can stay at
 the trickle rate until the clear of its output's counts, which does not
@@ -949,7 +951,7 @@ outstanding count and all P share counts. The cases above run with
      - 72 to 85
 
 The starved ports gain about 2 credits per 1,000 slots from the trickle
-until the stale total passes half the cap. In the case of parked idle
+until the stale total passes 48. In the case of parked idle
 credits the stale total of output 0 stayed at 0, and no source was held
 back by the third rule at any output.
 
@@ -1115,7 +1117,8 @@ Known limits
 * A source whose count is lost by more than a quarter of the cap plus its
   recent takes gets only the trickle of one grant per 512 slots while its
   output holds half the cap besides idle credits, and none while the
-  stale total is above half the cap (see Held sources).
+  stale total is above ``credit_cap`` / 4 plus ``credit_cap`` / 8 (see
+  Held sources).
 * Starved sources that are fresh take up to half the cap before they are
   silent. Once they are silent, a second set of fresh starved sources can
   take as much again. A starved source whose cells flowed just before is

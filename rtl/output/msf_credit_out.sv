@@ -647,7 +647,7 @@ module msf_credit_out
       end
       if (phase_q) begin
         epoch_q      <= epoch_q + 1'b1;
-        trickle_ok_q <= 32'(total_q) <= 32'(cap_i[7:1]);
+        trickle_ok_q <= 32'(total_q) <= 32'(cap_i[7:2]) + 32'(cap_i[7:3]);
         stale_slot_q <= total_q;
         for (int s = 0; s < P; s++) begin
           held_q[s] <= (32'(share_q[s]) > 32'(cap_i[7:2]) && quiet[s])
@@ -980,7 +980,7 @@ module msf_credit_out
           crowded_held[s] <= stale_lag2 > 32'(cap_i[7:2]) && stale_hold[s];
           fresh_full_held[s] <= fresh_kept > 32'(cap_i[7:1]) && fresh_hold[s];
         end
-        trickle_allowed <= stale_lag2 <= 32'(cap_i[7:1]);
+        trickle_allowed <= stale_lag2 <= 32'(cap_i[7:2]) + 32'(cap_i[7:3]);
       end
     end
   end

@@ -389,7 +389,7 @@ module tb_issue_check
         end
       end
       if (ph_i) begin
-        trickle_ok = stale_total_before <= 32'(cap_i) / 2;
+        trickle_ok = stale_total_before <= 32'(cap_i) / 4 + 32'(cap_i) / 8;
         park_stale = stale_total_before;
         stale_total_before = stale_total;
         if (stale_total > stale_total_peak) stale_total_peak = stale_total;
