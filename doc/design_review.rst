@@ -16,9 +16,9 @@ come from the review of that rule before it was taken into the design.
 Row H1 records a fault of the credit scheduler seen at the ports of the
 16-port fabric and the rule that mends it, and rows H2 to H4 come from the
 review of that rule before its RTL was built. Row H5 records the same
-fault with several starved ports, and rows H6 to H21 come from three
-reviews of its mend, a bound on what stale sources hold together, before
-its RTL was taken into the design. Each row gives the failing case, its
+fault with several starved ports. Rows H6 to H21 come from three reviews
+of its mend, a bound on what stale sources hold together, before its RTL
+was taken into the design, and row H22 from its unit test. Each row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it. A covering entry marked *planned* names a test that
 is written down in the test plan but not yet run, and the known-issues list
@@ -1003,12 +1003,12 @@ Credits held by a starved source
        in a rough slot-level model of one output, 0.99 without the rule).
      - critical
      - Only quiet, silent and fresh sources have a stale count, so a
-       source whose cells reach the egress is never held by the third
-       rule, whatever its count. A quiet source with a lost count is held
-       on a crowded output until a trickle grant brings a take. A floor on
-       the stale count was tried and dropped (H14).
-     - the lost-count cases of ``make unit-credit_sched`` (count 40 high
-       at a quiet source, count 20 high at an output at its cap)
+       source whose cells reach the egress every few slots is never held
+       by the third rule, whatever its count. A quiet source with a lost
+       count is held on a crowded output until a trickle grant brings a
+       take (H22).
+     - the case of a count 40 high at a quiet source in ``make
+       unit-credit_sched`` (passes); the cases of H22 fail
    * - H8
      - Same draft. A held source gets no issues, so its recent issues
        fall to 0 while its cells still flow. A flow of 0.18 cells per slot
@@ -1082,9 +1082,11 @@ Credits held by a starved source
        16th port at 0.98 got 0.89 to 0.91 in its first windows, and at 64
        ports 30 starved ports left a worst window of 0.811.
      - critical
-     - No floor: while crowded every source with a stale count above 0
-       is held back. Fresh sources are not in the stale total but in a
-       fresh total of their own, bounded at half the cap.
+     - Fresh sources are not in the stale total but in a fresh total of
+       their own, bounded at half the cap. The stale count is the used
+       count less an allowance of ``credit_cap`` / 32 (4 at reset), which
+       H22 needs, so N starved sources keep at most 4 N credits beyond the
+       threshold of the stale total.
      - the unit cases of many starved ports in ``make
        unit-credit_sched``
    * - H15
@@ -1162,3 +1164,22 @@ Credits held by a starved source
      - None. The stale total stays near a quarter of the cap once starved
        sources are held, except in the cases of H18 and H19.
      - listed
+   * - H22
+     - Found by ``make unit-credit_sched`` on the RTL of the mend. At an
+       output at its cap shared by 40 sources, a source whose count was
+       left 20 high by cells dropped in the OM is served only by the fair
+       picks and goes 64 slots without a take, so it is quiet. Port 44,
+       which never launches, also collects credits there. Together they
+       made the output crowded, and the leaked source was held back and
+       served by the trickle, up to 1,856 grants of its class apart
+       against the bound of 512 of row S4. Flowing sources at that output
+       also went quiet for a while with 3 or 4 credits and added to the
+       stale total.
+     - major
+     - A silent source now needs three whole epochs without a take, and
+       the stale count has an allowance of ``credit_cap`` / 32, which keeps
+       the flowing sources out of the total. The leaked source still
+       cannot be told from a starved one, so the two cases fail and are
+       listed.
+     - the ``leak`` and ``leak2`` parts of ``make unit-credit_sched``,
+       known failures

@@ -168,13 +168,11 @@ port cannot take fill their ingress VOQs and are dropped there by the
 thresholds, like any congestion. A single (source, destination, class) flow
 can also be held below its offer when other inputs load its OM, although
 neither its input nor its output is congested, and its excess is then
-dropped at its VOQ threshold. At 16 ports, on the RTL before the ranking of
-equal VOMQ occupancies by the wait, a flow offered 0.7 cells per slot,
-beside 0.6 from every other input into the other outputs, delivered 0.62
-to 0.91 of its offer, least for an IM i and OM j with VOMQ wait w(i, j) = 1
-(microarchitecture chapter, section Slot schedule), and at most about
-0.82, 0.62 and 0.40 cells per slot beside 0.3, 0.6 and 0.9. No make target
-runs this case, and it has not been measured on the present RTL. The
+dropped at its VOQ threshold. At 16 ports a flow offered 0.7 cells per slot
+from an idle input to an idle output whose VOMQ wait w(i, j) is 1
+(microarchitecture chapter, section Slot schedule), beside 0.6 from every
+other input into the other outputs, delivers 0.85 to 0.90 of its offer
+on four seeds. No make target runs this case. The
 Output module chapter, section
 Throughput under egress backpressure, gives the figures that the fabric
 meets under backpressure, and how soon an output is back at its rate after
@@ -317,8 +315,11 @@ high, and low at all other times, in reset too.
        refused with ``pslverr_o`` when the field, after the byte strobes, is
        0 or above 128. Bits [31:8] are reserved, so a write of 0x180 sets
        128. Lowering the cap takes back no credit already issued. A source
-       that holds more than a quarter of the cap is held back at that
-       output (Credit scheduler chapter, section Held sources).
+       that holds more than a quarter of the cap can be held back at that
+       output while its cells stop reaching the egress or the output holds
+       half the cap, and sources whose credits have gone unused can be
+       held back while they hold more than a quarter of the cap together
+       (Credit scheduler chapter, section Held sources).
    * - 0x0018
      - ``IDLE_LIMIT``
      - RW

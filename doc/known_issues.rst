@@ -129,6 +129,14 @@ Several starved ports          ``harness-starved-ports4``,
                                its cap between them until their credit-hold
                                returns (:doc:`verification`, section Several
                                starved ports).
+Leaked counts                  The ``leak`` and ``leak2`` parts of ``make
+                               unit-credit_sched`` fail. A source whose
+                               count was left 20 high by cells dropped in
+                               the OM, at an output at its cap where a port
+                               that never launches collects credits too, is
+                               held back as a starved source and waits up to
+                               1,856 grants of its class against the bound
+                               of 512 (design review row H22).
 Held sources before the fix    The unit case of the starved port was not run
                                on the RTL before the held-back sources.
 Harness tests at 64 ports      Seed 1 only, outside CI. ``harness-lone-flow-64``
@@ -182,23 +190,35 @@ Silent OM at a restart         A restart needs every lane of its port, so an
 Release 2 model cuts           Each release 2 model run checks one feature,
                                and six of the runs leave out a flush or an
                                idle credit to stay within five minutes.
-Rejoin only with empty queue   A port ready 100 slots on and 100 off runs at
-                               0.62 to 0.74 of its egress rate at 16 ports
-                               with every output saturated, in harness runs
-                               that no make target repeats.
+Rejoin only with empty queue   With every egress port ready 100 slots on and
+                               100 off at its own phase and uniform load 0.6
+                               on every input, the outputs run at 0.55 to 0.75
+                               of their egress rate at 16 ports, in harness
+                               runs that no make target repeats.
 Rejoin lead                    Adds up to 4k slots after a stall, can be lost,
                                and has no design review row.
 Return bound                   A faulty port can return other sources' credits
                                (review row P5).
 Share counts                   A cell lost after the OM leaves its source's
                                count high. No run uses a share of 1.
-Held sources                   Three or more starved ports at one output can
-                               still hold more credits than the others need
-                               until their credit-hold returns. A count
-                               leaked above a quarter of the cap gets one
-                               grant in 512 slots while the output holds
-                               half its cap. No test reaches the count clamp
-                               of 255 of row S6 any more.
+Held sources                   Starved ports hold at most a quarter of an
+                               output's cap together once they are quiet,
+                               and half of it while they are fresh, but
+                               they can take more before that: a second set
+                               of fresh starved ports, ports whose cells
+                               flowed just before they were starved, and
+                               ports that still launch a cell every few tens
+                               of slots can take the whole cap while no
+                               other source requests there, and a source
+                               that starts later waits for their credit-hold
+                               returns (design review rows H18 and H19).
+                               The epoch and the quiet time do not scale
+                               with ``CREDIT_CAP``. A count leaked above a
+                               quarter of the cap gets one grant in 512
+                               slots while the output holds half its cap,
+                               and none while the stale total is above half
+                               the cap. No test reaches the count clamp of
+                               255 of row S6 any more.
 Slot counter                   Every lookup and the time base tree reload
                                from the one slot counter of the Clos core,
                                so an upset in it moves the whole fabric's
@@ -224,10 +244,9 @@ Follow in a pair of two flows  At a port with cells for one OM, the
 Lone flows held back           A flow whose OM other inputs load is held
                                below its offer and dropped at its VOQ
                                threshold, with neither its input nor its
-                               output congested (:doc:`interface`, section
-                               Cells). No make target runs the case, and its
-                               figures are of the RTL before the ranking by
-                               the VOMQ wait.
+                               output congested: 0.85 to 0.90 of an offer
+                               of 0.7 at 16 ports (:doc:`interface`, section
+                               Cells). No make target runs the case.
 Events that count once         Same-cycle ingress events merge, and the VOQ
                                manager's correction count saturates at 15.
 ``a_iuse_before_ret``          Checks the picker against its own signal.
@@ -279,10 +298,11 @@ Permutations                   The transpose loses cells at both sizes,
                                transpose loses cells at load 0.90 too, with
                                0.9889 of offered and 510 drops (``make
                                throughput-transpose
-                               HARNESS_ARGS=+load=0.90``), and the shift
-                               from input p to output p + 2 delivers 0.967
-                               at 0.98 with drops, a pattern that no make
-                               target runs. In one class the permutation
+                               HARNESS_ARGS=+load=0.90``). Of the shifts
+                               from input p to output p + s, which no make
+                               target runs, s = 14 delivers 0.98 of offered
+                               at 0.98 with drops, and every other s is
+                               within 0.1% without drops. In one class the permutation
                                gives 0.8758 with 145,190 drops at 64 ports
                                and 0.8291 with 51,503 at 16, and the
                                transpose 0.4704 with 663,838 and 0.6009 with

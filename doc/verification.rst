@@ -1968,7 +1968,7 @@ transpose and the permutation are not figures of the requirements. The
      - 0.99, no drops
      - 0.9981, no drops (met)
      - 0.9985
-     - 1.0018, no drops (met)
+     - 1.0018, no drops on seed 1, drops on seeds 2 and 3 (MISS)
      - 1.0014
      - ``make throughput``
    * - ON-OFF burst 30
@@ -2075,7 +2075,7 @@ Drops are cells offered in the window and never delivered.
      - 0.99, no drops
      - 0.9990, no drops (met)
      - 0.9985
-     - 1.0018, no drops (met)
+     - 1.0018, no drops on seed 1, drops on seeds 2 and 3 (MISS)
      - 1.0014
    * - ``burst30_1class``
      - 0.99, no drops

@@ -89,7 +89,8 @@ doc/timing.rst and doc/layout.rst.
 - A soft credit share per source at every output (`CREDIT_SHARE`), and
   held-back sources: a source that holds over a quarter of an output's cap
   gets no more of its credits while its cells stop reaching the egress or
-  the output holds half its cap.
+  the output holds half its cap, and sources whose credits go unused get
+  no more while they hold over a quarter of the cap together.
 - A time base carried from the slot counter of the Clos core to a register
   of every unit through a registered tree of at most eight loads per
   register, reset so that every leaf shows the core's count from the first
@@ -119,13 +120,13 @@ marked, and its figure and reason are in doc/known_issues.rst.
 | diagonal 0.6 | within 1%, no drops | 1.0005, no drops | 1.0002, no drops | `make throughput` |
 | hot spot | within 1%, no drops | 1.0005, no drops | 0.9994, no drops | `make throughput` |
 | flows into one OM | within 1%, no drops | 1.0002, no drops | 0.9999, no drops | `make throughput` |
-| ON-OFF bursts of 10 | within 1%, no drops | 0.9981, no drops | 1.0018, no drops | `make throughput` |
+| ON-OFF bursts of 10 | within 1%, no drops | 0.9981, no drops | 1.0018, no drops on seed 1, drops on seeds 2 and 3 (miss) | `make throughput` |
 | ON-OFF bursts of 30 | within 1%, no drops | 0.9725, 34,657 drops (miss) | 0.9797, 6,255 drops (miss) | `make throughput` |
 | uniform, one class | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
 | diagonal 0.6, one class | within 1%, no drops | 1.0003, no drops | 1.0002, no drops | `make throughput` |
 | hot spot, one class | within 1%, no drops | 1.0005, no drops | 0.9995, no drops | `make throughput` |
 | flows into one OM, one class | within 1%, no drops | 1.0001, no drops | 1.0000, no drops | `make throughput` |
-| ON-OFF bursts of 10, one class | within 1%, no drops | 0.9990, no drops | 1.0018, no drops | `make throughput` |
+| ON-OFF bursts of 10, one class | within 1%, no drops | 0.9990, no drops | 1.0018, no drops on seed 1, drops on seeds 2 and 3 (miss) | `make throughput` |
 | ON-OFF bursts of 30, one class | within 1%, no drops | 0.9893, 13,495 drops (miss) | 0.9817, 5,665 drops (miss) | `make throughput` |
 
 Under egress backpressure each port's `tready` is drawn at random for each
