@@ -1087,9 +1087,8 @@ summed on one adder tree in two registered stages, groups of four sources
 in the first and the group sums in the second, the stale terms in phase 1
 and the fresh terms in phase 0. Neither stage follows the return sum, and
 the flags and the trickle and park limits are compared from registered
-totals. With these rules ``make synth-unit-msf_credit_out`` gives 39,080
-cells (3,003 flops) and a worst slack of 219.1 ps, from ``cap_i`` to
-``park_o``, and the register paths have 620.1 ps to spare.
+totals. With these rules ``make synth-unit-msf_credit_out`` gives 40,002
+cells (3,003 flops) and a worst slack of 240.3 ps.
 
 Known limits
 ------------
