@@ -948,7 +948,7 @@ outstanding count and all P share counts. The cases above run with
    * - 8, others 400 slots later
      - 8
      - 1,001 / 988
-     - 72 to 85
+     - 72 to 81
 
 The starved ports gain about 2 credits per 1,000 slots from the trickle
 until the stale total passes 48. In the case of parked idle
