@@ -136,7 +136,7 @@ $(addprefix unit-,$(UNIT_WHOLE)): unit-%: $(COV_VLT)
 CREDIT_SCHED_PARTS := starved-pair starved8 starved0 held leak leak2 pacing wrap plane random class policy
 # Parts that fail on an item of the known-issues list. Their failure is
 # recorded as known-fail and does not fail unit/credit_sched.
-CREDIT_SCHED_KNOWN := leak leak2
+CREDIT_SCHED_KNOWN :=
 CREDIT_SCHED_TARGETS := $(addprefix unit-credit_sched-,$(CREDIT_SCHED_PARTS))
 CREDIT_SCHED_DIR := $(call UNIT_DIR,credit_sched)
 

@@ -472,9 +472,8 @@ bound what the sources whose credits are not being used hold together.
      - the share count of s less 1 while s holds an idle credit for d,
        but not below 0
    * - stale count
-     - the used count less ``credit_cap`` / 32 (4 at reset), if s is fresh
-       and silent, or not fresh and quiet, and the used count is above it,
-       and otherwise 0
+     - the used count less ``credit_cap`` / 32 (4 at reset), if s is
+       silent and the used count is above it, and otherwise 0
    * - stale total
      - the sum of the stale counts of the P sources
    * - fresh total
@@ -556,15 +555,18 @@ The rules rest on the following figures at the reset cap of 128.
   the reserve and of the used counts because up to half the cap can be
   parked at an output, 63 credits at 64 ports, and a parked credit waits
   for a cell by design.
-* A source whose cells reach the egress every few slots is neither quiet
-  nor silent, so its stale count is 0 and the third rule never holds it
-  back, however long its turnaround. Its count may be high only because
-  cells of it were lost after the OM read, so it is left to the first two
-  rules. At an output at its cap shared by many sources, a source can go
-  64 slots without a take while it holds a few credits, and the
-  allowance of ``credit_cap`` / 32 keeps such sources out of the stale
-  total. A source held back for a stale count is released by the first
-  take that names it.
+* A source whose cells reach the egress is not silent, so its stale
+  count is 0 and the third rule never holds it back, however long its
+  turnaround. Its count may be high only because cells of it were lost
+  after the OM read, so it is left to the first two rules. Silence takes
+  three whole epochs rather than the one of quiet, because at a congested
+  output the cells of a flowing source can wait long enough for it to
+  turn quiet, and holding it back would then stop its takes altogether.
+  At an output at its cap shared by many sources, a source can go a long
+  time without a take while it holds a few credits, and the allowance of
+  ``credit_cap`` / 32 keeps such sources out of the stale total. A source
+  held back for a stale count is released by the first take that names
+  it.
 * A flow that starts from nothing is fresh until its first take, one
   turnaround later, and it is not silent before 192 slots, so the start
   of a burst is never stale even on a congested output, nor a new source
@@ -577,12 +579,12 @@ The rules rest on the following figures at the reset cap of 128.
   credits, and while it is fresh-full, no fresh source with more than
   ``credit_cap`` / 32 credits gets another, so a source whose cells flow
   and whose count touches 0 now and then is not held back by the fresh
-  starved sources. The stale total grows past a quarter of the cap only when a
-  source turns quiet or silent. Sources whose cells do not arrive hold
+  starved sources. The stale total grows past a quarter of the cap only
+  when a source turns silent. Sources whose cells do not arrive hold
   together at most half the cap while they are fresh, and once they are
-  quiet or silent at most a quarter of the cap plus ``credit_cap`` / 32
-  for each of them, plus what they were issued before they turned quiet
-  or silent, plus one credit for each slot of the pipeline. In the
+  silent at most a quarter of the cap plus ``credit_cap`` / 32 for each of
+  them, plus what they were issued before they turned silent, plus one
+  credit for each slot of the pipeline. In the
   16-port case of four starved inputs, with the 12 other inputs offering
   0.075 cells per slot each to d, the others need only about 0.9 x 36, so
   about 32 credits.
@@ -1005,10 +1007,10 @@ of them.
      - count 40 high at a quiet source, random traffic with the share
      - 86 s
    * - ``leak``
-     - count 20 high in class 0 (a known failure)
+     - count 20 high in class 0
      - 37 s
    * - ``leak2``
-     - count 20 high in class 2 (a known failure)
+     - count 20 high in class 2
      - 29 s
    * - ``pacing``
      - egress pacing, idle credits parked at every source
@@ -1035,17 +1037,6 @@ of them.
 
 The run times were measured with ``make -j8 unit-credit_sched``, without
 coverage, while the machine ran other jobs (load about 12 on eight cores).
-
-The two ``leak`` parts fail. Their leaked source, whose count is 20 too
-high, is served only by the fair picks at an output at its cap shared by
-40 sources, so it often goes 64 slots without a take and is quiet. The
-random traffic of the case also reaches port 44, which never launches, so
-that port collects credits as a starved source. Together they make the
-output crowded, and the leaked source is then held back like the starved
-one and served by the trickle, up to 1,856 grants of class 2 and 1,343 of
-class 0 apart against the bound of 512. The third rule cannot tell a count
-lost after the OM read from a starved source, and the known-issues list
-carries the case.
 
 Timing
 ------
@@ -1121,10 +1112,10 @@ Known limits
 * Starved sources that are fresh take up to half the cap before they are
   silent. Once they are silent, a second set of fresh starved sources can
   take as much again. A starved source whose cells flowed just before is
-  bounded only by the first two rules until it is quiet, 64 to 128 slots
-  after its last take, so several such sources can take the whole cap
-  while no other source requests at the output. A starved port that
-  still launches a cell every few tens of slots is never quiet. In these
+  bounded only by the first two rules until it is silent, 192 to 256
+  slots after its last take, so several such sources can take the whole
+  cap while no other source requests at the output. A starved port that
+  still launches a cell every few tens of slots is never silent. In these
   cases a source that starts later waits for the credit-hold returns.
 * The epoch, the quiet time and the trickle period do not scale with
   ``credit_cap``. At a lowered cap, starved sources can hold more than the

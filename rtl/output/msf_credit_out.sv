@@ -705,7 +705,7 @@ module msf_credit_out
       used[s]       = (less > SHARE_W'(UsedMax)) ? UsedMax : UsedW'(less);
       quiet[s]      = !(seen_q[s] || seen_prev_q[s]);
       silent[s]     = quiet[s] && !seen_old_q[s] && !seen_older_q[s];
-      stale_in[s]   = fresh_q[s] ? silent[s] : quiet[s];
+      stale_in[s]   = silent[s];
       fresh_in[s]   = fresh_q[s] && !silent[s];
       stale_any[s]  = stale_in[s] && less > SHARE_W'(cap_i[7:5]);
       fresh_over[s] = fresh_in[s] && less > SHARE_W'(cap_i[7:5]);
@@ -933,8 +933,7 @@ module msf_credit_out
       if (hold_q[s] && whole != 0) whole = whole - 1;
       quiet_s = !(seen_q[s] || seen_prev_q[s]);
       silent_s = quiet_s && !seen_old_q[s] && !seen_older_q[s];
-      stale_check[s] = ((fresh_q[s] && silent_s) || (!fresh_q[s] && quiet_s))
-          && whole > 32'(cap_i[7:5]) ? whole - 32'(cap_i[7:5]) : 0;
+      stale_check[s] = silent_s && whole > 32'(cap_i[7:5]) ? whole - 32'(cap_i[7:5]) : 0;
       stale_hold[s] = stale_check[s] != 0;
       fresh_hold[s] = fresh_q[s] && !silent_s && whole > 32'(cap_i[7:5]);
       stale_sum += (stale_check[s] > 32'(UsedMax)) ? 32'(UsedMax) : stale_check[s];

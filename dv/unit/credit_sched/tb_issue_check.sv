@@ -355,7 +355,7 @@ module tb_issue_check
         used[s] = (hold[s] && count_old[s] != 0) ? count_old[s] - 1 : count_old[s];
         quiet_s = !(seen[s] || seen_prev[s]);
         silent_s = quiet_s && !seen_old[s] && !seen_older[s];
-        stale[s] = ((fresh[s] && silent_s) || (!fresh[s] && quiet_s)) && used[s] > 32'(cap_i) / 32
+        stale[s] = silent_s && used[s] > 32'(cap_i) / 32
                    ? used[s] - 32'(cap_i) / 32 : 0;
         stale_total += stale[s];
         if (fresh[s] && !silent_s) fresh_total += used[s];
