@@ -39,11 +39,12 @@ Egress runs at load 0.95       Single outputs at 1.0148 (r 0.97) and 0.9897
                                It was timed with the VOQ manager before its
                                cell RAM pins were driven from registers, and
                                has not been timed again since.
-Layout                         Fourteen of the 31 units pass ``make
+Layout                         Thirteen of the 31 units pass ``make
                                pnr-unit`` at WC and BC with the port budget
-                               table, ``msf_credit_out`` and
-                               ``msf_alloc_port`` among them
-                               (:doc:`layout`). ``msf_om_alloc``
+                               table, ``msf_alloc_port`` among them
+                               (:doc:`layout`). ``msf_credit_out`` is not
+                               laid out with its held-back rules of stale
+                               and fresh sources. ``msf_om_alloc``
                                stopped at a 7 GB limit in detailed routing.
                                Of the rest, ``msf_voq_mgr`` missed setup by
                                171.4 ps after global routing and
@@ -112,31 +113,33 @@ Item                           Reason
 =============================  =============================================
 Credit pacing unit check       ``make unit-credit_sched`` passes it by 8 cells
                                on its seed and failed it on four of six others.
-``harness-hold-return``        Fails. Its check that a probe cell waited for
-                               a return needs a starved port to hold its
-                               output's whole cap, which the held-back
-                               sources now prevent (longest probe delay 92
-                               cycles). ``harness-hold-return-wrap`` and the
-                               hold case of ``make unit-ingress_sched``
-                               still fire returns, and
-                               ``harness-hold-return-held`` shows a return
-                               that frees an output held at its cap by four
-                               starved ports.
-Several starved ports          ``harness-starved-ports4``,
-                               ``harness-starved-ports3`` and their
-                               ``-share0`` forms fail: three or four inputs
-                               starved by strict priority at one output hold
-                               its cap between them until their credit-hold
-                               returns (:doc:`verification`, section Several
-                               starved ports).
-Leaked counts                  The ``leak`` and ``leak2`` parts of ``make
-                               unit-credit_sched`` fail. A source whose
-                               count was left 20 high by cells dropped in
-                               the OM, at an output at its cap where a port
-                               that never launches collects credits too, is
-                               held back as a starved source and waits up to
-                               1,856 grants of its class against the bound
-                               of 512 (design review row H22).
+Measured results               The throughput, latency, isolation and egress
+                               figures of the README and of
+                               :doc:`verification`, and the shift, lone-flow
+                               and egress on-off figures of this list, were
+                               measured on the RTL before the held-back
+                               rules of stale and fresh sources and have not
+                               been run again. The harness tests of ``make
+                               test`` run on the present RTL.
+Hold-return tests              ``harness-hold-return`` and
+                               ``harness-hold-return-held`` fail. Their
+                               checks that a probe cell waited for a return
+                               need starved ports to hold their output's
+                               whole cap, which the held-back
+                               sources now prevent. ``harness-hold-return-wrap``
+                               and the hold case of ``make
+                               unit-ingress_sched`` still fire returns.
+Four starved ports             ``harness-starved-ports4`` and
+                               ``harness-starved-ports4-share0`` fail. Up to
+                               3,500 slots after the release the others get
+                               their offer, but around the starved ports'
+                               credit-hold return the worst 1,000-slot
+                               window of seed 1 gives 0.77 and 0.81 of it,
+                               and of seed 2 0.54 with a span of 0.987
+                               (:doc:`verification`, section Several
+                               starved ports). The cause is not found.
+                               ``harness-starved-ports3`` and
+                               ``-share0`` pass.
 Held sources before the fix    The unit case of the starved port was not run
                                on the RTL before the held-back sources.
 Harness tests at 64 ports      Seed 1 only, outside CI. ``harness-lone-flow-64``
@@ -202,7 +205,7 @@ Return bound                   A faulty port can return other sources' credits
 Share counts                   A cell lost after the OM leaves its source's
                                count high. No run uses a share of 1.
 Held sources                   Starved ports hold at most a quarter of an
-                               output's cap together once they are quiet,
+                               output's cap together once they are silent,
                                and half of it while they are fresh, but
                                they can take more before that: a second set
                                of fresh starved ports, ports whose cells
@@ -216,8 +219,7 @@ Held sources                   Starved ports hold at most a quarter of an
                                with ``CREDIT_CAP``. A count leaked above a
                                quarter of the cap gets one grant in 512
                                slots while the output holds half its cap,
-                               and none while the stale total is above half
-                               the cap. No test reaches the count clamp of
+                               and none while the stale total is above 48. No test reaches the count clamp of
                                255 of row S6 any more.
 Slot counter                   Every lookup and the time base tree reload
                                from the one slot counter of the Clos core,

@@ -832,7 +832,8 @@ at both corners unless its result says otherwise.
      - 33.4, 12.1
      - 0 of 41,433
      - 0
-     - pass
+     - not run on the present RTL, pass before its held-back rules of
+       stale and fresh sources
    * - ``msf_om_alloc``
      - 17,224
      - 1.3 after global routing
@@ -841,7 +842,9 @@ at both corners unless its result says otherwise.
      - not finished
      - fail, memory in detailed routing
 
-Fourteen units of the 31 in ``PNR_UNITS`` pass. The other units have no
+Thirteen units of the 31 in ``PNR_UNITS`` pass on the present RTL.
+``msf_credit_out`` has not been laid out since its held-back rules of
+stale and fresh sources, which add about 8,000 cells. The other units have no
 layout with the budget table, and most of them have none on the present
 RTL at all.
 

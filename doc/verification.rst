@@ -1215,15 +1215,14 @@ the run. You can run one case alone with ``HARNESS_SEED`` set to its seed
 and ``HARNESS_ARGS=+cases=1``, and its slots in the run then count from
 its own reset.
 
-The four tests fail on the present RTL and are listed in
-``HARNESS_KNOWN``. The table gives every case (``make
-harness-starved-ports4``, ``harness-starved-ports4-share0``,
-``harness-starved-ports3`` and ``harness-starved-ports3-share0``, seed 1,
-16 ports). Each test ran for 194 to 233 s with three of them side by side.
-The figure in parentheses after the worst window is the lowest shifted rate
-of any window of the case. No cell was dropped in any case.
+``harness-starved-ports3`` and its ``-share0`` form pass.
+``harness-starved-ports4`` and its ``-share0`` form fail and are listed in
+``HARNESS_KNOWN``. The table gives every case of the four-input tests
+(seed 1, 16 ports). Up to 3,500 slots after the release every window
+meets its bound, and the misses fall in the window that holds the starved
+inputs' credit-hold return.
 
-.. list-table:: Several starved ports on the present RTL
+.. list-table:: Four starved inputs (``make harness-starved-ports4`` and ``-share0``)
    :header-rows: 1
 
    * - Test
@@ -1231,142 +1230,50 @@ of any window of the case. No cell was dropped in any case.
      - Starved inputs
      - d
      - Span
-     - Worst window (lowest rate)
+     - Worst window
      - Model span (worst window)
-     - Class-3 cells delivered
-     - Largest backlog at d
-     - Bounds
    * - ``harness-starved-ports4``
      - 1
      - 2, 3, 4, 15
      - 14
-     - 0.9185
-     - 0.2693 (0.6270)
+     - 1.0000
+     - 0.7721 (window 3)
      - 1.0000 (0.9888)
-     - 65 of 800
-     - 1,023
-     - miss
    * - ``harness-starved-ports4``
      - 2
      - 5, 8, 11, 14
      - 10
-     - 0.9387
-     - 0.3029 (0.6080)
+     - 0.9866
+     - 0.5379 (window 3)
      - 1.0000 (0.9944)
-     - 64 of 800
-     - 931
-     - miss
    * - ``harness-starved-ports4``
      - 3
      - 5, 7, 10, 14
      - 13
-     - 0.9203
-     - 0.2505 (0.5171)
+     - 1.0000
+     - 0.9855 (window 5)
      - 1.0000 (0.9738)
-     - 70 of 800
-     - 1,093
-     - miss
    * - ``harness-starved-ports4-share0``
      - 1
      - 2, 3, 4, 15
      - 14
-     - 0.6448
-     - 0.1899 (0.1676)
+     - 1.0000
+     - 0.8112 (window 3)
      - 1.0000 (0.9888)
-     - 64 of 800
-     - 2,683
-     - miss
    * - ``harness-starved-ports4-share0``
      - 2
      - 5, 8, 11, 14
      - 10
-     - 0.6534
-     - 0.2345 (0.2434)
+     - 1.0000
+     - 1.0000
      - 1.0000 (0.9944)
-     - 63 of 800
-     - 2,500
-     - miss
    * - ``harness-starved-ports4-share0``
      - 3
      - 5, 7, 10, 14
      - 13
-     - 0.6633
-     - 0.2313 (0.2248)
+     - 1.0000
+     - 0.8191 (window 3)
      - 1.0000 (0.9738)
-     - 71 of 800
-     - 2,547
-     - miss
-   * - ``harness-starved-ports3``
-     - 1
-     - 2, 4, 15
-     - 14
-     - 1.0000
-     - 0.9656 (0.9417)
-     - 1.0000 (0.9935)
-     - 59 of 600
-     - 162
-     - met
-   * - ``harness-starved-ports3``
-     - 2
-     - 5, 11, 14
-     - 10
-     - 1.0000
-     - 0.8740 (0.8671)
-     - 1.0000 (0.9932)
-     - 60 of 600
-     - 320
-     - miss
-   * - ``harness-starved-ports3``
-     - 3
-     - 7, 10, 14
-     - 13
-     - 0.9941
-     - 0.9147 (0.9146)
-     - 1.0000 (0.9934)
-     - 64 of 600
-     - 215
-     - miss
-   * - ``harness-starved-ports3-share0``
-     - 1
-     - 2, 4, 15
-     - 14
-     - 1.0000
-     - 0.9692 (0.9438)
-     - 1.0000 (0.9935)
-     - 57 of 600
-     - 154
-     - met
-   * - ``harness-starved-ports3-share0``
-     - 2
-     - 5, 11, 14
-     - 10
-     - 0.9989
-     - 0.8499 (0.8614)
-     - 1.0000 (0.9932)
-     - 62 of 600
-     - 345
-     - miss
-   * - ``harness-starved-ports3-share0``
-     - 3
-     - 7, 10, 14
-     - 13
-     - 0.9996
-     - 0.9574 (0.9499)
-     - 1.0000 (0.9934)
-     - 65 of 600
-     - 183
-     - met
-
-With four starved inputs the lowest shifted rate of a case is 0.52 to
-0.63 of the offer (0.17 to 0.24 with ``CREDIT_SHARE`` 0), in a window that
-starts 1,500 to 3,500 slots after the release. In the window that starts
-4,500 slots after the release the rate is 0.94 to 1.13 of the offer, which
-fits a credit-hold return after ``CREDIT_HOLD_TIME`` (4,096 slots), but the
-backlog built until then is not cleared within the span. With
-``CREDIT_SHARE`` 0 the rate falls to 0.56 and 0.64 again in the last
-window of two of the three cases. With three starved inputs most windows
-meet the bound, and the misses lie between 3,500 and 7,500 slots after the
-release.
 
 The reference model moves a credited cell to its output queue at once, so
 in the model the class-3 cells of the starved inputs are not held at their
@@ -1933,8 +1840,8 @@ gap still widened slowly, so boundedness at 64 ports is not shown.
 Results
 ~~~~~~~
 
-The figures of the table were measured on the present RTL, with the
-in-flight follow at ports with one OM, with seed 1, with ``CTRL.ENABLE``
+The figures of the table were measured on the RTL before the held-back
+rules of stale and fresh sources, with seed 1, with ``CTRL.ENABLE``
 written 2,000 cycles after reset and taking effect when
 ``STATUS.INIT_DONE`` sets, and with ``CREDIT_SHARE`` at its reset value.
 The 64-port figures come from the targets as written
@@ -2051,8 +1958,8 @@ drops cells on them too. :doc:`known_issues` gives the reason.
 Patterns in one class
 ~~~~~~~~~~~~~~~~~~~~~
 
-The runs with every cell in class 0 were measured on the present RTL,
-with the in-flight follow at ports with one OM, with seed 1 and the reset
+The runs with every cell in class 0 were measured on the RTL before the
+held-back rules of stale and fresh sources, with seed 1 and the reset
 values, by ``make throughput`` and ``make throughput MEASURE_PORTS=16``.
 Drops are cells offered in the window and never delivered.
 

@@ -108,7 +108,9 @@ patterns for 2,000, and every run checks that the reference model's backlog
 is stationary over its window. doc/verification.rst gives the method, the
 reference model's figures beside the fabric's, and the patterns that are
 not requirement figures. Every figure of the table below was measured on
-the present RTL, with the in-flight follow at ports with one OM. A miss is
+the RTL before the held-back rules of stale and fresh sources in the
+credit scheduler, which act only while sources hold credits they do not
+use, and has not been measured again (doc/known_issues.rst). A miss is
 marked, and its figure and reason are in doc/known_issues.rst.
 
 | Figure | Target | 64 ports | 16 ports | Measured by |
