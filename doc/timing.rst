@@ -532,10 +532,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_credit_build``
    * - ``msf_credit_out``
-     - 40,002
+     - 39,739
      - 3,003
      - none
-     - 240.3 (in2out)
+     - 114.8 (in2out)
      - 0
      - ``make synth-unit-msf_credit_out``
    * - ``msf_clos_xbar_slice``
@@ -659,9 +659,9 @@ module below the top.
      - ``make synth-unit-msf_fabric_cell_16``, through models of its
        leaves
 
-Every leaf but one is under the budget of about 40,000 cells. The largest
-is ``msf_credit_out`` with 40,002 cells, two over it, and the ``leaf``
-lines of each summary give the rest. The rows of the 16-port fabric were not
+Every leaf is under the budget of 40,000 cells. The largest is
+``msf_credit_out`` with 39,739 cells, and the ``leaf`` lines of each
+summary give the rest. The rows of the 16-port fabric were not
 synthesized again with the held-back rules of stale and fresh sources.
 ``msf_clos_lane_dly`` is small at its defaults and
 ``msf_clos_sel_lookup`` with its rotation table, and both are timed at

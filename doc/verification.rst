@@ -1098,82 +1098,11 @@ each case gives the span and the worst window for the fabric and for the
 model, the class-3 cells of x delivered in the 8,000 slots and the largest
 backlog of the other inputs' cells at d.
 
-Both tests fail on the present RTL (seed 1, 16 ports). The table gives the
-fabric's figures. The model serves 1.0000 of the cells in the span and in
-every window of every case.
-
-.. list-table:: Starved port results
-   :header-rows: 1
-
-   * - Test
-     - Seed
-     - x, d, e
-     - Span
-     - Worst window (lowest rate)
-     - Class-3 cells of x delivered
-     - Largest backlog at d
-   * - ``harness-starved-port``
-     - 1
-     - 12, 9, 3
-     - 0.9894
-     - 0.5397 (0.7727)
-     - 40 of 200
-     - 596
-   * - ``harness-starved-port``
-     - 2
-     - 3, 1, 9
-     - 0.9804
-     - 0.4389 (0.7201)
-     - 41 of 200
-     - 751
-   * - ``harness-starved-port``
-     - 3
-     - 4, 11, 7
-     - 0.8058
-     - 0.2432 (0.3750)
-     - 40 of 200
-     - 2,017
-   * - ``harness-starved-port``
-     - 4
-     - 0, 9, 11
-     - 1.0000
-     - 1.0000 (0.9860)
-     - 200 of 200
-     - 83
-   * - ``harness-starved-port-share0``
-     - 1
-     - 12, 9, 3
-     - 0.8414
-     - 0.2343 (0.3655)
-     - 40 of 200
-     - 1,591
-   * - ``harness-starved-port-share0``
-     - 2
-     - 3, 1, 9
-     - 0.8499
-     - 0.2253 (0.3572)
-     - 41 of 200
-     - 1,581
-   * - ``harness-starved-port-share0``
-     - 3
-     - 4, 11, 7
-     - 0.7647
-     - 0.2432 (0.2856)
-     - 40 of 200
-     - 2,219
-   * - ``harness-starved-port-share0``
-     - 4
-     - 0, 9, 11
-     - 1.0000
-     - 1.0000 (0.9860)
-     - 200 of 200
-     - 85
-
-The figure in parentheses is the lowest shifted rate of any window of the
-case. In the fourth case d and e are outputs of the same OM, all 200
-class-3 cells of x are delivered, and the class-0 stream of x loses about
-500 cells at the VOQ threshold. That case holds no credits back and passes. No other input's cell was
-dropped in any case.
+Both tests pass on the present RTL (seed 1, 16 ports). In all four cases
+of each, with x, d and e at 12, 9 and 3, at 3, 1 and 9, at 4, 11 and 7 and
+at 0, 9 and 11, the fabric and the model serve 1.0000 of the cells in the
+span and in every window. No input's cell is dropped except the class-0
+stream of x in the fourth case, where d and e are outputs of one OM.
 
 Several starved ports
 ~~~~~~~~~~~~~~~~~~~~~

@@ -1078,8 +1078,8 @@ summed on one adder tree in two registered stages, groups of four sources
 in the first and the group sums in the second, the stale terms in phase 1
 and the fresh terms in phase 0. Neither stage follows the return sum, and
 the flags and the trickle and park limits are compared from registered
-totals. With these rules ``make synth-unit-msf_credit_out`` gives 40,002
-cells (3,003 flops) and a worst slack of 240.3 ps.
+totals. With these rules ``make synth-unit-msf_credit_out`` gives 39,739
+cells (3,003 flops) and a worst slack of 114.8 ps.
 
 Known limits
 ------------
