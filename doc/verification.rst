@@ -1101,8 +1101,9 @@ backlog of the other inputs' cells at d.
 Both tests pass on the present RTL (seed 1, 16 ports). In all four cases
 of each, with x, d and e at 12, 9 and 3, at 3, 1 and 9, at 4, 11 and 7 and
 at 0, 9 and 11, the fabric and the model serve 1.0000 of the cells in the
-span and in every window. No input's cell is dropped except the class-0
-stream of x in the fourth case, where d and e are outputs of one OM.
+span and in every window. x delivers 40 or 41 of its 200 class-3 cells
+in the span, and all of them in the fourth case, where d and e are outputs
+of one OM. The other inputs' backlog at d stays at 79 cells or fewer.
 
 Several starved ports
 ~~~~~~~~~~~~~~~~~~~~~
