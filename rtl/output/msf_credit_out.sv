@@ -65,6 +65,12 @@ module msf_credit_out
   localparam logic [TookW-1:0] TookMax = '1;
   localparam int unsigned TrickleEpochs = 8;
   localparam int unsigned TrickleW = $clog2(TrickleEpochs);
+  localparam int unsigned UsedW = 7;
+  localparam logic [UsedW-1:0] UsedMax = '1;
+  localparam int unsigned GroupSize = 4;
+  localparam int unsigned Groups = P / GroupSize;
+  localparam int unsigned GroupW = UsedW + $clog2(GroupSize);
+  localparam int unsigned TotalW = UsedW + $clog2(P);
 
   logic [ NUM_CLS-1:0][        P-1:0][BUDGET_W-1:0] budget_q;
   logic [ NUM_CLS-1:0][        P-1:0][BUDGET_W-1:0] budget_next;
@@ -161,6 +167,29 @@ module msf_credit_out
   logic                                             epoch_end;
   logic                                             reserve;
 
+  logic [       P-1:0]                              fresh_q;
+  logic [       P-1:0]                              seen_old_q;
+  logic [       P-1:0]                              seen_older_q;
+  logic [       P-1:0]                              quiet;
+  logic [       P-1:0]                              silent;
+  logic [       P-1:0][    UsedW-1:0]               used;
+  logic [       P-1:0][    UsedW-1:0]               stale_used;
+  logic [       P-1:0]                              stale_any;
+  logic [       P-1:0]                              fresh_over;
+  logic [       P-1:0]                              kept_zero;
+  logic [       P-1:0]                              stale_in;
+  logic [       P-1:0]                              fresh_in;
+  logic [       P-1:0][    UsedW-1:0]               addend;
+  logic [  Groups-1:0][   GroupW-1:0]               group_sum;
+  logic [  Groups-1:0][   GroupW-1:0]               group_q;
+  logic [  TotalW-1:0]                              total;
+  logic [  TotalW-1:0]                              total_q;
+  logic [  TotalW-1:0]                              stale_slot_q;
+  logic                                             crowded;
+  logic [  TotalW-1:0]                              fresh_slot_q;
+  logic                                             trickle_ok_q;
+  logic                                             park_room_q;
+
   // Flag sources with budget left
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_pend
     for (genvar s = 0; s < P; s++) begin : g_src
@@ -172,7 +201,7 @@ module msf_credit_out
   // Held-back sources are left out of every pick, so the fallback past the
   // share never reaches them.
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_share_req
-    assign offer[c]     = pending[c] & (~held_q | {P{trickle_q}});
+    assign offer[c]     = pending[c] & (~held_q | {P{trickle_q && trickle_ok_q}});
     assign cls_under[c] = (offer[c] & under_q) != '0;
     assign arb_req[c]   = cls_under[c] ? offer[c] & under_q : offer[c];
   end
@@ -289,6 +318,7 @@ module msf_credit_out
       debt_q       <= 1'b0;
       wrr_more_q   <= 1'b0;
       hold_count_q <= '0;
+      park_room_q  <= 1'b0;
     end else if (!phase_q) begin
       cls_any_q    <= arb_vld;
       cls_idx_q    <= cand_idx;
@@ -300,6 +330,7 @@ module msf_credit_out
       debt_q       <= !arb_vld[0] && owed_debt;
       wrr_more_q   <= wrr_more;
       hold_count_q <= hold_count;
+      park_room_q  <= 32'(hold_count) + 32'(stale_slot_q) < 32'(cap_i[7:1]);
     end
   end
 
@@ -393,8 +424,9 @@ module msf_credit_out
     end
   end
 
-  assign idle_cap   = (idle_limit_i < cap_i[7:1]) ? idle_limit_i : cap_i[7:1];
-  assign issue_park = ph_i && room && !pick_any && park_vld && 32'(hold_count_q) < 32'(idle_cap);
+  assign idle_cap = (idle_limit_i < cap_i[7:1]) ? idle_limit_i : cap_i[7:1];
+  assign issue_park = ph_i && room && !pick_any && park_vld && 32'(hold_count_q) < 32'(idle_cap)
+      && park_room_q;
 
   // Update budgets, holds and parked flags
   // Top-ups land at the end of phase 0 and grants at the end of phase 1, so
@@ -550,6 +582,7 @@ module msf_credit_out
         base = base - SumShareW'(ret_q[s%LANES]);
       end
       next_kept     = share_clamp(base);
+      kept_zero[s]  = next_kept == '0;
       next_issued   = share_clamp(base + SumShareW'(1));
       issue_to[s]   = (issue_grant && 32'(grant_src) == s) || (issue_park && park_gnt[s]);
       share_sum[s]  = base + SumShareW'(issue_to[s]);
@@ -579,7 +612,10 @@ module msf_credit_out
   // count of 0 counts as a take, so a flow that starts from nothing is not
   // held before its first take. A source above a quarter of the cap plus
   // its recent takes is also held back while the output holds half the cap
-  // besides its parked idle credits.
+  // besides its parked idle credits. While the stale total is above a
+  // quarter of the cap every source with a stale count is held back, and
+  // while the fresh total is above half the cap every fresh, not silent
+  // source with a used count.
   always_comb begin
     for (int s = 0; s < P; s++) begin
       seen_now[s] = (take_q && 32'(take_src_q) == s) || share_q[s] == '0;
@@ -588,25 +624,36 @@ module msf_credit_out
 
   assign epoch_end = phase_q && 32'(epoch_q) == EpochSlots - 1;
   assign reserve   = 32'(outstanding_q) >= 32'(cap_i[7:1]) + 32'(hold_count_q);
+  assign crowded   = 32'(total_q) > 32'(cap_i[7:2]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q     <= '0;
-      seen_q      <= '0;
-      seen_prev_q <= '0;
-      held_q      <= '0;
+      epoch_q      <= '0;
+      seen_q       <= '0;
+      seen_prev_q  <= '0;
+      seen_old_q   <= '0;
+      seen_older_q <= '0;
+      held_q       <= '0;
+      trickle_ok_q <= 1'b0;
+      stale_slot_q <= '0;
     end else begin
       if (epoch_end) begin
-        seen_q      <= '0;
-        seen_prev_q <= seen_q | seen_now;
+        seen_q       <= '0;
+        seen_prev_q  <= seen_q | seen_now;
+        seen_old_q   <= seen_prev_q;
+        seen_older_q <= seen_old_q;
       end else begin
         seen_q <= seen_q | seen_now;
       end
       if (phase_q) begin
-        epoch_q <= epoch_q + 1'b1;
+        epoch_q      <= epoch_q + 1'b1;
+        trickle_ok_q <= 32'(total_q) <= 32'(cap_i[7:2]) + 32'(cap_i[7:3]);
+        stale_slot_q <= total_q;
         for (int s = 0; s < P; s++) begin
-          held_q[s] <= (32'(share_q[s]) > 32'(cap_i[7:2]) && !(seen_q[s] || seen_prev_q[s]))
-              || (32'(share_q[s]) > 32'(cap_i[7:2]) + 32'(took_q[s]) && reserve);
+          held_q[s] <= (32'(share_q[s]) > 32'(cap_i[7:2]) && quiet[s])
+              || (32'(share_q[s]) > 32'(cap_i[7:2]) + 32'(took_q[s]) && reserve)
+              || (crowded && stale_any[s])
+              || (32'(fresh_slot_q) > 32'(cap_i[7:1]) && fresh_over[s]);
         end
       end
     end
@@ -631,9 +678,84 @@ module msf_credit_out
     end
   end
 
+  // Mark sources whose last take left their count at 0
+  // A count that falls to 0 by returns leaves the flag as it was, so the
+  // credit-hold return of a starved source does not make it fresh again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '1;
+    end else if (share_clear) begin
+      fresh_q <= '1;
+    end else begin
+      for (int s = 0; s < P; s++) begin
+        if (take_q && 32'(take_src_q) == s) begin
+          fresh_q[s] <= kept_zero[s];
+        end
+      end
+    end
+  end
+
+  // Form the used counts and the totals' terms
+  // A used count is clamped at 127 before it is summed. The thresholds are
+  // at most 64, so every comparison of a total gives the exact result.
+  always_comb begin
+    for (int s = 0; s < P; s++) begin
+      logic [SHARE_W-1:0] less;
+      less          = share_q[s] - SHARE_W'(hold_q[s] && share_q[s] != '0);
+      used[s]       = (less > SHARE_W'(UsedMax)) ? UsedMax : UsedW'(less);
+      quiet[s]      = !(seen_q[s] || seen_prev_q[s]);
+      silent[s]     = quiet[s] && !seen_old_q[s] && !seen_older_q[s];
+      stale_in[s]   = silent[s];
+      fresh_in[s]   = fresh_q[s] && !silent[s];
+      stale_any[s]  = stale_in[s] && less > SHARE_W'(cap_i[7:5]);
+      fresh_over[s] = fresh_in[s] && less > SHARE_W'(cap_i[7:5]);
+      stale_used[s] = stale_any[s] ? used[s] - UsedW'(cap_i[7:5]) : '0;
+      addend[s]     = phase_q ? stale_used[s] : (fresh_in[s] ? used[s] : '0);
+    end
+  end
+
+  // Sum both totals on one adder tree, in two registered stages
+  // The stale terms enter in phase 1 and the fresh terms in phase 0, so the
+  // total register holds the stale total in phase 1 and the fresh total in
+  // phase 0, each from the counts of two cycles before.
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      group_sum[group] = (GroupW'(addend[GroupSize*group]) + GroupW'(addend[GroupSize*group+1]))
+          + (GroupW'(addend[GroupSize*group+2]) + GroupW'(addend[GroupSize*group+3]));
+    end
+  end
+
+  always_comb begin
+    logic [Groups-1:0][TotalW-1:0] part;
+    for (int group = 0; group < Groups; group++) begin
+      part[group] = TotalW'(group_q[group]);
+    end
+    for (int span = 1; span < Groups; span = span * 2) begin
+      for (int group = 0; group + span < Groups; group = group + 2 * span) begin
+        part[group] = part[group] + part[group+span];
+      end
+    end
+    total = part[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_q      <= '0;
+      total_q      <= '0;
+      fresh_slot_q <= '0;
+    end else begin
+      group_q <= group_sum;
+      total_q <= total;
+      if (!phase_q) begin
+        fresh_slot_q <= total_q;
+      end
+    end
+  end
+
   // Offer the held-back sources for one grant every eighth epoch
   // A count left high by cells lost after the OM read looks like a starved
   // source, and only a credit whose cell reaches the egress can show it.
+  // The offer waits while the stale total is above half the cap.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trickle_cnt_q <= '0;
@@ -792,6 +914,116 @@ module msf_credit_out
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     grant_o |-> budget_q[grant_cls_o][grant_src_o] != '0)
   else $error("msf_credit_out: budget underflow");
+
+  // Form the terms again from the registers, in whole numbers
+  int unsigned stale_check[P];
+  int unsigned stale_sum;
+  int unsigned fresh_sum;
+  logic [P-1:0] stale_hold;
+  logic [P-1:0] fresh_hold;
+
+  always_comb begin
+    stale_sum = 0;
+    fresh_sum = 0;
+    for (int s = 0; s < P; s++) begin
+      int unsigned whole;
+      bit quiet_s;
+      bit silent_s;
+      whole = 32'(share_q[s]);
+      if (hold_q[s] && whole != 0) whole = whole - 1;
+      quiet_s = !(seen_q[s] || seen_prev_q[s]);
+      silent_s = quiet_s && !seen_old_q[s] && !seen_older_q[s];
+      stale_check[s] = silent_s && whole > 32'(cap_i[7:5]) ? whole - 32'(cap_i[7:5]) : 0;
+      stale_hold[s] = stale_check[s] != 0;
+      fresh_hold[s] = fresh_q[s] && !silent_s && whole > 32'(cap_i[7:5]);
+      stale_sum += (stale_check[s] > 32'(UsedMax)) ? 32'(UsedMax) : stale_check[s];
+      if (fresh_q[s] && !silent_s) fresh_sum += (whole > 32'(UsedMax)) ? 32'(UsedMax) : whole;
+    end
+  end
+
+  // Keep the sums of the last two cycles and the holds they cause
+  int unsigned stale_lag1;
+  int unsigned stale_lag2;
+  int unsigned fresh_lag1;
+  int unsigned fresh_lag2;
+  int unsigned fresh_kept;
+  int unsigned stale_kept;
+  logic [P-1:0] crowded_held;
+  logic [P-1:0] fresh_full_held;
+  logic trickle_allowed;
+  logic [6:0] park_half;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_lag1 <= 0;
+      stale_lag2 <= 0;
+      fresh_lag1 <= 0;
+      fresh_lag2 <= 0;
+      fresh_kept <= 0;
+      stale_kept <= 0;
+      crowded_held <= '0;
+      fresh_full_held <= '0;
+      trickle_allowed <= 1'b0;
+      park_half <= '0;
+    end else begin
+      stale_lag1 <= stale_sum;
+      stale_lag2 <= stale_lag1;
+      fresh_lag1 <= fresh_sum;
+      fresh_lag2 <= fresh_lag1;
+      if (!ph_i) begin
+        fresh_kept <= fresh_lag2;
+        park_half  <= cap_i[7:1];
+      end else begin
+        stale_kept <= stale_lag2;
+        for (int s = 0; s < P; s++) begin
+          crowded_held[s] <= stale_lag2 > 32'(cap_i[7:2]) && stale_hold[s];
+          fresh_full_held[s] <= fresh_kept > 32'(cap_i[7:1]) && fresh_hold[s];
+        end
+        trickle_allowed <= stale_lag2 <= 32'(cap_i[7:2]) + 32'(cap_i[7:3]);
+      end
+    end
+  end
+
+  a_stale_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ph_i |-> 32'(total_q) == stale_lag2)
+  else
+    $error(
+        "msf_credit_out: stale total %0d, stale counts of the slot before %0d", total_q, stale_lag2
+    );
+
+  a_fresh_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ph_i |-> 32'(total_q) == fresh_lag2)
+  else
+    $error(
+        "msf_credit_out: fresh total %0d, fresh counts of the slot before %0d", total_q, fresh_lag2
+    );
+
+  a_crowded_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(grant_o && crowded_held[grant_src_o] && !(trickle_q && trickle_allowed))
+      && !(park_o && crowded_held[park_src_o]))
+  else $error("msf_credit_out: credit issued to a stale source while crowded");
+
+  a_fresh_full_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(grant_o && fresh_full_held[grant_src_o] && !(trickle_q && trickle_allowed))
+      && !(park_o && fresh_full_held[park_src_o]))
+  else $error("msf_credit_out: credit issued to a fresh source while fresh-full");
+
+  a_trickle_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_o && held_q[grant_src_o] |-> trickle_q && trickle_allowed)
+  else $error("msf_credit_out: trickle grant with the stale total above half the cap");
+
+  a_park_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    park_o |-> 32'(hold_count_q) + stale_kept < 32'(park_half))
+  else
+    $error(
+        "msf_credit_out: idle credit parked with %0d holders and a stale total of %0d",
+        hold_count_q,
+        stale_kept
+    );
 `endif
 
 endmodule
