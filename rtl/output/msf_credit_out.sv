@@ -886,10 +886,10 @@ module msf_credit_out
   end
 
   function automatic int unsigned share_total();
-    int unsigned total;
-    total = 0;
-    for (int s = 0; s < P; s++) total += 32'(share_q[s]);
-    return total;
+    int unsigned shares;
+    shares = 0;
+    for (int s = 0; s < P; s++) shares += 32'(share_q[s]);
+    return shares;
   endfunction
 
   a_share_bound :
