@@ -446,7 +446,9 @@ candidate, and it keeps every credit it gets until the port's credit-hold
 return. Several such ports at one output would hold its whole cap between
 them. Four rules therefore hold back sources, whatever ``share_i`` is.
 Two of them bound each source that already has many credits, and two
-bound what the sources whose credits are not being used hold together.
+bound what the sources whose credits are not being used hold together. A
+held-back source still gets one credit for each of its take reports, so
+holding it back never lowers the rate at which its cells already flow.
 
 .. list-table:: Flags and counts of source s at output d
    :header-rows: 1
@@ -470,10 +472,10 @@ bound what the sources whose credits are not being used hold together.
        end of every epoch, saturating at 127
    * - used count
      - the share count of s less 1 while s holds an idle credit for d,
-       but not below 0
+       less twice the recent takes, but not below 0
    * - stale count
      - the used count less ``credit_cap`` / 32 (4 at reset), if s is
-       silent and the used count is above it, and otherwise 0
+       silent or not fresh and the used count is above it, and otherwise 0
    * - stale total
      - the sum of the stale counts of the P sources
    * - fresh total
@@ -491,6 +493,8 @@ bound what the sources whose credits are not being used hold together.
        the recent takes while reserve is set, or crowded while the stale
        count of s is not 0, or fresh-full while s is fresh, not silent
        and its used count is above ``credit_cap`` / 32
+   * - refill
+     - set by a take report that names s, cleared by the next grant to s
 
 Here ``credit_cap`` is the clamped cap, and all divisions round down.
 Epochs are 64 slots long and counted per output from reset, so a quiet
@@ -523,16 +527,21 @@ clamped at 127 before it is summed, which leaves every comparison of a
 total exact, because no threshold is above 64.
 
 A held-back source is offered to no arbiter in any class, including the
-fair pick, and it gets no idle credit. Class 0 stays strict and the turn
-and round-robin order stay as above among the sources that are offered.
-An output at which every source with a budget is held back issues no
-credit and may park idle credits at other sources.
+fair pick, and it gets no idle credit, unless its refill flag is set, in
+which case it is offered as if it were not held back, for grants only.
+The flag is set at the end of the cycle after the take report reaches
+the output, with the share count's fall, and a grant and a take of s in
+the same cycle leave it set. Class 0 stays strict and the turn and
+round-robin order stay as above among the sources that are offered. An
+output at which every source with a budget is held back and has no
+refill issues no credit and may park idle credits at other sources.
 
 Once every 8 epochs (512 slots) the output offers the held-back sources
 for one grant, if the stale total is at most ``credit_cap`` / 4 plus
 ``credit_cap`` / 8 (48 at reset). The
 flag is set at the end of every eighth epoch, counted from reset, and
-cleared by the first grant to a held-back source. While it is set and the
+cleared by the first grant to a held-back source whose refill flag is
+clear. While it is set and the
 total allows it, every source with a budget is offered as if none were
 held back, for grants only. A count left high by cells lost after the OM
 read cannot be told from a starved source at the output, and a cell that
@@ -555,18 +564,28 @@ The rules rest on the following figures at the reset cap of 128.
   the reserve and of the used counts because up to half the cap can be
   parked at an output, 63 credits at 64 ports, and a parked credit waits
   for a cell by design.
-* A source whose cells reach the egress is not silent, so its stale
-  count is 0 and the third rule never holds it back, however long its
-  turnaround. Its count may be high only because cells of it were lost
-  after the OM read, so it is left to the first two rules. Silence takes
-  three whole epochs rather than the one of quiet, because at a congested
-  output the cells of a flowing source can wait long enough for it to
-  turn quiet, and holding it back would then stop its takes altogether.
-  At an output at its cap shared by many sources, a source can go a long
-  time without a take while it holds a few credits, and the allowance of
-  ``credit_cap`` / 32 keeps such sources out of the stale total. A source
-  held back for a stale count is released by the first take that names
-  it.
+* A source whose cells flow at rate r has between 64 r and 128 r recent
+  takes, so twice its recent takes cover its r T credits in flight while
+  its turnaround T is at most 128 slots. At the reset cap an output that
+  delivers a cell every slot has a turnaround of at most 128 slots, so
+  the used count of a flowing source is 0 or a few credits of a flow
+  that is still speeding up. A source that is not fresh counts in the
+  stale total whether or not it is silent, so a starved port that
+  launches a cell now and then, which is never silent for long, is
+  bounded with the silent ones: its single take lowers its used count by
+  two and its launch by one.
+* A held-back source gets one credit for each take, so a source held
+  back with cells flowing keeps its count and its rate, and a starved
+  port that launches a cell gets back only the credit it used. Silence
+  takes three whole epochs rather than the one of quiet, because at a
+  congested output the cells of a flowing fresh source can wait long
+  enough for it to turn quiet. At an output at its cap shared by many
+  sources, a source can go a long time without a take while it holds a
+  few credits, and the allowance of ``credit_cap`` / 32 keeps such
+  sources out of the stale total.
+* A credit-hold return that empties the count of a starved source leaves
+  it not fresh, so the source is in the stale total from its next credit
+  on.
 * A flow that starts from nothing is fresh until its first take, one
   turnaround later, and it is not silent before 192 slots, so the start
   of a burst is never stale even on a congested output, nor a new source
@@ -580,11 +599,12 @@ The rules rest on the following figures at the reset cap of 128.
   ``credit_cap`` / 32 credits gets another, so a source whose cells flow
   and whose count touches 0 now and then is not held back by the fresh
   starved sources. The stale total grows past a quarter of the cap only
-  when a source turns silent. Sources whose cells do not arrive hold
-  together at most half the cap while they are fresh, and once they are
-  silent at most a quarter of the cap plus ``credit_cap`` / 32 for each of
-  them, plus what they were issued before they turned silent, plus one
-  credit for each slot of the pipeline. In the
+  when a source turns silent or a source that is not fresh collects
+  credits faster than its takes come. Sources whose cells do not arrive
+  hold together at most half the cap while they are fresh, and once they
+  are silent or have had a take at most a quarter of the cap plus
+  ``credit_cap`` / 32 for each of them, plus what they were issued while
+  fresh, plus one credit for each slot of the pipeline. In the
   16-port case of four starved inputs, with the 12 other inputs offering
   0.075 cells per slot each to d, the others need only about 0.9 x 36, so
   about 32 credits.
@@ -602,10 +622,10 @@ The rules rest on the following figures at the reset cap of 128.
 A source whose count is above a quarter of the cap only because cells of
 it were lost after the OM read (see Known limits) gets a trickle grant
 within 512 slots for each held-back source with a request while the stale
-total is at most 48. Once a cell of it reaches the egress it is
-not quiet, and it is then held back only while the reserve is set and its
-count exceeds 32 plus its recent takes. Such a source can stay at
-the trickle rate until the clear of its output's counts, which does not
+total is at most 48. Each cell of it that reaches the egress then brings
+it one more credit, so it keeps at least one cell in flight, and its
+recent takes lower its used count as its rate grows. Such a source can
+stay held back until the clear of its output's counts, which does not
 come while idle credits are parked.
 
 When no class has a candidate, the output parks an idle credit at the next
@@ -1105,18 +1125,26 @@ Known limits
   then saturates at zero.
 * The port restart is not built (see Receiving).
 * A source whose count is lost by more than a quarter of the cap plus its
-  recent takes gets only the trickle of one grant per 512 slots while its
-  output holds half the cap besides idle credits, and none while the
-  stale total is above ``credit_cap`` / 4 plus ``credit_cap`` / 8 (see
-  Held sources).
+  recent takes gets only the trickle of one grant per 512 slots, and then
+  one credit per take, while its output holds half the cap besides idle
+  credits, and no trickle while the stale total is above ``credit_cap`` / 4
+  plus ``credit_cap`` / 8 (see Held sources). A lost count also counts in
+  the stale total, so it lowers what starved sources at that output may
+  hold.
 * Starved sources that are fresh take up to half the cap before they are
-  silent. Once they are silent, a second set of fresh starved sources can
-  take as much again. A starved source whose cells flowed just before is
-  bounded only by the first two rules until it is silent, 192 to 256
-  slots after its last take, so several such sources can take the whole
-  cap while no other source requests at the output. A starved port that
-  still launches a cell every few tens of slots is never silent. In these
-  cases a source that starts later waits for the credit-hold returns.
+  silent or have a take. Once they are, a second set of fresh starved
+  sources can take as much again. A starved source whose cells flowed at
+  rate r just before has an allowance of twice its recent takes, up to
+  256 r, which halves every epoch, so several such sources can take much
+  of the cap in their first epochs while no other source requests at the
+  output. In these cases a source that starts later waits for the
+  credit-hold returns.
+* Each starved source keeps ``credit_cap`` / 32 credits outside the stale
+  total, so N starved sources hold up to 4 N + 32 credits at the reset
+  cap. With 15 starved inputs at one output of the 16-port fabric that
+  leaves 36 credits to the 16th; at 64 ports, 24 or more starved inputs at
+  one output leave the others fewer than the 32 that 0.9 cells per slot
+  need.
 * The epoch, the quiet time and the trickle period do not scale with
   ``credit_cap``. At a lowered cap, starved sources can hold more than the
   others need before they are quiet.

@@ -177,6 +177,7 @@ module msf_credit_out
   logic [       P-1:0]                              stale_any;
   logic [       P-1:0]                              fresh_over;
   logic [       P-1:0]                              kept_zero;
+  logic [       P-1:0]                              refill_q;
   logic [       P-1:0]                              stale_in;
   logic [       P-1:0]                              fresh_in;
   logic [       P-1:0][    UsedW-1:0]               addend;
@@ -201,7 +202,7 @@ module msf_credit_out
   // Held-back sources are left out of every pick, so the fallback past the
   // share never reaches them.
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_share_req
-    assign offer[c]     = pending[c] & (~held_q | {P{trickle_q && trickle_ok_q}});
+    assign offer[c]     = pending[c] & (~held_q | refill_q | {P{trickle_q && trickle_ok_q}});
     assign cls_under[c] = (offer[c] & under_q) != '0;
     assign arb_req[c]   = cls_under[c] ? offer[c] & under_q : offer[c];
   end
@@ -615,7 +616,8 @@ module msf_credit_out
   // besides its parked idle credits. While the stale total is above a
   // quarter of the cap every source with a stale count is held back, and
   // while the fresh total is above half the cap every fresh, not silent
-  // source with a used count.
+  // source with a used count. A held-back source still gets one credit
+  // for each of its takes.
   always_comb begin
     for (int s = 0; s < P; s++) begin
       seen_now[s] = (take_q && 32'(take_src_q) == s) || share_q[s] == '0;
@@ -678,6 +680,24 @@ module msf_credit_out
     end
   end
 
+  // Give a source one credit back for each take, held back or not
+  // A source held back with cells flowing keeps its count, so a flow is
+  // never held below its rate, while a starved port that launches a cell
+  // now and then gets no more than the credit it used.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_q <= '0;
+    end else begin
+      for (int s = 0; s < P; s++) begin
+        if (take_q && 32'(take_src_q) == s) begin
+          refill_q[s] <= 1'b1;
+        end else if (issue_grant && 32'(grant_src) == s) begin
+          refill_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Mark sources whose last take left their count at 0
   // A count that falls to 0 by returns leaves the flag as it was, so the
   // credit-hold return of a starved source does not make it fresh again.
@@ -696,16 +716,20 @@ module msf_credit_out
   end
 
   // Form the used counts and the totals' terms
-  // A used count is clamped at 127 before it is summed. The thresholds are
-  // at most 64, so every comparison of a total gives the exact result.
+  // A used count leaves out the idle credit and twice the recent takes, so
+  // a flow's own credits in flight never count. It is clamped at 127 before
+  // it is summed. The thresholds are at most 64, so every comparison of a
+  // total gives the exact result.
   always_comb begin
     for (int s = 0; s < P; s++) begin
+      logic [SHARE_W:0]   over;
       logic [SHARE_W-1:0] less;
-      less          = share_q[s] - SHARE_W'(hold_q[s] && share_q[s] != '0);
+      over          = {1'b0, share_q[s]} - {1'b0, took_q[s], hold_q[s] && share_q[s] != '0};
+      less          = over[SHARE_W] ? '0 : over[SHARE_W-1:0];
       used[s]       = (less > SHARE_W'(UsedMax)) ? UsedMax : UsedW'(less);
       quiet[s]      = !(seen_q[s] || seen_prev_q[s]);
       silent[s]     = quiet[s] && !seen_old_q[s] && !seen_older_q[s];
-      stale_in[s]   = silent[s];
+      stale_in[s]   = silent[s] || !fresh_q[s];
       fresh_in[s]   = fresh_q[s] && !silent[s];
       stale_any[s]  = stale_in[s] && less > SHARE_W'(cap_i[7:5]);
       fresh_over[s] = fresh_in[s] && less > SHARE_W'(cap_i[7:5]);
@@ -766,7 +790,7 @@ module msf_credit_out
       end
       if (epoch_end && 32'(trickle_cnt_q) == TrickleEpochs - 1) begin
         trickle_q <= 1'b1;
-      end else if (issue_grant && held_q[grant_src]) begin
+      end else if (issue_grant && held_q[grant_src] && !refill_q[grant_src]) begin
         trickle_q <= 1'b0;
       end
     end
@@ -907,7 +931,8 @@ module msf_credit_out
 
   a_held_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(grant_o && held_q[grant_src_o] && !trickle_q) && !(park_o && held_q[park_src_o]))
+    !(grant_o && held_q[grant_src_o] && !trickle_q && !refill_q[grant_src_o])
+      && !(park_o && held_q[park_src_o]))
   else $error("msf_credit_out: credit issued to a held-back source");
 
   a_budget_no_wrap :
@@ -931,9 +956,11 @@ module msf_credit_out
       bit silent_s;
       whole = 32'(share_q[s]);
       if (hold_q[s] && whole != 0) whole = whole - 1;
+      whole = (whole > 2 * 32'(took_q[s])) ? whole - 2 * 32'(took_q[s]) : 0;
       quiet_s = !(seen_q[s] || seen_prev_q[s]);
       silent_s = quiet_s && !seen_old_q[s] && !seen_older_q[s];
-      stale_check[s] = silent_s && whole > 32'(cap_i[7:5]) ? whole - 32'(cap_i[7:5]) : 0;
+      stale_check[s] = (silent_s || !fresh_q[s]) && whole > 32'(cap_i[7:5])
+          ? whole - 32'(cap_i[7:5]) : 0;
       stale_hold[s] = stale_check[s] != 0;
       fresh_hold[s] = fresh_q[s] && !silent_s && whole > 32'(cap_i[7:5]);
       stale_sum += (stale_check[s] > 32'(UsedMax)) ? 32'(UsedMax) : stale_check[s];
@@ -1000,19 +1027,19 @@ module msf_credit_out
 
   a_crowded_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(grant_o && crowded_held[grant_src_o] && !(trickle_q && trickle_allowed))
-      && !(park_o && crowded_held[park_src_o]))
+    !(grant_o && crowded_held[grant_src_o] && !(trickle_q && trickle_allowed)
+      && !refill_q[grant_src_o]) && !(park_o && crowded_held[park_src_o]))
   else $error("msf_credit_out: credit issued to a stale source while crowded");
 
   a_fresh_full_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(grant_o && fresh_full_held[grant_src_o] && !(trickle_q && trickle_allowed))
-      && !(park_o && fresh_full_held[park_src_o]))
+    !(grant_o && fresh_full_held[grant_src_o] && !(trickle_q && trickle_allowed)
+      && !refill_q[grant_src_o]) && !(park_o && fresh_full_held[park_src_o]))
   else $error("msf_credit_out: credit issued to a fresh source while fresh-full");
 
   a_trickle_total :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    grant_o && held_q[grant_src_o] |-> trickle_q && trickle_allowed)
+    grant_o && held_q[grant_src_o] && !refill_q[grant_src_o] |-> trickle_q && trickle_allowed)
   else $error("msf_credit_out: trickle grant with the stale total above half the cap");
 
   a_park_limit :

@@ -281,6 +281,10 @@ module tb_credit_sched;
   int unsigned flow_cells;
   int unsigned held_port = P;  // launches nothing while a test holds its cells
   bit held[P];
+  int unsigned held_launch_every;  // a held port launches one cell in this many slots, 0: never
+  int unsigned held_return_time;  // a held port returns its credits of output 0 after this, 0: never
+  int unsigned held_since[P];  // slot of a held port's first credit or last launch
+  int unsigned held_returns;  // credit-hold returns of held ports
   fault_e fault_kind;
   int unsigned fault_phase;
   logic fault_armed;
@@ -644,7 +648,10 @@ module tb_credit_sched;
   // Port behaviour of one slot
   function automatic void port_slot(input int unsigned p);
     // launch one credited cell
-    for (int step = 0; step < num_outs * num_cls && p != held_port && !held[p]; step++) begin
+    bit may_launch;
+    may_launch = p != held_port && !held[p];
+    if (held[p] && held_launch_every != 0) may_launch = rnd(held_launch_every) == 0;
+    for (int step = 0; step < num_outs * num_cls && may_launch; step++) begin
       int unsigned x;
       x = (launch_ptr[p] + step) % (N * NUM_CLS);
       if (ready_cells[p][x/NUM_CLS][x%NUM_CLS] + idle_cells[p][x/NUM_CLS][x%NUM_CLS] != 0) begin
@@ -654,6 +661,7 @@ module tb_credit_sched;
         flight_out.push_back(x / NUM_CLS);
         flight_src.push_back(p);
         launch_ptr[p] = (x + 1) % (N * NUM_CLS);
+        held_since[p] = slot_now;
         break;
       end
     end
@@ -670,6 +678,28 @@ module tb_credit_sched;
         pctr[p][4+c][d]++;
         pctr[p][c][d]++;
         model_out[d]--;
+      end
+    end
+
+    // return the credits of output 0 that a held port has kept unused for
+    // the hold time since its first credit or its last launch, and request
+    // them again, as the credit-hold return of the ingress does
+    if (held[p] && held_return_time != 0) begin
+      int unsigned kept;
+      kept = 0;
+      for (int c = 0; c < num_cls; c++) kept += ready_cells[p][0][c];
+      if (kept == 0) begin
+        held_since[p] = slot_now;
+      end else if (slot_now - held_since[p] >= held_return_time) begin
+        for (int c = 0; c < num_cls; c++) begin
+          pctr[p][4+c][0] += CTR_W'(ready_cells[p][0][c]);
+          pctr[p][c][0] += CTR_W'(ready_cells[p][0][c]);
+          wait_cells[p][0][c] += ready_cells[p][0][c];
+          model_out[0] -= int'(ready_cells[p][0][c]);
+          ready_cells[p][0][c] = 0;
+        end
+        held_returns++;
+        held_since[p] = slot_now;
       end
     end
 
@@ -1573,6 +1603,7 @@ module tb_credit_sched;
   int unsigned held_reserve_seen;
   int unsigned held_wait_seen;
   int unsigned trickle_seen;
+  int unsigned refill_seen;
   int unsigned crowded_seen;
   int unsigned fresh_full_seen;
 
@@ -1583,7 +1614,8 @@ module tb_credit_sched;
   endfunction
 
   task automatic starved_source(input logic [7:0] share_value, input int unsigned starved,
-                                input int unsigned lead = 0);
+                                input int unsigned lead = 0, input int unsigned launch_every = 0,
+                                input int unsigned hold_return = 0);
     int unsigned made;
     int unsigned made_total;
     int unsigned left;
@@ -1603,8 +1635,15 @@ module tb_credit_sched;
       held[starved_port(starved, x)] = 1'b1;
       repeat (200) new_cell(starved_port(starved, x), 0, 3);
     end
+    held_launch_every = launch_every;
+    held_return_time = hold_return;
+    held_returns = 0;
     $display("tb_credit_sched: starved case, share %0d, %0d starved ports, others start %0d slots later",
              share_value, starved, lead);
+    if (launch_every != 0 || hold_return != 0) begin
+      $display("tb_credit_sched: starved ports launch one cell in %0d slots, return their credits after %0d",
+               launch_every, hold_return);
+    end
     run_slots(lead);
     made_total = 0;
     left_total = 0;
@@ -1631,9 +1670,9 @@ module tb_credit_sched;
       made_total += made;
       left_total += left;
       if (left * 1000 / made < worst) worst = left * 1000 / made;
-      $display("tb_credit_sched: window %0d: others offered %0d, left %0d, starved ports hold %0d, %0d outstanding, stale total %0d",
+      $display("tb_credit_sched: window %0d: others offered %0d, left %0d, starved ports hold %0d, %0d outstanding, stale total %0d, %0d credit-hold returns",
                w, made, left, stuck, u_dut.outstanding[0],
-               u_dut.g_out[0].u_out.u_issue_check.stale_total_before);
+               u_dut.g_out[0].u_out.u_issue_check.stale_total_before, held_returns);
     end
     $display("tb_credit_sched: starved case, share %0d, %0d starved ports: others' cells left at %0d per mille of offered over 8,000 slots, worst window %0d",
              share_value, starved, left_total * 1000 / made_total, worst);
@@ -1642,6 +1681,8 @@ module tb_credit_sched;
              share_value, starved);
     end
     foreach (held[p]) held[p] = 1'b0;
+    held_launch_every = 0;
+    held_return_time = 0;
     settle("starved source", 2000);
     if (lead != 0) cfg.idle_limit = 7'd64;
   endtask
@@ -1752,6 +1793,10 @@ module tb_credit_sched;
     CASE_STARVED3_0,
     CASE_STARVED_LEAD,
     CASE_IDLE_STALE,
+    CASE_STARVED_LAUNCH8,
+    CASE_STARVED_LAUNCH0,
+    CASE_STARVED_RETURN8,
+    CASE_STARVED_RETURN0,
     CASE_COUNT
   } case_e;
 
@@ -1782,7 +1827,11 @@ module tb_credit_sched;
       64'h510E_527F_ADE6_82D1,
       64'h9B05_688C_2B3E_6C1F,
       64'h1F83_D9AB_FB41_BD6B,
-      64'h5BE0_CD19_137E_2179
+      64'h5BE0_CD19_137E_2179,
+      64'hC3A5_C85C_97CB_3127,
+      64'h2545_F491_4F6C_DD1D,
+      64'h8C3D_2B1F_60A7_E945,
+      64'hD1B5_4A32_D192_ED03
   };
 
   // Parts that make runs side by side, each a list of cases in run order
@@ -1800,6 +1849,8 @@ module tb_credit_sched;
       "starved8": return c == CASE_STARVED8;
       "starved0": return c == CASE_STARVED0;
       "starved-pair": return c == CASE_STARVED_PAIR;
+      "starved-launch": return c inside {CASE_STARVED_LAUNCH8, CASE_STARVED_LAUNCH0};
+      "starved-return": return c inside {CASE_STARVED_RETURN8, CASE_STARVED_RETURN0};
       "held": return c inside {CASE_HELD_LEAK, CASE_RANDOM_SHARE};
       default: return 1'b0;
     endcase
@@ -1828,6 +1879,7 @@ module tb_credit_sched;
   int unsigned quiet_before;
   int unsigned reserve_before;
   int unsigned fresh_full_before;
+  int unsigned refill_before;
   int unsigned wait_before;
   int unsigned trickle_before;
   int unsigned crowded_before;
@@ -1850,6 +1902,7 @@ module tb_credit_sched;
     reserve_before = u_dut.g_out[0].u_out.u_issue_check.held_reserve;
     wait_before = u_dut.g_out[0].u_out.u_issue_check.held_waits;
     trickle_before = u_dut.g_out[0].u_out.u_issue_check.trickle_grants;
+    refill_before = u_dut.g_out[0].u_out.u_issue_check.refill_grants;
     crowded_before = u_dut.g_out[0].u_out.u_issue_check.held_crowded;
     fresh_full_before = u_dut.g_out[0].u_out.u_issue_check.held_fresh;
   endfunction
@@ -1857,11 +1910,14 @@ module tb_credit_sched;
   function automatic void case_end(input case_e c);
     // add up the held-back counts of the starved cases
     if (c inside {CASE_STARVED8, CASE_STARVED0, CASE_STARVED_PAIR, CASE_HELD_LEAK, CASE_STARVED4_8,
-                  CASE_STARVED4_0, CASE_STARVED3_8, CASE_STARVED3_0, CASE_STARVED_LEAD}) begin
+                  CASE_STARVED4_0, CASE_STARVED3_8, CASE_STARVED3_0, CASE_STARVED_LEAD,
+                  CASE_STARVED_LAUNCH8, CASE_STARVED_LAUNCH0, CASE_STARVED_RETURN8,
+                  CASE_STARVED_RETURN0}) begin
       held_quiet_seen += u_dut.g_out[0].u_out.u_issue_check.held_quiet - quiet_before;
       held_reserve_seen += u_dut.g_out[0].u_out.u_issue_check.held_reserve - reserve_before;
       held_wait_seen += u_dut.g_out[0].u_out.u_issue_check.held_waits - wait_before;
       trickle_seen += u_dut.g_out[0].u_out.u_issue_check.trickle_grants - trickle_before;
+      refill_seen += u_dut.g_out[0].u_out.u_issue_check.refill_grants - refill_before;
       crowded_seen += u_dut.g_out[0].u_out.u_issue_check.held_crowded - crowded_before;
       fresh_full_seen += u_dut.g_out[0].u_out.u_issue_check.held_fresh - fresh_full_before;
     end
@@ -2325,6 +2381,42 @@ module tb_credit_sched;
     case_end(CASE_STARVED_LEAD);
   end
 
+  // Four starved ports that still launch a cell now and then, and return
+  // their credits after the reset value of the hold time
+  initial begin
+    wait (turn == CASE_STARVED_LAUNCH8);
+    case_start(CASE_STARVED_LAUNCH8);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    starved_source(8'd8, 4, 0, 500, 4096);
+    case_end(CASE_STARVED_LAUNCH8);
+  end
+
+  initial begin
+    wait (turn == CASE_STARVED_LAUNCH0);
+    case_start(CASE_STARVED_LAUNCH0);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
+    starved_source(8'd0, 4, 0, 500, 4096);
+    case_end(CASE_STARVED_LAUNCH0);
+  end
+
+  // Four starved ports that launch rarely enough to return their credits
+  // twice in the run
+  initial begin
+    wait (turn == CASE_STARVED_RETURN8);
+    case_start(CASE_STARVED_RETURN8);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    starved_source(8'd8, 4, 0, 5000, 2048);
+    case_end(CASE_STARVED_RETURN8);
+  end
+
+  initial begin
+    wait (turn == CASE_STARVED_RETURN0);
+    case_start(CASE_STARVED_RETURN0);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
+    starved_source(8'd0, 4, 0, 5000, 2048);
+    case_end(CASE_STARVED_RETURN0);
+  end
+
   // Idle credits parked everywhere
   initial begin
     wait (turn == CASE_IDLE_STALE);
@@ -2389,6 +2481,7 @@ module tb_credit_sched;
     $display("tb_credit_sched: held back for quiet %0d, for the reserve %0d, while crowded %0d and while fresh-full %0d source-slots, %0d requests passed over, %0d trickle grants",
              held_quiet_seen, held_reserve_seen, crowded_seen, fresh_full_seen, held_wait_seen,
              trickle_seen);
+    $display("tb_credit_sched: %0d credits to held-back sources for their takes", refill_seen);
 
     // Print the cases reached, which dv/unit/credit_sched/reached.awk adds
     // up over the parts and requires above zero
@@ -2409,6 +2502,7 @@ module tb_credit_sched;
     $display("tb_credit_sched: reached trickle %0d", trickle_seen);
     $display("tb_credit_sched: reached held_crowded %0d", crowded_seen);
     $display("tb_credit_sched: reached held_fresh %0d", fresh_full_seen);
+    $display("tb_credit_sched: reached refill %0d", refill_seen);
 
     if (arb_checks < 1000 || arb_wraps < 100) begin
       $fatal(1, "arbiter check: %0d cycles and %0d wraps, too few", arb_checks, arb_wraps);

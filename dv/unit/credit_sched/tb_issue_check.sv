@@ -86,6 +86,7 @@ module tb_issue_check
   bit          trickle;
   bit          trickle_ok;
   bit          fresh       [P];
+  bit          refill      [P];
   bit          kept_zero   [P];
   bit          seen_old    [P];
   bit          seen_older  [P];
@@ -119,6 +120,7 @@ module tb_issue_check
   int unsigned stale_total_peak = 0;
   int unsigned held_waits = 0;
   int unsigned trickle_grants = 0;
+  int unsigned refill_grants = 0;
 
   function automatic int pick(input bit req[P], input int unsigned from);
     for (int step = 0; step < P; step++) begin
@@ -159,6 +161,7 @@ module tb_issue_check
     trickle = 1'b0;
     trickle_ok = 1'b0;
     foreach (fresh[s]) fresh[s] = 1'b1;
+    foreach (refill[s]) refill[s] = 1'b0;
     foreach (seen_old[s]) seen_old[s] = 1'b0;
     foreach (seen_older[s]) seen_older[s] = 1'b0;
     stale_total_before = 0;
@@ -233,6 +236,7 @@ module tb_issue_check
       int unsigned count_old[P];
       bit seen_now[P];
       bit held_old[P];
+      bit refill_old[P];
       bit heavy;
       bit reserve;
       bit quiet_s;
@@ -248,12 +252,16 @@ module tb_issue_check
 
       // Candidates: sources under the share first, else every pending
       // source, and every eighth grant of a class from all pending sources,
-      // in every case leaving out the held-back sources
+      // in every case leaving out the held-back sources but for one credit
+      // per take
       foreach (held[s]) held_old[s] = held[s];
-      foreach (pending[c, s]) pending[c][s] = budget[c][s] != 0 && (!held[s] || (trickle && trickle_ok));
+      foreach (refill[s]) refill_old[s] = refill[s];
+      foreach (pending[c, s]) begin
+        pending[c][s] = budget[c][s] != 0 && (!held[s] || refill[s] || (trickle && trickle_ok));
+      end
       for (int c = 0; c < NUM_CLS; c++) begin
         for (int s = 0; s < P; s++) begin
-          if (budget[c][s] != 0 && held[s] && !(trickle && trickle_ok)) held_waits++;
+          if (budget[c][s] != 0 && held[s] && !refill[s] && !(trickle && trickle_ok)) held_waits++;
         end
         has_under[c] = 1'b0;
         for (int s = 0; s < P; s++) has_under[c] |= pending[c][s] && under[s];
@@ -346,16 +354,18 @@ module tb_issue_check
         for (int s = 0; s < P; s++) under[s] = share_i == 0 || count_old[s] < 32'(share_i);
       end
 
-      // Used counts: the share count less the idle credit, not below 0.
-      // Stale counts: the used count while fresh and silent or not fresh
-      // and quiet. Fresh total: the used counts of fresh, not silent sources.
+      // Used counts: the share count less the idle credit and twice the
+      // recent takes, not below 0. Stale counts: the used count less
+      // cap / 32 while silent or not fresh. Fresh total: the used counts of
+      // fresh, not silent sources.
       stale_total = 0;
       fresh_total = 0;
       for (int s = 0; s < P; s++) begin
         used[s] = (hold[s] && count_old[s] != 0) ? count_old[s] - 1 : count_old[s];
+        used[s] = (used[s] > 2 * took[s]) ? used[s] - 2 * took[s] : 0;
         quiet_s = !(seen[s] || seen_prev[s]);
         silent_s = quiet_s && !seen_old[s] && !seen_older[s];
-        stale[s] = silent_s && used[s] > 32'(cap_i) / 32
+        stale[s] = (silent_s || !fresh[s]) && used[s] > 32'(cap_i) / 32
                    ? used[s] - 32'(cap_i) / 32 : 0;
         stale_total += stale[s];
         if (fresh[s] && !silent_s) fresh_total += used[s];
@@ -405,13 +415,20 @@ module tb_issue_check
         else if (take_q && take_src_q == s) fresh[s] = kept_zero[s];
       end
 
-      if (issue_grant && held_old[src] && trickle) trickle_grants++;
+      if (issue_grant && held_old[src] && !refill_old[src] && trickle) trickle_grants++;
+      if (issue_grant && held_old[src] && refill_old[src]) refill_grants++;
       if (ph_i && epoch == EpochSlots - 1) begin
         if (trickle_cnt == 7) trickle = 1'b1;
-        else if (issue_grant && held_old[src]) trickle = 1'b0;
+        else if (issue_grant && held_old[src] && !refill_old[src]) trickle = 1'b0;
         trickle_cnt = (trickle_cnt + 1) % 8;
-      end else if (issue_grant && held_old[src]) begin
+      end else if (issue_grant && held_old[src] && !refill_old[src]) begin
         trickle = 1'b0;
+      end
+
+      // One credit back for each take: set by the take, cleared by a grant
+      for (int s = 0; s < P; s++) begin
+        if (take_q && take_src_q == s) refill[s] = 1'b1;
+        else if (issue_grant && src == s) refill[s] = 1'b0;
       end
       for (int s = 0; s < P; s++) begin
         int unsigned kept;
