@@ -444,11 +444,12 @@ class-0 stream to another output is such a source. Its requests stay
 pending, the sparse requests of other sources often leave it the only
 candidate, and it keeps every credit it gets until the port's credit-hold
 return. Several such ports at one output would hold its whole cap between
-them. Four rules therefore hold back sources, whatever ``share_i`` is.
-Two of them bound each source that already has many credits, and two
-bound what the sources whose credits are not being used hold together. A
-held-back source still gets one credit for each of its take reports, so
-holding it back never lowers the rate at which its cells already flow.
+them, even when each launches a cell now and then. Three rules therefore
+hold back sources, whatever ``share_i`` is. The first bounds a single
+source that has many credits and no takes, and the other two bound what
+the sources hold together beyond the credits that their own takes
+account for. A held-back source still gets one credit for a take, so
+holding it back does not lower the rate at which its cells already flow.
 
 .. list-table:: Flags and counts of source s at output d
    :header-rows: 1
@@ -471,28 +472,22 @@ holding it back never lowers the rate at which its cells already flow.
      - 7 bits, one more for every take report that names s, halved at the
        end of every epoch, saturating at 127
    * - used count
-     - the share count of s less 1 while s holds an idle credit for d,
+     - the share count of s, less 1 while s holds an idle credit for d,
        less twice the recent takes, but not below 0
    * - stale count
      - the used count less ``credit_cap`` / 32 (4 at reset), if s is
        silent or not fresh and the used count is above it, and otherwise 0
    * - stale total
      - the sum of the stale counts of the P sources
-   * - fresh total
-     - the sum of the used counts of the sources that are fresh and not
-       silent
+   * - used total
+     - the sum of the used counts of the P sources
    * - crowded
      - the stale total is above ``credit_cap`` / 4
-   * - fresh-full
-     - the fresh total is above ``credit_cap`` / 2
-   * - reserve
-     - the outstanding count, less the sources that hold an idle credit
-       for d, is at least ``credit_cap`` / 2 (64 at reset)
+   * - full
+     - the used total is above ``credit_cap`` / 2
    * - held back
-     - heavy and quiet, or the share count above ``credit_cap`` / 4 plus
-       the recent takes while reserve is set, or crowded while the stale
-       count of s is not 0, or fresh-full while s is fresh, not silent
-       and its used count is above ``credit_cap`` / 32
+     - heavy and quiet, or crowded while the stale count of s is not 0,
+       or full while the used count of s is above ``credit_cap`` / 32
    * - refill
      - set by a take report that names s, cleared by the next grant to s
 
@@ -503,49 +498,47 @@ the last 128, and a silent one for at least the last 192 and at most the
 last 256. A take or a zero count in the last cycle of an epoch counts
 in that epoch, and the recent takes are halved before it is added. At a
 steady rate of r cells per slot the recent takes stay between 64 r and
-128 r. Fresh is set by reset and by the clear of the counts, and a take report
-that names s sets it when the changes of its cycle, an issue aside, leave
-the count at 0, and clears it otherwise. A count that falls to 0 by
-returns leaves the flag as it was, so a starved source whose credits come
-back by the credit-hold return is not fresh again. The idle credit
-holders are the count registered in phase 0 for the park limit, and the
-idle credit of s is its hold bit. The share count can be 0 while the
-hold bit is still set, when a cell sent on the idle credit has reached
-the egress before its idle use clears the bit, so the used count is
-floored at 0. The flags are taken at the end of phase
-1 of every slot, with the under flags, from the counts and the
-outstanding count as they stood at the start of that cycle, and they hold
-for the whole of the next slot. The two totals are summed in a pipeline,
-so crowded and fresh-full are taken from the counts of the slot before.
-Both totals share one adder tree of two registered stages, which takes
-the stale terms in phase 1 and the fresh terms in phase 0. The flags taken
-at the end of phase 1 of slot t therefore compare the stale total of the
-counts at the start of phase 1 of slot t - 1 and the fresh total of the
-counts at the start of phase 0 of slot t - 1. The trickle allowance is
-taken with the flags from the same stale total. Every used count is
-clamped at 127 before it is summed, which leaves every comparison of a
-total exact, because no threshold is above 64.
+128 r. Fresh is set by reset and by the clear of the counts, and a take
+report that names s sets it when the changes of its cycle, an issue
+aside, leave the count at 0, and clears it otherwise. A count that falls
+to 0 by returns leaves the flag as it was. The idle credit of s is its
+hold bit. The share count can be 0 while the hold bit is still set, when
+a cell sent on the idle credit has reached the egress before its idle
+use clears the bit, so the used count is floored at 0. The refill flag
+is set at the end of the cycle after the take report reaches the output,
+with the share count's fall, and a take and a grant of s in the same
+cycle leave it set, so one take not yet answered is remembered, not two.
+
+The flags are taken at the end of phase 1 of every slot, with the under
+flags, from the counts as they stood at the start of that cycle, and they
+hold for the whole of the next slot. The two totals are summed in a
+pipeline, so crowded and full are taken from the counts of the slot
+before. Both totals share one adder tree of two registered stages, which
+takes the stale counts in phase 1 and the used counts in phase 0. The
+flags taken at the end of phase 1 of slot t therefore compare the stale
+total of the counts at the start of phase 1 of slot t - 1 and the used
+total of the counts at the start of phase 0 of slot t - 1. The trickle
+allowance is taken with the flags from the same stale total. Every used
+count is clamped at 127 before it is summed, which leaves every
+comparison of a total exact, because no threshold is above 64.
 
 A held-back source is offered to no arbiter in any class, including the
 fair pick, and it gets no idle credit, unless its refill flag is set, in
 which case it is offered as if it were not held back, for grants only.
-The flag is set at the end of the cycle after the take report reaches
-the output, with the share count's fall, and a grant and a take of s in
-the same cycle leave it set. Class 0 stays strict and the turn and
-round-robin order stay as above among the sources that are offered. An
-output at which every source with a budget is held back and has no
-refill issues no credit and may park idle credits at other sources.
+Class 0 stays strict and the turn and round-robin order stay as above
+among the sources that are offered. An output at which every source with
+a budget is held back and has no refill issues no credit and may park
+idle credits at other sources.
 
 Once every 8 epochs (512 slots) the output offers the held-back sources
 for one grant, if the stale total is at most ``credit_cap`` / 4 plus
-``credit_cap`` / 8 (48 at reset). The
-flag is set at the end of every eighth epoch, counted from reset, and
-cleared by the first grant to a held-back source whose refill flag is
-clear. While it is set and the
+``credit_cap`` / 8 (48 at reset). The flag is set at the end of every
+eighth epoch, counted from reset, and cleared by the first grant to a
+held-back source whose refill flag is clear. While it is set and the
 total allows it, every source with a budget is offered as if none were
 held back, for grants only. A count left high by cells lost after the OM
 read cannot be told from a starved source at the output, and a cell that
-reaches the egress on such a grant makes the source not quiet again.
+reaches the egress on such a grant brings the source one more credit.
 
 The rules rest on the following figures at the reset cap of 128.
 
@@ -557,76 +550,54 @@ The rules rest on the following figures at the reset cap of 128.
   about 36 slots at k = 4 and 48 at k = 8 with empty VOMQs. Congestion
   at the ingress lengthens it, to about 100 slots on bursts of 10 at 0.98
   load (Slot-level performance model, section "Source share").
-* A source whose cells flow is never quiet, because a take report comes
-  every few slots. It is held back for the reserve only while it holds
-  more than 32 + 64 r credits, that is while its turnaround exceeds
-  64 + 32 / r slots (96 slots at full rate). Idle credits are left out of
-  the reserve and of the used counts because up to half the cap can be
-  parked at an output, 63 credits at 64 ports, and a parked credit waits
-  for a cell by design.
-* A source whose cells flow at rate r has between 64 r and 128 r recent
-  takes, so twice its recent takes cover its r T credits in flight while
-  its turnaround T is at most 128 slots. At the reset cap an output that
-  delivers a cell every slot has a turnaround of at most 128 slots, so
-  the used count of a flowing source is 0 or a few credits of a flow
-  that is still speeding up. A source that is not fresh counts in the
-  stale total whether or not it is silent, so a starved port that
-  launches a cell now and then, which is never silent for long, is
-  bounded with the silent ones: its single take lowers its used count by
-  two and its launch by one.
-* A held-back source gets one credit for each take, so a source held
-  back with cells flowing keeps its count and its rate, and a starved
-  port that launches a cell gets back only the credit it used. Silence
-  takes three whole epochs rather than the one of quiet, because at a
-  congested output the cells of a flowing fresh source can wait long
-  enough for it to turn quiet. At an output at its cap shared by many
-  sources, a source can go a long time without a take while it holds a
-  few credits, and the allowance of ``credit_cap`` / 32 keeps such
-  sources out of the stale total.
-* A credit-hold return that empties the count of a starved source leaves
-  it not fresh, so the source is in the stale total from its next credit
-  on.
+* Twice the recent takes of a flowing source, at least 128 r, cover its
+  r T credits in flight while its turnaround T is at most 128 slots. An
+  output that delivers a cell every slot has a turnaround of at most the
+  cap, 128 slots, so the used count of a flowing source is 0 but for a
+  few credits of a flow that is still speeding up. The two totals
+  therefore count the credits that no take accounts for. A starved port
+  that launches a cell now and then is not fresh after its first take
+  and counts in the stale total from then on. Its take lowers its used
+  count by three, and its refill brings back one credit.
 * A flow that starts from nothing is fresh until its first take, one
-  turnaround later, and it is not silent before 192 slots, so the start
-  of a burst is never stale even on a congested output, nor a new source
-  at an output at its cap, where the turnaround is about the cap over the
-  output's rate (128 slots at full rate). The output issues at most one
-  credit per slot, so the fresh sources whose cells flow hold
-  about one turnaround of credits together, and a lone flow stays well
-  below half the cap.
-* While the output is crowded, only sources with a stale count of 0 get
-  credits, and while it is fresh-full, no fresh source with more than
-  ``credit_cap`` / 32 credits gets another, so a source whose cells flow
-  and whose count touches 0 now and then is not held back by the fresh
-  starved sources. The stale total grows past a quarter of the cap only
-  when a source turns silent or a source that is not fresh collects
-  credits faster than its takes come. Sources whose cells do not arrive
-  hold together at most half the cap while they are fresh, and once they
-  are silent or have had a take at most a quarter of the cap plus
-  ``credit_cap`` / 32 for each of them, plus what they were issued while
-  fresh, plus one credit for each slot of the pipeline. In the
-  16-port case of four starved inputs, with the 12 other inputs offering
-  0.075 cells per slot each to d, the others need only about 0.9 x 36, so
-  about 32 credits.
-* Sources that hold at most a quarter of the cap are never held back by
-  the first two rules. A source whose cells do not arrive has no recent
-  takes, so it gets no credit above a quarter of the cap once the credits
-  out, idle credits aside, reach half the cap. The trickle adds at most
-  one credit per 512 slots to the held-back sources of an output, and
-  none while the stale total is above 48, so the trickle cannot raise
-  starved sources far above the bound of the third rule. Idle credits are
-  parked only while the idle credit holders and the stale total together
-  are below half the cap, so parked and stale credits leave the others
-  half the cap.
+  turnaround later, and counts only in the used total until then, so the
+  start of a burst is never stale. A flow at full rate holds at most
+  about 48 credits at its first take, below half the cap. If it holds
+  more than 36, it is crowded on its own for the few slots in which its
+  recent takes catch up with its count, and its refills keep its count
+  in that time.
+* A source that is held back keeps the credits it has and gets one more
+  for each take, so a flow held back keeps its rate. Silence takes three
+  whole epochs rather than the one of quiet, because at a congested
+  output the cells of a flowing fresh source can wait long enough for it
+  to turn quiet. At an output at its cap shared by many sources, a
+  source can go a long time without a take while it holds a few credits,
+  and the allowance of ``credit_cap`` / 32 keeps such sources out of the
+  stale total.
+* While the output is full, no source with more than ``credit_cap`` / 32
+  credits beyond twice its recent takes gets another. The sources whose
+  cells do not arrive therefore hold together at most half the cap, or
+  ``credit_cap`` / 32 + 1 each if that is more, plus one credit for each
+  slot of the pipeline and the trickle. Once they have had a take or are
+  silent, they hold at most a quarter of the cap plus ``credit_cap`` / 32
+  each. In the 16-port case of four starved inputs, with the 12 other
+  inputs offering 0.075 cells per slot each to d, the others need only
+  about 0.9 x 36, so about 32 credits. With 15 starved inputs the 16th
+  keeps at least 128 - 15 x 5 = 53.
+* The trickle adds at most one credit per 512 slots to the held-back
+  sources of an output, and none while the stale total is above 48.
+  Idle credits are parked only while the idle credit holders and the
+  stale total together are below half the cap, so parked and stale
+  credits leave the others half the cap.
 
 A source whose count is above a quarter of the cap only because cells of
-it were lost after the OM read (see Known limits) gets a trickle grant
-within 512 slots for each held-back source with a request while the stale
-total is at most 48. Each cell of it that reaches the egress then brings
-it one more credit, so it keeps at least one cell in flight, and its
-recent takes lower its used count as its rate grows. Such a source can
-stay held back until the clear of its output's counts, which does not
-come while idle credits are parked.
+it were lost after the OM read (see Known limits) is not fresh, and its
+used count keeps the loss. It gets a trickle grant within 512 slots while
+the stale total is at most 48, and each cell of it that reaches the
+egress then brings it one more credit, so it keeps at least one cell in
+flight, and its recent takes lower its used count as its rate grows.
+Such a source can stay held back until the clear of its output's counts,
+which does not come while idle credits are parked.
 
 When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is

@@ -165,7 +165,6 @@ module msf_credit_out
   logic [TrickleW-1:0]                              trickle_cnt_q;
   logic                                             trickle_q;
   logic                                             epoch_end;
-  logic                                             reserve;
 
   logic [       P-1:0]                              fresh_q;
   logic [       P-1:0]                              seen_old_q;
@@ -175,11 +174,10 @@ module msf_credit_out
   logic [       P-1:0][    UsedW-1:0]               used;
   logic [       P-1:0][    UsedW-1:0]               stale_used;
   logic [       P-1:0]                              stale_any;
-  logic [       P-1:0]                              fresh_over;
+  logic [       P-1:0]                              used_over;
   logic [       P-1:0]                              kept_zero;
   logic [       P-1:0]                              refill_q;
   logic [       P-1:0]                              stale_in;
-  logic [       P-1:0]                              fresh_in;
   logic [       P-1:0][    UsedW-1:0]               addend;
   logic [  Groups-1:0][   GroupW-1:0]               group_sum;
   logic [  Groups-1:0][   GroupW-1:0]               group_q;
@@ -187,7 +185,7 @@ module msf_credit_out
   logic [  TotalW-1:0]                              total_q;
   logic [  TotalW-1:0]                              stale_slot_q;
   logic                                             crowded;
-  logic [  TotalW-1:0]                              fresh_slot_q;
+  logic [  TotalW-1:0]                              used_slot_q;
   logic                                             trickle_ok_q;
   logic                                             park_room_q;
 
@@ -611,13 +609,10 @@ module msf_credit_out
   // A source above a quarter of the cap is held back while none of its
   // cells has reached the egress since the start of the previous epoch. A
   // count of 0 counts as a take, so a flow that starts from nothing is not
-  // held before its first take. A source above a quarter of the cap plus
-  // its recent takes is also held back while the output holds half the cap
-  // besides its parked idle credits. While the stale total is above a
-  // quarter of the cap every source with a stale count is held back, and
-  // while the fresh total is above half the cap every fresh, not silent
-  // source with a used count. A held-back source still gets one credit
-  // for each of its takes.
+  // held before its first take. While the stale total is above a quarter
+  // of the cap every source with a stale count is held back, and while the
+  // used total is above half the cap every source with a used count above
+  // cap / 32. A held-back source still gets one credit for a take.
   always_comb begin
     for (int s = 0; s < P; s++) begin
       seen_now[s] = (take_q && 32'(take_src_q) == s) || share_q[s] == '0;
@@ -625,7 +620,6 @@ module msf_credit_out
   end
 
   assign epoch_end = phase_q && 32'(epoch_q) == EpochSlots - 1;
-  assign reserve   = 32'(outstanding_q) >= 32'(cap_i[7:1]) + 32'(hold_count_q);
   assign crowded   = 32'(total_q) > 32'(cap_i[7:2]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -653,9 +647,8 @@ module msf_credit_out
         stale_slot_q <= total_q;
         for (int s = 0; s < P; s++) begin
           held_q[s] <= (32'(share_q[s]) > 32'(cap_i[7:2]) && quiet[s])
-              || (32'(share_q[s]) > 32'(cap_i[7:2]) + 32'(took_q[s]) && reserve)
               || (crowded && stale_any[s])
-              || (32'(fresh_slot_q) > 32'(cap_i[7:1]) && fresh_over[s]);
+              || (32'(used_slot_q) > 32'(cap_i[7:1]) && used_over[s]);
         end
       end
     end
@@ -730,17 +723,16 @@ module msf_credit_out
       quiet[s]      = !(seen_q[s] || seen_prev_q[s]);
       silent[s]     = quiet[s] && !seen_old_q[s] && !seen_older_q[s];
       stale_in[s]   = silent[s] || !fresh_q[s];
-      fresh_in[s]   = fresh_q[s] && !silent[s];
-      stale_any[s]  = stale_in[s] && less > SHARE_W'(cap_i[7:5]);
-      fresh_over[s] = fresh_in[s] && less > SHARE_W'(cap_i[7:5]);
+      used_over[s]  = less > SHARE_W'(cap_i[7:5]);
+      stale_any[s]  = stale_in[s] && used_over[s];
       stale_used[s] = stale_any[s] ? used[s] - UsedW'(cap_i[7:5]) : '0;
-      addend[s]     = phase_q ? stale_used[s] : (fresh_in[s] ? used[s] : '0);
+      addend[s]     = phase_q ? stale_used[s] : used[s];
     end
   end
 
   // Sum both totals on one adder tree, in two registered stages
-  // The stale terms enter in phase 1 and the fresh terms in phase 0, so the
-  // total register holds the stale total in phase 1 and the fresh total in
+  // The stale terms enter in phase 1 and the used counts in phase 0, so the
+  // total register holds the stale total in phase 1 and the used total in
   // phase 0, each from the counts of two cycles before.
   always_comb begin
     for (int group = 0; group < Groups; group++) begin
@@ -764,14 +756,14 @@ module msf_credit_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_q      <= '0;
-      total_q      <= '0;
-      fresh_slot_q <= '0;
+      group_q     <= '0;
+      total_q     <= '0;
+      used_slot_q <= '0;
     end else begin
       group_q <= group_sum;
       total_q <= total;
       if (!phase_q) begin
-        fresh_slot_q <= total_q;
+        used_slot_q <= total_q;
       end
     end
   end
@@ -943,13 +935,13 @@ module msf_credit_out
   // Form the terms again from the registers, in whole numbers
   int unsigned stale_check[P];
   int unsigned stale_sum;
-  int unsigned fresh_sum;
+  int unsigned used_sum;
   logic [P-1:0] stale_hold;
-  logic [P-1:0] fresh_hold;
+  logic [P-1:0] used_hold;
 
   always_comb begin
     stale_sum = 0;
-    fresh_sum = 0;
+    used_sum  = 0;
     for (int s = 0; s < P; s++) begin
       int unsigned whole;
       bit quiet_s;
@@ -962,21 +954,21 @@ module msf_credit_out
       stale_check[s] = (silent_s || !fresh_q[s]) && whole > 32'(cap_i[7:5])
           ? whole - 32'(cap_i[7:5]) : 0;
       stale_hold[s] = stale_check[s] != 0;
-      fresh_hold[s] = fresh_q[s] && !silent_s && whole > 32'(cap_i[7:5]);
+      used_hold[s] = whole > 32'(cap_i[7:5]);
       stale_sum += (stale_check[s] > 32'(UsedMax)) ? 32'(UsedMax) : stale_check[s];
-      if (fresh_q[s] && !silent_s) fresh_sum += (whole > 32'(UsedMax)) ? 32'(UsedMax) : whole;
+      used_sum += (whole > 32'(UsedMax)) ? 32'(UsedMax) : whole;
     end
   end
 
   // Keep the sums of the last two cycles and the holds they cause
   int unsigned stale_lag1;
   int unsigned stale_lag2;
-  int unsigned fresh_lag1;
-  int unsigned fresh_lag2;
-  int unsigned fresh_kept;
+  int unsigned used_lag1;
+  int unsigned used_lag2;
+  int unsigned used_kept;
   int unsigned stale_kept;
   logic [P-1:0] crowded_held;
-  logic [P-1:0] fresh_full_held;
+  logic [P-1:0] full_held;
   logic trickle_allowed;
   logic [6:0] park_half;
 
@@ -984,27 +976,27 @@ module msf_credit_out
     if (!rst_ni) begin
       stale_lag1 <= 0;
       stale_lag2 <= 0;
-      fresh_lag1 <= 0;
-      fresh_lag2 <= 0;
-      fresh_kept <= 0;
+      used_lag1 <= 0;
+      used_lag2 <= 0;
+      used_kept <= 0;
       stale_kept <= 0;
       crowded_held <= '0;
-      fresh_full_held <= '0;
+      full_held <= '0;
       trickle_allowed <= 1'b0;
       park_half <= '0;
     end else begin
       stale_lag1 <= stale_sum;
       stale_lag2 <= stale_lag1;
-      fresh_lag1 <= fresh_sum;
-      fresh_lag2 <= fresh_lag1;
+      used_lag1 <= used_sum;
+      used_lag2 <= used_lag1;
       if (!ph_i) begin
-        fresh_kept <= fresh_lag2;
+        used_kept <= used_lag2;
         park_half  <= cap_i[7:1];
       end else begin
         stale_kept <= stale_lag2;
         for (int s = 0; s < P; s++) begin
           crowded_held[s] <= stale_lag2 > 32'(cap_i[7:2]) && stale_hold[s];
-          fresh_full_held[s] <= fresh_kept > 32'(cap_i[7:1]) && fresh_hold[s];
+          full_held[s] <= used_kept > 32'(cap_i[7:1]) && used_hold[s];
         end
         trickle_allowed <= stale_lag2 <= 32'(cap_i[7:2]) + 32'(cap_i[7:3]);
       end
@@ -1018,11 +1010,11 @@ module msf_credit_out
         "msf_credit_out: stale total %0d, stale counts of the slot before %0d", total_q, stale_lag2
     );
 
-  a_fresh_total :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ph_i |-> 32'(total_q) == fresh_lag2)
+  a_used_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ph_i |-> 32'(total_q) == used_lag2)
   else
     $error(
-        "msf_credit_out: fresh total %0d, fresh counts of the slot before %0d", total_q, fresh_lag2
+        "msf_credit_out: used total %0d, used counts of the slot before %0d", total_q, used_lag2
     );
 
   a_crowded_held :
@@ -1031,11 +1023,11 @@ module msf_credit_out
       && !refill_q[grant_src_o]) && !(park_o && crowded_held[park_src_o]))
   else $error("msf_credit_out: credit issued to a stale source while crowded");
 
-  a_fresh_full_held :
+  a_full_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(grant_o && fresh_full_held[grant_src_o] && !(trickle_q && trickle_allowed)
-      && !refill_q[grant_src_o]) && !(park_o && fresh_full_held[park_src_o]))
-  else $error("msf_credit_out: credit issued to a fresh source while fresh-full");
+    !(grant_o && full_held[grant_src_o] && !(trickle_q && trickle_allowed)
+      && !refill_q[grant_src_o]) && !(park_o && full_held[park_src_o]))
+  else $error("msf_credit_out: credit issued to a source with a used count while full");
 
   a_trickle_total :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

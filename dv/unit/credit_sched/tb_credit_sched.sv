@@ -1600,17 +1600,16 @@ module tb_credit_sched;
   // The others' cells must leave the output at their offered rate: at
   // least 0.95 of it in every window of 1,000 slots and 0.99 over 8,000.
   int unsigned held_quiet_seen;
-  int unsigned held_reserve_seen;
   int unsigned held_wait_seen;
   int unsigned trickle_seen;
   int unsigned refill_seen;
   int unsigned crowded_seen;
-  int unsigned fresh_full_seen;
+  int unsigned full_seen;
 
-  // Place up to four starved ports four apart and more three apart, below
-  // the others at ports 32 to 46
+  // Place up to four starved ports four apart, up to eight three apart and
+  // more two apart, below the others at ports 32 to 46
   function automatic int unsigned starved_port(input int unsigned starved, input int unsigned x);
-    return (starved > 4) ? 5 + 3 * x : 5 + 4 * x;
+    return (starved > 8) ? 1 + 2 * x : (starved > 4) ? 5 + 3 * x : 5 + 4 * x;
   endfunction
 
   task automatic starved_source(input logic [7:0] share_value, input int unsigned starved,
@@ -1797,6 +1796,10 @@ module tb_credit_sched;
     CASE_STARVED_LAUNCH0,
     CASE_STARVED_RETURN8,
     CASE_STARVED_RETURN0,
+    CASE_STARVED_MANY8_8,
+    CASE_STARVED_MANY8_0,
+    CASE_STARVED_MANY15_8,
+    CASE_STARVED_MANY15_0,
     CASE_COUNT
   } case_e;
 
@@ -1831,7 +1834,11 @@ module tb_credit_sched;
       64'hC3A5_C85C_97CB_3127,
       64'h2545_F491_4F6C_DD1D,
       64'h8C3D_2B1F_60A7_E945,
-      64'hD1B5_4A32_D192_ED03
+      64'hD1B5_4A32_D192_ED03,
+      64'h6A09_E667_BB67_AE85,
+      64'h3C6E_F372_A54F_F53A,
+      64'h510E_527F_9B05_688C,
+      64'h1F83_D9AB_5BE0_CD19
   };
 
   // Parts that make runs side by side, each a list of cases in run order
@@ -1851,6 +1858,8 @@ module tb_credit_sched;
       "starved-pair": return c == CASE_STARVED_PAIR;
       "starved-launch": return c inside {CASE_STARVED_LAUNCH8, CASE_STARVED_LAUNCH0};
       "starved-return": return c inside {CASE_STARVED_RETURN8, CASE_STARVED_RETURN0};
+      "starved-many": return c inside {CASE_STARVED_MANY8_8, CASE_STARVED_MANY8_0,
+                                       CASE_STARVED_MANY15_8, CASE_STARVED_MANY15_0};
       "held": return c inside {CASE_HELD_LEAK, CASE_RANDOM_SHARE};
       default: return 1'b0;
     endcase
@@ -1877,8 +1886,7 @@ module tb_credit_sched;
   bit all_done = 1'b0;
   int unsigned cases_run = 0;
   int unsigned quiet_before;
-  int unsigned reserve_before;
-  int unsigned fresh_full_before;
+  int unsigned full_before;
   int unsigned refill_before;
   int unsigned wait_before;
   int unsigned trickle_before;
@@ -1899,12 +1907,11 @@ module tb_credit_sched;
     $display("tb_credit_sched: case %s", c.name());
     rng_state = CaseSeed[c];
     quiet_before = u_dut.g_out[0].u_out.u_issue_check.held_quiet;
-    reserve_before = u_dut.g_out[0].u_out.u_issue_check.held_reserve;
     wait_before = u_dut.g_out[0].u_out.u_issue_check.held_waits;
     trickle_before = u_dut.g_out[0].u_out.u_issue_check.trickle_grants;
     refill_before = u_dut.g_out[0].u_out.u_issue_check.refill_grants;
     crowded_before = u_dut.g_out[0].u_out.u_issue_check.held_crowded;
-    fresh_full_before = u_dut.g_out[0].u_out.u_issue_check.held_fresh;
+    full_before = u_dut.g_out[0].u_out.u_issue_check.held_full;
   endfunction
 
   function automatic void case_end(input case_e c);
@@ -1912,14 +1919,14 @@ module tb_credit_sched;
     if (c inside {CASE_STARVED8, CASE_STARVED0, CASE_STARVED_PAIR, CASE_HELD_LEAK, CASE_STARVED4_8,
                   CASE_STARVED4_0, CASE_STARVED3_8, CASE_STARVED3_0, CASE_STARVED_LEAD,
                   CASE_STARVED_LAUNCH8, CASE_STARVED_LAUNCH0, CASE_STARVED_RETURN8,
-                  CASE_STARVED_RETURN0}) begin
+                  CASE_STARVED_RETURN0, CASE_STARVED_MANY8_8, CASE_STARVED_MANY8_0,
+                  CASE_STARVED_MANY15_8, CASE_STARVED_MANY15_0}) begin
       held_quiet_seen += u_dut.g_out[0].u_out.u_issue_check.held_quiet - quiet_before;
-      held_reserve_seen += u_dut.g_out[0].u_out.u_issue_check.held_reserve - reserve_before;
       held_wait_seen += u_dut.g_out[0].u_out.u_issue_check.held_waits - wait_before;
       trickle_seen += u_dut.g_out[0].u_out.u_issue_check.trickle_grants - trickle_before;
       refill_seen += u_dut.g_out[0].u_out.u_issue_check.refill_grants - refill_before;
       crowded_seen += u_dut.g_out[0].u_out.u_issue_check.held_crowded - crowded_before;
-      fresh_full_seen += u_dut.g_out[0].u_out.u_issue_check.held_fresh - fresh_full_before;
+      full_seen += u_dut.g_out[0].u_out.u_issue_check.held_full - full_before;
     end
 
     // The cases up to the random traffic run with the share off and give
@@ -2417,6 +2424,39 @@ module tb_credit_sched;
     case_end(CASE_STARVED_RETURN0);
   end
 
+  // Eight and fifteen starved ports that launch a cell now and then
+  initial begin
+    wait (turn == CASE_STARVED_MANY8_8);
+    case_start(CASE_STARVED_MANY8_8);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    starved_source(8'd8, 8, 0, 500, 4096);
+    case_end(CASE_STARVED_MANY8_8);
+  end
+
+  initial begin
+    wait (turn == CASE_STARVED_MANY8_0);
+    case_start(CASE_STARVED_MANY8_0);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
+    starved_source(8'd0, 8, 0, 500, 4096);
+    case_end(CASE_STARVED_MANY8_0);
+  end
+
+  initial begin
+    wait (turn == CASE_STARVED_MANY15_8);
+    case_start(CASE_STARVED_MANY15_8);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
+    starved_source(8'd8, 15, 0, 500, 4096);
+    case_end(CASE_STARVED_MANY15_8);
+  end
+
+  initial begin
+    wait (turn == CASE_STARVED_MANY15_0);
+    case_start(CASE_STARVED_MANY15_0);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
+    starved_source(8'd0, 15, 0, 500, 4096);
+    case_end(CASE_STARVED_MANY15_0);
+  end
+
   // Idle credits parked everywhere
   initial begin
     wait (turn == CASE_IDLE_STALE);
@@ -2459,8 +2499,8 @@ module tb_credit_sched;
     flow_cells = 0;
     stop_out = '0;
     policy_log_out = N;
-    {held_quiet_seen, held_reserve_seen, held_wait_seen, trickle_seen, crowded_seen} = '0;
-    fresh_full_seen = 0;
+    {held_quiet_seen, held_wait_seen, trickle_seen, crowded_seen} = '0;
+    full_seen = 0;
 
     // Run the cases of one part, or of all with +part=all
     if (!$value$plusargs("part=%s", part)) part = "all";
@@ -2478,9 +2518,8 @@ module tb_credit_sched;
              tally(tally_clamp));
     $display("tb_credit_sched: %0d slots taken from a class in turn, %0d grants to a class owed its turn, %0d picks past the share",
              tally(tally_swap), tally(tally_debt), tally(tally_fair));
-    $display("tb_credit_sched: held back for quiet %0d, for the reserve %0d, while crowded %0d and while fresh-full %0d source-slots, %0d requests passed over, %0d trickle grants",
-             held_quiet_seen, held_reserve_seen, crowded_seen, fresh_full_seen, held_wait_seen,
-             trickle_seen);
+    $display("tb_credit_sched: held back for quiet %0d, while crowded %0d and while full %0d source-slots, %0d requests passed over, %0d trickle grants",
+             held_quiet_seen, crowded_seen, full_seen, held_wait_seen, trickle_seen);
     $display("tb_credit_sched: %0d credits to held-back sources for their takes", refill_seen);
 
     // Print the cases reached, which dv/unit/credit_sched/reached.awk adds
@@ -2497,11 +2536,10 @@ module tb_credit_sched;
     $display("tb_credit_sched: reached debt %0d", tally(tally_debt));
     $display("tb_credit_sched: reached fair %0d", tally(tally_fair));
     $display("tb_credit_sched: reached held_quiet %0d", held_quiet_seen);
-    $display("tb_credit_sched: reached held_reserve %0d", held_reserve_seen);
     $display("tb_credit_sched: reached held_wait %0d", held_wait_seen);
     $display("tb_credit_sched: reached trickle %0d", trickle_seen);
     $display("tb_credit_sched: reached held_crowded %0d", crowded_seen);
-    $display("tb_credit_sched: reached held_fresh %0d", fresh_full_seen);
+    $display("tb_credit_sched: reached held_full %0d", full_seen);
     $display("tb_credit_sched: reached refill %0d", refill_seen);
 
     if (arb_checks < 1000 || arb_wraps < 100) begin

@@ -91,8 +91,8 @@ module tb_issue_check
   bit          seen_old    [P];
   bit          seen_older  [P];
   int unsigned stale_total_before;
-  int unsigned fresh_total_before;
-  int unsigned fresh_total_latest;
+  int unsigned used_total_before;
+  int unsigned used_total_latest;
   int unsigned park_stale;
   bit          park_room_q;
 
@@ -113,9 +113,8 @@ module tb_issue_check
   int unsigned clear_issues = 0;
   int unsigned clamps = 0;
   int unsigned held_quiet = 0;
-  int unsigned held_reserve = 0;
   int unsigned held_crowded = 0;
-  int unsigned held_fresh = 0;
+  int unsigned held_full = 0;
   int unsigned park_limited = 0;
   int unsigned stale_total_peak = 0;
   int unsigned held_waits = 0;
@@ -165,8 +164,8 @@ module tb_issue_check
     foreach (seen_old[s]) seen_old[s] = 1'b0;
     foreach (seen_older[s]) seen_older[s] = 1'b0;
     stale_total_before = 0;
-    fresh_total_before = 0;
-    fresh_total_latest = 0;
+    used_total_before = 0;
+    used_total_latest = 0;
     park_stale = 0;
     park_room_q = 1'b0;
     stale_total_peak = 0;
@@ -238,17 +237,16 @@ module tb_issue_check
       bit held_old[P];
       bit refill_old[P];
       bit heavy;
-      bit reserve;
       bit quiet_s;
       bit crowded;
       bit rule_crowded;
-      bit rule_fresh;
+      bit rule_full;
       bit silent_s;
-      bit fresh_full;
+      bit full;
       int unsigned used[P];
       int unsigned stale[P];
       int unsigned stale_total;
-      int unsigned fresh_total;
+      int unsigned used_total;
 
       // Candidates: sources under the share first, else every pending
       // source, and every eighth grant of a class from all pending sources,
@@ -356,10 +354,9 @@ module tb_issue_check
 
       // Used counts: the share count less the idle credit and twice the
       // recent takes, not below 0. Stale counts: the used count less
-      // cap / 32 while silent or not fresh. Fresh total: the used counts of
-      // fresh, not silent sources.
+      // cap / 32 while silent or not fresh. Used total: every used count.
       stale_total = 0;
-      fresh_total = 0;
+      used_total = 0;
       for (int s = 0; s < P; s++) begin
         used[s] = (hold[s] && count_old[s] != 0) ? count_old[s] - 1 : count_old[s];
         used[s] = (used[s] > 2 * took[s]) ? used[s] - 2 * took[s] : 0;
@@ -368,19 +365,16 @@ module tb_issue_check
         stale[s] = (silent_s || !fresh[s]) && used[s] > 32'(cap_i) / 32
                    ? used[s] - 32'(cap_i) / 32 : 0;
         stale_total += stale[s];
-        if (fresh[s] && !silent_s) fresh_total += used[s];
+        used_total += used[s];
       end
 
       // Held back: above a quarter of the cap with no take and no zero
-      // count since the previous epoch began, or above a quarter of the cap
-      // plus the recent takes with half the cap out besides the idle
-      // credits, or a stale count above 0 while crowded, or fresh, not
-      // silent and a used count above 0 while fresh-full. Crowded takes the
-      // stale total of phase 1 of the slot before, and fresh-full the fresh
-      // total of phase 0 of the slot before.
-      reserve = outstanding >= 32'(cap_i) / 2 + hold_count_q;
+      // count since the previous epoch began, or a stale count above 0
+      // while crowded, or a used count above cap / 32 while full. Crowded
+      // takes the stale total of phase 1 of the slot before, and full the
+      // used total of phase 0 of the slot before.
       crowded = stale_total_before > 32'(cap_i) / 4;
-      fresh_full = fresh_total_before > 32'(cap_i) / 2;
+      full = used_total_before > 32'(cap_i) / 2;
       for (int s = 0; s < P; s++) begin
         seen_now[s] = (take_q && take_src_q == s) || count_old[s] == 0;
         if (ph_i) begin
@@ -388,14 +382,11 @@ module tb_issue_check
           quiet_s = !(seen[s] || seen_prev[s]);
           silent_s = quiet_s && !seen_old[s] && !seen_older[s];
           rule_crowded = crowded && stale[s] != 0;
-          rule_fresh = fresh_full && fresh[s] && !silent_s && used[s] > 32'(cap_i) / 32;
-          held[s] = (heavy && quiet_s)
-                    || (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve)
-                    || rule_crowded || rule_fresh;
+          rule_full = full && used[s] > 32'(cap_i) / 32;
+          held[s] = (heavy && quiet_s) || rule_crowded || rule_full;
           if (heavy && quiet_s) held_quiet++;
-          else if (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve) held_reserve++;
           if (rule_crowded) held_crowded++;
-          if (rule_fresh) held_fresh++;
+          if (rule_full) held_full++;
         end
       end
       if (ph_i) begin
@@ -404,8 +395,8 @@ module tb_issue_check
         stale_total_before = stale_total;
         if (stale_total > stale_total_peak) stale_total_peak = stale_total;
       end else begin
-        fresh_total_before = fresh_total_latest;
-        fresh_total_latest = fresh_total;
+        used_total_before = used_total_latest;
+        used_total_latest = used_total;
       end
 
       // Fresh: set by a clear, and by a take that leaves the count at 0
