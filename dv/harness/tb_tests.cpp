@@ -950,6 +950,149 @@ bool test_throughput(Env& env, const Args& args) { return run_throughput(env, ar
 // The hot spot with every cell in class 0, at the measurement's load, warm-up and window
 bool test_hotspot_1class(Env& env, const Args& args) { return run_throughput(env, args, "hotspot", 1); }
 
+// Bounds on the other inputs' cells at a starved output
+constexpr double kTotalBound = 0.99;
+constexpr double kWindowBound = 0.95;
+
+// A cell of the other inputs to the starved output and the slot it was offered in
+struct Offer {
+  uint32_t id;
+  int64_t slot;
+};
+
+struct Served {
+  int64_t offered = 0;
+  int64_t fabric = 0;
+  int64_t model = 0;
+  double ratio() const { return offered ? static_cast<double>(fabric) / offered : 0.0; }
+  double model_ratio() const { return offered ? static_cast<double>(model) / offered : 0.0; }
+};
+
+// Whole span, worst window and backlog of the other inputs' cells at the starved output
+struct ServedFigures {
+  Served total;
+  double worst = 1e9;
+  double model_worst = 1e9;
+  double worst_rate = 1e9;
+  int worst_window = -1;
+  int64_t worst_first = -1;
+  Served worst_part;
+  int64_t largest_backlog = 0;
+  bool met() const { return total.ratio() >= kTotalBound && worst >= kWindowBound; }
+};
+
+// Clear CREDIT_SHARE and read it back
+void clear_credit_share(Env& env) {
+  env.write_reg(reg::CREDIT_SHARE, 0);
+  expect_reg(env, reg::CREDIT_SHARE, 0, "CREDIT_SHARE");
+  env.note("CREDIT_SHARE 0");
+}
+
+// Wait for the table clear, then enable with output d held not ready
+void enable_with_output_held(Env& env, int d) {
+  const int64_t init_start = env.cycle();
+  while ((env.apb_read(reg::STATUS) & 1) == 0)
+    if (env.cycle() - init_start > 4 * reg::INIT_CYCLES) throw Fatal("STATUS.INIT_DONE never set");
+  env.stall_egress(d, true);
+  env.write_reg(reg::CTRL, 1);
+  env.note("STATUS.INIT_DONE read, fabric enabled, output %d not ready", d);
+}
+
+// Run the span after the release of d in windows and return its last slot
+int64_t run_release_span(Env& env, const std::vector<Offer>& offers, int d, int64_t after, int64_t window) {
+  for (int64_t done = 0; done < after; done += window) {
+    env.run_slots(std::min(window, after - done));
+    env.note("  %lld slots after the release, %zu cells of the other inputs offered to output %d",
+             static_cast<long long>(done + std::min(window, after - done)), offers.size(), d);
+  }
+  return env.slot();
+}
+
+// Measure the other inputs' cells at d over the span from release to end and over every window
+// after the skipped slots
+ServedFigures served_figures(Env& env, const std::vector<Offer>& offers, int d, int64_t release, int64_t end,
+                             int64_t after, int64_t skip, int64_t window, int64_t allowance) {
+  // Count a cell offered in [first, last) as served when it leaves d before slot last + allowance.
+  // The rate beside it counts the cells that leave in the same span shifted by the allowance.
+  auto served = [&env, &offers, allowance](int64_t first, int64_t last) {
+    Served result;
+    for (const auto& offer : offers) {
+      if (offer.slot < first || offer.slot >= last) continue;
+      const CellRec& cell = env.cells[offer.id];
+      result.offered++;
+      if (cell.state == State::Delivered && cell.out_cycle / 2 < last + allowance) result.fabric++;
+      if (cell.model_slot >= 0 && cell.model_slot < last + allowance) result.model++;
+    }
+    return result;
+  };
+  auto shifted_rate = [&env, &offers, allowance](int64_t first, int64_t last) {
+    Served result;
+    for (const auto& offer : offers) {
+      const CellRec& cell = env.cells[offer.id];
+      if (offer.slot >= first && offer.slot < last) result.offered++;
+      const int64_t out_slot = cell.state == State::Delivered ? cell.out_cycle / 2 : -1;
+      if (out_slot >= first + allowance && out_slot < last + allowance) result.fabric++;
+      if (cell.model_slot >= first + allowance && cell.model_slot < last + allowance) result.model++;
+    }
+    return result;
+  };
+
+  // Check the whole span and every window after the skipped slots
+  ServedFigures figures;
+  figures.total = served(release, release + after);
+  const Served& total = figures.total;
+  env.note("output %d, cells of the other inputs offered in slots %lld to %lld and delivered by %lld slots after "
+           "the span: %lld of %lld (%.4f), model %.4f",
+           d, static_cast<long long>(release), static_cast<long long>(release + after - 1),
+           static_cast<long long>(allowance), static_cast<long long>(total.fabric),
+           static_cast<long long>(total.offered), total.ratio(), total.model_ratio());
+  int windows = 0;
+  for (int64_t first = release + skip; first + window <= release + after; first += window, ++windows) {
+    const Served part = served(first, first + window);
+    const Served rate = shifted_rate(first, first + window);
+    env.note("  window %d, slots %lld to %lld after the release: %lld of %lld served (%.4f), model %.4f; rate %.4f, "
+             "model %.4f",
+             windows, static_cast<long long>(first - release), static_cast<long long>(first - release + window - 1),
+             static_cast<long long>(part.fabric), static_cast<long long>(part.offered), part.ratio(),
+             part.model_ratio(), rate.ratio(), rate.model_ratio());
+    figures.worst_rate = std::min(figures.worst_rate, rate.ratio());
+    if (part.offered == 0) env.error("no cells of the other inputs offered in window " + std::to_string(windows));
+    if (part.ratio() < figures.worst) {
+      figures.worst = part.ratio();
+      figures.worst_window = windows;
+      figures.worst_first = first;
+      figures.worst_part = part;
+    }
+    figures.model_worst = std::min(figures.model_worst, part.model_ratio());
+  }
+
+  // Follow the backlog of the other inputs' cells at d through the span
+  std::vector<int64_t> change(end - release + 2, 0);
+  for (const auto& offer : offers) {
+    const CellRec& cell = env.cells[offer.id];
+    change[offer.slot - release]++;
+    if (cell.state == State::Delivered && cell.out_cycle / 2 < end) change[cell.out_cycle / 2 - release + 1]--;
+  }
+  int64_t backlog = 0;
+  for (int64_t step : change) figures.largest_backlog = std::max(figures.largest_backlog, backlog += step);
+  return figures;
+}
+
+// Fail case n on a missed span or window bound, and on a reference model that misses them too.
+// The window message comes from the test.
+void check_served(Env& env, int n, int d, const ServedFigures& figures, int64_t allowance,
+                  const std::string& window_miss) {
+  if (figures.total.ratio() < kTotalBound)
+    env.error("case " + std::to_string(n) + ": output " + std::to_string(d) +
+              " delivered less than 0.99 of the other inputs' offer over the span");
+  if (figures.worst < kWindowBound) env.error(window_miss);
+
+  // A model below the bounds means the allowance is too short for the traffic
+  if (figures.total.model_ratio() < kTotalBound || figures.model_worst < kWindowBound)
+    env.error("case " + std::to_string(n) + ": the reference model misses the bounds, so the allowance of " +
+              std::to_string(allowance) + " slots is too short");
+}
+
 // One input holds class-3 credits of output d that it cannot use beside its own class-0 stream,
 // while the other inputs offer light traffic to d. Each case draws its ports from its own seed.
 bool run_starved_port(Env& env, const Args& args, bool share_off) {
@@ -962,14 +1105,7 @@ bool run_starved_port(Env& env, const Args& args, bool share_off) {
   const int64_t window = args.num("window", 1000);
   const int64_t allowance = args.num("allowance", 200);
   const double other_load = args.real("load", 0.06);
-  constexpr double kTotalBound = 0.99;
-  constexpr double kWindowBound = 0.95;
   if (after < skip + window) throw Fatal("+after must cover the skipped slots and one window");
-
-  struct Offer {
-    uint32_t id;
-    int64_t slot;
-  };
 
   for (int n = 0; n < cases; ++n) {
     const uint64_t case_seed = env.options.seed + n;
@@ -985,19 +1121,9 @@ bool run_starved_port(Env& env, const Args& args, bool share_off) {
     // Reset, wait for the table clear, then enable with d held not ready
     env.note("reset");
     env.power_on();
-    if (share_off) {
-      env.write_reg(reg::CREDIT_SHARE, 0);
-      expect_reg(env, reg::CREDIT_SHARE, 0, "CREDIT_SHARE");
-      env.note("CREDIT_SHARE 0");
-    } else {
-      expect_reg(env, reg::CREDIT_SHARE, 8, "CREDIT_SHARE at reset");
-    }
-    const int64_t init_start = env.cycle();
-    while ((env.apb_read(reg::STATUS) & 1) == 0)
-      if (env.cycle() - init_start > 4 * reg::INIT_CYCLES) throw Fatal("STATUS.INIT_DONE never set");
-    env.stall_egress(d, true);
-    env.write_reg(reg::CTRL, 1);
-    env.note("STATUS.INIT_DONE read, fabric enabled, output %d not ready", d);
+    if (share_off) clear_credit_share(env);
+    else expect_reg(env, reg::CREDIT_SHARE, 8, "CREDIT_SHARE at reset");
+    enable_with_output_held(env, d);
 
     // Queue the class-3 cells of x back to back
     for (int k = 0; k < held_cells; ++k) env.send(x, tuser_of(d, 3), Kind::Good, 1);
@@ -1015,109 +1141,26 @@ bool run_starved_port(Env& env, const Args& args, bool share_off) {
         offers.push_back({env.send(src, tuser_of(d, env.rng.below(kClasses)), Kind::Good, 3), slot});
       }
     });
-    for (int64_t done = 0; done < after; done += window) {
-      env.run_slots(std::min(window, after - done));
-      env.note("  %lld slots after the release, %zu cells of the other inputs offered to output %d",
-               static_cast<long long>(done + std::min(window, after - done)), offers.size(), d);
-    }
-    const int64_t end = env.slot();
+    const int64_t end = run_release_span(env, offers, d, after, window);
     int64_t held_delivered = 0;
     for (const auto& cell : env.cells)
       if (cell.epoch == env.epoch && cell.tag == 1 && cell.state == State::Delivered) held_delivered++;
     finish(env, true, 12000);
 
-    // Count a cell offered in [first, last) as served when it leaves d before slot last + allowance.
-    // The rate beside it counts the cells that leave in the same span shifted by the allowance.
-    struct Served {
-      int64_t offered = 0;
-      int64_t fabric = 0;
-      int64_t model = 0;
-      double ratio() const { return offered ? static_cast<double>(fabric) / offered : 0.0; }
-      double model_ratio() const { return offered ? static_cast<double>(model) / offered : 0.0; }
-    };
-    auto served = [&env, &offers, allowance](int64_t first, int64_t last) {
-      Served result;
-      for (const auto& offer : offers) {
-        if (offer.slot < first || offer.slot >= last) continue;
-        const CellRec& cell = env.cells[offer.id];
-        result.offered++;
-        if (cell.state == State::Delivered && cell.out_cycle / 2 < last + allowance) result.fabric++;
-        if (cell.model_slot >= 0 && cell.model_slot < last + allowance) result.model++;
-      }
-      return result;
-    };
-    auto shifted_rate = [&env, &offers, allowance](int64_t first, int64_t last) {
-      Served result;
-      for (const auto& offer : offers) {
-        const CellRec& cell = env.cells[offer.id];
-        if (offer.slot >= first && offer.slot < last) result.offered++;
-        const int64_t out_slot = cell.state == State::Delivered ? cell.out_cycle / 2 : -1;
-        if (out_slot >= first + allowance && out_slot < last + allowance) result.fabric++;
-        if (cell.model_slot >= first + allowance && cell.model_slot < last + allowance) result.model++;
-      }
-      return result;
-    };
-
-    // Check the whole span and every window after the skipped slots
-    const Served total = served(release, release + after);
-    env.note("output %d, cells of the other inputs offered in slots %lld to %lld and delivered by %lld slots after "
-             "the span: %lld of %lld (%.4f), model %.4f",
-             d, static_cast<long long>(release), static_cast<long long>(release + after - 1),
-             static_cast<long long>(allowance), static_cast<long long>(total.fabric),
-             static_cast<long long>(total.offered), total.ratio(), total.model_ratio());
-    double worst = 1e9;
-    double model_worst = 1e9;
-    double worst_rate = 1e9;
-    int worst_window = -1;
-    int windows = 0;
-    for (int64_t first = release + skip; first + window <= release + after; first += window, ++windows) {
-      const Served part = served(first, first + window);
-      const Served rate = shifted_rate(first, first + window);
-      env.note("  window %d, slots %lld to %lld after the release: %lld of %lld served (%.4f), model %.4f; rate %.4f, "
-               "model %.4f",
-               windows, static_cast<long long>(first - release), static_cast<long long>(first - release + window - 1),
-               static_cast<long long>(part.fabric), static_cast<long long>(part.offered), part.ratio(),
-               part.model_ratio(), rate.ratio(), rate.model_ratio());
-      worst_rate = std::min(worst_rate, rate.ratio());
-      if (part.offered == 0) env.error("no cells of the other inputs offered in window " + std::to_string(windows));
-      if (part.ratio() < worst) {
-        worst = part.ratio();
-        worst_window = windows;
-      }
-      model_worst = std::min(model_worst, part.model_ratio());
-    }
-
-    // Follow the backlog of the other inputs' cells at d through the span
-    std::vector<int64_t> change(end - release + 2, 0);
-    for (const auto& offer : offers) {
-      const CellRec& cell = env.cells[offer.id];
-      change[offer.slot - release]++;
-      if (cell.state == State::Delivered && cell.out_cycle / 2 < end) change[cell.out_cycle / 2 - release + 1]--;
-    }
-    int64_t backlog = 0;
-    int64_t largest = 0;
-    for (int64_t step : change) largest = std::max(largest, backlog += step);
-
-    const bool met = total.ratio() >= kTotalBound && worst >= kWindowBound;
+    const ServedFigures figures = served_figures(env, offers, d, release, end, after, skip, window, allowance);
+    const Served& total = figures.total;
     std::printf("RESULT %s case %d seed %llu x %d d %d e %d: span %.4f worst window %.4f (window %d) | model %.4f "
                 "worst %.4f | target span >= %.2f, every window >= %.2f: %s | worst window rate %.4f, class-3 cells "
                 "of x delivered in %lld slots: %lld of %d, largest backlog of the others at d %lld\n",
-                test, n, static_cast<unsigned long long>(case_seed), x, d, e, total.ratio(), worst, worst_window,
-                total.model_ratio(), model_worst, kTotalBound, kWindowBound, met ? "met" : "MISS", worst_rate,
-                static_cast<long long>(end - release), static_cast<long long>(held_delivered), held_cells,
-                static_cast<long long>(largest));
+                test, n, static_cast<unsigned long long>(case_seed), x, d, e, total.ratio(), figures.worst,
+                figures.worst_window, total.model_ratio(), figures.model_worst, kTotalBound, kWindowBound,
+                figures.met() ? "met" : "MISS", figures.worst_rate, static_cast<long long>(end - release),
+                static_cast<long long>(held_delivered), held_cells, static_cast<long long>(figures.largest_backlog));
     std::fflush(stdout);
-    if (total.ratio() < kTotalBound)
-      env.error("case " + std::to_string(n) + ": output " + std::to_string(d) +
-                " delivered less than 0.99 of the other inputs' offer over the span");
-    if (worst < kWindowBound)
-      env.error("case " + std::to_string(n) + ": output " + std::to_string(d) + " delivered " + std::to_string(worst) +
-                " of the other inputs' offer in window " + std::to_string(worst_window) + ", below 0.95");
-
-    // A model below the bounds means the allowance is too short for the traffic
-    if (total.model_ratio() < kTotalBound || model_worst < kWindowBound)
-      env.error("case " + std::to_string(n) + ": the reference model misses the bounds, so the allowance of " +
-                std::to_string(allowance) + " slots is too short");
+    check_served(env, n, d, figures, allowance,
+                 "case " + std::to_string(n) + ": output " + std::to_string(d) + " delivered " +
+                     std::to_string(figures.worst) + " of the other inputs' offer in window " +
+                     std::to_string(figures.worst_window) + ", below 0.95");
   }
   return true;
 }
@@ -1138,16 +1181,9 @@ bool run_starved_ports(Env& env, const Args& args, int starved, bool share_off) 
   const int64_t window = args.num("window", 1000);
   const int64_t allowance = args.num("allowance", 200);
   const double total_load = args.real("load", 0.9);
-  constexpr double kTotalBound = 0.99;
-  constexpr double kWindowBound = 0.95;
   if (starved < 1 || starved > kPorts - 2) throw Fatal("the starved inputs must leave two ports");
   if (after < skip + window) throw Fatal("+after must cover the skipped slots and one window");
   const double other_load = total_load / (kPorts - starved);
-
-  struct Offer {
-    uint32_t id;
-    int64_t slot;
-  };
 
   for (int n = 0; n < cases; ++n) {
     const uint64_t case_seed = env.options.seed + n;
@@ -1178,19 +1214,10 @@ bool run_starved_ports(Env& env, const Args& args, int starved, bool share_off) 
     expect_reg(env, reg::CREDIT_CAP, 128, "CREDIT_CAP at reset");
     expect_reg(env, reg::CREDIT_HOLD_TIME, 4096, "CREDIT_HOLD_TIME at reset");
     expect_reg(env, reg::CREDIT_SHARE, 8, "CREDIT_SHARE at reset");
-    if (share_off) {
-      env.write_reg(reg::CREDIT_SHARE, 0);
-      expect_reg(env, reg::CREDIT_SHARE, 0, "CREDIT_SHARE");
-      env.note("CREDIT_SHARE 0");
-    }
+    if (share_off) clear_credit_share(env);
 
     // Wait for the table clear, then enable with d held not ready
-    const int64_t init_start = env.cycle();
-    while ((env.apb_read(reg::STATUS) & 1) == 0)
-      if (env.cycle() - init_start > 4 * reg::INIT_CYCLES) throw Fatal("STATUS.INIT_DONE never set");
-    env.stall_egress(d, true);
-    env.write_reg(reg::CTRL, 1);
-    env.note("STATUS.INIT_DONE read, fabric enabled, output %d not ready", d);
+    enable_with_output_held(env, d);
 
     // Queue the class-3 cells of every starved input back to back
     std::vector<uint32_t> held;
@@ -1224,123 +1251,35 @@ bool run_starved_ports(Env& env, const Args& args, int starved, bool share_off) 
         }
       }
     });
-    for (int64_t done = 0; done < after; done += window) {
-      env.run_slots(std::min(window, after - done));
-      env.note("  %lld slots after the release, %zu cells of the other inputs offered to output %d",
-               static_cast<long long>(done + std::min(window, after - done)), offers.size(), d);
-    }
-    const int64_t end = env.slot();
+    const int64_t end = run_release_span(env, offers, d, after, window);
     int64_t held_delivered = 0;
     for (uint32_t id : held)
       if (env.cells[id].state == State::Delivered) held_delivered++;
     finish(env, true, 12000);
 
-    // Count a cell offered in [first, last) as served when it leaves d before slot last + allowance.
-    // The rate beside it counts the cells that leave in the same span shifted by the allowance.
-    struct Served {
-      int64_t offered = 0;
-      int64_t fabric = 0;
-      int64_t model = 0;
-      double ratio() const { return offered ? static_cast<double>(fabric) / offered : 0.0; }
-      double model_ratio() const { return offered ? static_cast<double>(model) / offered : 0.0; }
-    };
-    auto served = [&env, &offers, allowance](int64_t first, int64_t last) {
-      Served result;
-      for (const auto& offer : offers) {
-        if (offer.slot < first || offer.slot >= last) continue;
-        const CellRec& cell = env.cells[offer.id];
-        result.offered++;
-        if (cell.state == State::Delivered && cell.out_cycle / 2 < last + allowance) result.fabric++;
-        if (cell.model_slot >= 0 && cell.model_slot < last + allowance) result.model++;
-      }
-      return result;
-    };
-    auto shifted_rate = [&env, &offers, allowance](int64_t first, int64_t last) {
-      Served result;
-      for (const auto& offer : offers) {
-        const CellRec& cell = env.cells[offer.id];
-        if (offer.slot >= first && offer.slot < last) result.offered++;
-        const int64_t out_slot = cell.state == State::Delivered ? cell.out_cycle / 2 : -1;
-        if (out_slot >= first + allowance && out_slot < last + allowance) result.fabric++;
-        if (cell.model_slot >= first + allowance && cell.model_slot < last + allowance) result.model++;
-      }
-      return result;
-    };
-
-    // Check the whole span and every window after the skipped slots
-    const Served total = served(release, release + after);
-    env.note("output %d, cells of the other inputs offered in slots %lld to %lld and delivered by %lld slots after "
-             "the span: %lld of %lld (%.4f), model %.4f",
-             d, static_cast<long long>(release), static_cast<long long>(release + after - 1),
-             static_cast<long long>(allowance), static_cast<long long>(total.fabric),
-             static_cast<long long>(total.offered), total.ratio(), total.model_ratio());
-    double worst = 1e9;
-    double model_worst = 1e9;
-    double worst_rate = 1e9;
-    int worst_window = -1;
-    int64_t worst_first = -1;
-    Served worst_part;
-    int windows = 0;
-    for (int64_t first = release + skip; first + window <= release + after; first += window, ++windows) {
-      const Served part = served(first, first + window);
-      const Served rate = shifted_rate(first, first + window);
-      env.note("  window %d, slots %lld to %lld after the release: %lld of %lld served (%.4f), model %.4f; rate %.4f, "
-               "model %.4f",
-               windows, static_cast<long long>(first - release), static_cast<long long>(first - release + window - 1),
-               static_cast<long long>(part.fabric), static_cast<long long>(part.offered), part.ratio(),
-               part.model_ratio(), rate.ratio(), rate.model_ratio());
-      worst_rate = std::min(worst_rate, rate.ratio());
-      if (part.offered == 0) env.error("no cells of the other inputs offered in window " + std::to_string(windows));
-      if (part.ratio() < worst) {
-        worst = part.ratio();
-        worst_window = windows;
-        worst_first = first;
-        worst_part = part;
-      }
-      model_worst = std::min(model_worst, part.model_ratio());
-    }
-
-    // Follow the backlog of the other inputs' cells at d through the span
-    std::vector<int64_t> change(end - release + 2, 0);
-    for (const auto& offer : offers) {
-      const CellRec& cell = env.cells[offer.id];
-      change[offer.slot - release]++;
-      if (cell.state == State::Delivered && cell.out_cycle / 2 < end) change[cell.out_cycle / 2 - release + 1]--;
-    }
-    int64_t backlog = 0;
-    int64_t largest = 0;
-    for (int64_t step : change) largest = std::max(largest, backlog += step);
-
-    const bool met = total.ratio() >= kTotalBound && worst >= kWindowBound;
+    const ServedFigures figures = served_figures(env, offers, d, release, end, after, skip, window, allowance);
+    const Served& total = figures.total;
     std::printf("RESULT %s case %d seed %llu x %s d %d: span %.4f worst window %.4f (window %d) | model %.4f "
                 "worst %.4f | target span >= %.2f, every window >= %.2f: %s | worst window rate %.4f, class-3 cells "
                 "of the starved inputs delivered in %lld slots: %lld of %zu, largest backlog of the others at d "
                 "%lld, congestion drops %lld\n",
-                test.c_str(), n, static_cast<unsigned long long>(case_seed), names.c_str(), d, total.ratio(), worst,
-                worst_window, total.model_ratio(), model_worst, kTotalBound, kWindowBound, met ? "met" : "MISS",
-                worst_rate, static_cast<long long>(end - release), static_cast<long long>(held_delivered),
-                held.size(), static_cast<long long>(largest), static_cast<long long>(env.last_drops));
+                test.c_str(), n, static_cast<unsigned long long>(case_seed), names.c_str(), d, total.ratio(),
+                figures.worst, figures.worst_window, total.model_ratio(), figures.model_worst, kTotalBound,
+                kWindowBound, figures.met() ? "met" : "MISS", figures.worst_rate,
+                static_cast<long long>(end - release), static_cast<long long>(held_delivered), held.size(),
+                static_cast<long long>(figures.largest_backlog), static_cast<long long>(env.last_drops));
     std::fflush(stdout);
-    if (total.ratio() < kTotalBound)
-      env.error("case " + std::to_string(n) + ": output " + std::to_string(d) +
-                " delivered less than 0.99 of the other inputs' offer over the span");
-    if (worst < kWindowBound) {
-      char text[320];
-      std::snprintf(text, sizeof text,
-                    "case %d: output %d served %lld of %lld cells offered %lld to %lld slots after the release "
-                    "(slots %lld to %lld of the run), expected at least 0.95 by slot %lld, observed %.4f",
-                    n, d, static_cast<long long>(worst_part.fabric), static_cast<long long>(worst_part.offered),
-                    static_cast<long long>(worst_first - release),
-                    static_cast<long long>(worst_first - release + window - 1),
-                    static_cast<long long>(worst_first), static_cast<long long>(worst_first + window - 1),
-                    static_cast<long long>(worst_first + window + allowance), worst);
-      env.error(text);
-    }
-
-    // A model below the bounds means the allowance is too short for the traffic
-    if (total.model_ratio() < kTotalBound || model_worst < kWindowBound)
-      env.error("case " + std::to_string(n) + ": the reference model misses the bounds, so the allowance of " +
-                std::to_string(allowance) + " slots is too short");
+    const int64_t worst_first = figures.worst_first;
+    char window_miss[320];
+    std::snprintf(window_miss, sizeof window_miss,
+                  "case %d: output %d served %lld of %lld cells offered %lld to %lld slots after the release "
+                  "(slots %lld to %lld of the run), expected at least 0.95 by slot %lld, observed %.4f",
+                  n, d, static_cast<long long>(figures.worst_part.fabric),
+                  static_cast<long long>(figures.worst_part.offered), static_cast<long long>(worst_first - release),
+                  static_cast<long long>(worst_first - release + window - 1), static_cast<long long>(worst_first),
+                  static_cast<long long>(worst_first + window - 1),
+                  static_cast<long long>(worst_first + window + allowance), figures.worst);
+    check_served(env, n, d, figures, allowance, window_miss);
   }
   return true;
 }
