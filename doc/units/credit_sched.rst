@@ -473,7 +473,8 @@ holding it back does not lower the rate at which its cells already flow.
        end of every epoch, saturating at 127
    * - used count
      - the share count of s, less 1 while s holds an idle credit for d,
-       less twice the recent takes, but not below 0
+       less twice the recent takes rounded down to a multiple of 8, but
+       not below 0
    * - stale count
      - the used count less ``credit_cap`` / 32 (4 at reset), if s is
        silent or not fresh and the used count is above it, and otherwise 0
@@ -532,7 +533,7 @@ idle credits at other sources.
 
 Once every 8 epochs (512 slots) the output offers the held-back sources
 for one grant, if the stale total is at most ``credit_cap`` / 4 plus
-``credit_cap`` / 8 (48 at reset). The flag is set at the end of every
+``credit_cap`` / 8 (48 at reset) and the output is not full. The flag is set at the end of every
 eighth epoch, counted from reset, and cleared by the first grant to a
 held-back source whose refill flag is clear. While it is set and the
 total allows it, every source with a budget is offered as if none were
@@ -550,15 +551,18 @@ The rules rest on the following figures at the reset cap of 128.
   about 36 slots at k = 4 and 48 at k = 8 with empty VOMQs. Congestion
   at the ingress lengthens it, to about 100 slots on bursts of 10 at 0.98
   load (Slot-level performance model, section "Source share").
-* Twice the recent takes of a flowing source, at least 128 r, cover its
-  r T credits in flight while its turnaround T is at most 128 slots. An
+* Twice the recent takes of a flowing source, rounded down to a multiple
+  of 8, at least 128 r - 6, cover its r T credits in flight, but for 6,
+  while its turnaround T is at most 128 slots. An
   output that delivers a cell every slot has a turnaround of at most the
   cap, 128 slots, so the used count of a flowing source is 0 but for a
   few credits of a flow that is still speeding up. The two totals
   therefore count the credits that no take accounts for. A starved port
   that launches a cell now and then is not fresh after its first take
   and counts in the stale total from then on. Its take lowers its used
-  count by three, and its refill brings back one credit.
+  count by one, and its refill brings back one credit. Fewer than four
+  takes in an epoch give it no room, so such a port cannot climb a
+  little with every launch.
 * A flow that starts from nothing is fresh until its first take, one
   turnaround later, and counts only in the used total until then, so the
   start of a burst is never stale. A flow at full rate holds at most
@@ -577,15 +581,16 @@ The rules rest on the following figures at the reset cap of 128.
 * While the output is full, no source with more than ``credit_cap`` / 32
   credits beyond twice its recent takes gets another. The sources whose
   cells do not arrive therefore hold together at most half the cap, or
-  ``credit_cap`` / 32 + 1 each if that is more, plus one credit for each
-  slot of the pipeline and the trickle. Once they have had a take or are
-  silent, they hold at most a quarter of the cap plus ``credit_cap`` / 32
-  each. In the 16-port case of four starved inputs, with the 12 other
+  ``credit_cap`` / 32 + 1 each if that is more, plus the idle credits
+  they held before their cells came and one credit for each slot of the
+  pipeline. Once they have had a take or are silent, they also hold at
+  most a quarter of the cap plus ``credit_cap`` / 32 each. In the 16-port case of four starved inputs, with the 12 other
   inputs offering 0.075 cells per slot each to d, the others need only
   about 0.9 x 36, so about 32 credits. With 15 starved inputs the 16th
   keeps at least 128 - 15 x 5 = 53.
 * The trickle adds at most one credit per 512 slots to the held-back
-  sources of an output, and none while the stale total is above 48.
+  sources of an output, and none while the stale total is above 48 or
+  the output is full.
   Idle credits are parked only while the idle credit holders and the
   stale total together are below half the cap, so parked and stale
   credits leave the others half the cap.

@@ -46,9 +46,10 @@ HARNESS_SUBMAKE_JOBS := $(if $(filter -j%,$(MAKEFLAGS)),,-j $(HARNESS_JOBS))
 # Egress backpressure runs of make test, listed below with the rest of the sweep
 EGRESS_CI_RUNS := egress-r097-l090 egress-r097-l095 egress-r090-l095 egress-isolation egress-hold
 
-# Several starved inputs at one output, four and three of them
+# Several starved inputs at one output, four, three, eight and fourteen of them
 STARVED_PORTS_TESTS := harness-starved-ports4 harness-starved-ports4-share0 harness-starved-ports3 \
-                       harness-starved-ports3-share0
+                       harness-starved-ports3-share0 harness-starved-ports8 harness-starved-ports8-share0 \
+                       harness-starved-ports14 harness-starved-ports14-share0
 
 HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-after-reset harness-rx-errors \
                  harness-backpressure harness-reset harness-credit-cap32 harness-cap-change \

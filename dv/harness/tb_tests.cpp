@@ -1288,6 +1288,10 @@ bool test_starved_ports4(Env& env, const Args& args) { return run_starved_ports(
 bool test_starved_ports4_share0(Env& env, const Args& args) { return run_starved_ports(env, args, 4, true); }
 bool test_starved_ports3(Env& env, const Args& args) { return run_starved_ports(env, args, 3, false); }
 bool test_starved_ports3_share0(Env& env, const Args& args) { return run_starved_ports(env, args, 3, true); }
+bool test_starved_ports8(Env& env, const Args& args) { return run_starved_ports(env, args, 8, false); }
+bool test_starved_ports8_share0(Env& env, const Args& args) { return run_starved_ports(env, args, 8, true); }
+bool test_starved_ports14(Env& env, const Args& args) { return run_starved_ports(env, args, 14, false); }
+bool test_starved_ports14_share0(Env& env, const Args& args) { return run_starved_ports(env, args, 14, true); }
 
 bool test_latency(Env& env, const Args& args) {
   const int count = static_cast<int>(args.num("cells", 64));
@@ -2657,6 +2661,8 @@ const std::vector<TestEntry>& test_list() {
       {"starved_port_share0", test_starved_port_share0},
       {"starved_ports4", test_starved_ports4}, {"starved_ports4_share0", test_starved_ports4_share0},
       {"starved_ports3", test_starved_ports3}, {"starved_ports3_share0", test_starved_ports3_share0},
+      {"starved_ports8", test_starved_ports8}, {"starved_ports8_share0", test_starved_ports8_share0},
+      {"starved_ports14", test_starved_ports14}, {"starved_ports14_share0", test_starved_ports14_share0},
   };
   return tests;
 }

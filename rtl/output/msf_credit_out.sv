@@ -643,7 +643,8 @@ module msf_credit_out
       end
       if (phase_q) begin
         epoch_q      <= epoch_q + 1'b1;
-        trickle_ok_q <= 32'(total_q) <= 32'(cap_i[7:2]) + 32'(cap_i[7:3]);
+        trickle_ok_q <= 32'(total_q) <= 32'(cap_i[7:2]) + 32'(cap_i[7:3])
+            && 32'(used_slot_q) <= 32'(cap_i[7:1]);
         stale_slot_q <= total_q;
         for (int s = 0; s < P; s++) begin
           held_q[s] <= (32'(share_q[s]) > 32'(cap_i[7:2]) && quiet[s])
@@ -709,15 +710,17 @@ module msf_credit_out
   end
 
   // Form the used counts and the totals' terms
-  // A used count leaves out the idle credit and twice the recent takes, so
-  // a flow's own credits in flight never count. It is clamped at 127 before
+  // A used count leaves out the idle credit and twice the recent takes,
+  // rounded down to a multiple of 8, so a flow's own credits in flight
+  // never count and the odd take of a starved port that launches now and
+  // then earns it no room. It is clamped at 127 before
   // it is summed. The thresholds are at most 64, so every comparison of a
   // total gives the exact result.
   always_comb begin
     for (int s = 0; s < P; s++) begin
       logic [SHARE_W:0]   over;
       logic [SHARE_W-1:0] less;
-      over          = {1'b0, share_q[s]} - {1'b0, took_q[s], hold_q[s] && share_q[s] != '0};
+      over          = {1'b0, share_q[s]} - {1'b0, took_q[s][TookW-1:2], 2'b00, hold_q[s] && share_q[s] != '0};
       less          = over[SHARE_W] ? '0 : over[SHARE_W-1:0];
       used[s]       = (less > SHARE_W'(UsedMax)) ? UsedMax : UsedW'(less);
       quiet[s]      = !(seen_q[s] || seen_prev_q[s]);
@@ -771,7 +774,8 @@ module msf_credit_out
   // Offer the held-back sources for one grant every eighth epoch
   // A count left high by cells lost after the OM read looks like a starved
   // source, and only a credit whose cell reaches the egress can show it.
-  // The offer waits while the stale total is above half the cap.
+  // The offer waits while the stale total is above three eighths of the cap
+  // or the used total above half of it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trickle_cnt_q <= '0;
@@ -948,7 +952,7 @@ module msf_credit_out
       bit silent_s;
       whole = 32'(share_q[s]);
       if (hold_q[s] && whole != 0) whole = whole - 1;
-      whole = (whole > 2 * 32'(took_q[s])) ? whole - 2 * 32'(took_q[s]) : 0;
+      whole = (whole > 8 * (32'(took_q[s]) / 4)) ? whole - 8 * (32'(took_q[s]) / 4) : 0;
       quiet_s = !(seen_q[s] || seen_prev_q[s]);
       silent_s = quiet_s && !seen_old_q[s] && !seen_older_q[s];
       stale_check[s] = (silent_s || !fresh_q[s]) && whole > 32'(cap_i[7:5])
@@ -998,7 +1002,8 @@ module msf_credit_out
           crowded_held[s] <= stale_lag2 > 32'(cap_i[7:2]) && stale_hold[s];
           full_held[s] <= used_kept > 32'(cap_i[7:1]) && used_hold[s];
         end
-        trickle_allowed <= stale_lag2 <= 32'(cap_i[7:2]) + 32'(cap_i[7:3]);
+        trickle_allowed <= stale_lag2 <= 32'(cap_i[7:2]) + 32'(cap_i[7:3])
+            && used_kept <= 32'(cap_i[7:1]);
       end
     end
   end

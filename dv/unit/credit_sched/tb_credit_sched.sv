@@ -1682,7 +1682,9 @@ module tb_credit_sched;
     foreach (held[p]) held[p] = 1'b0;
     held_launch_every = 0;
     held_return_time = 0;
-    settle("starved source", 2000);
+
+    // Drain the starved ports' cells at one per slot
+    settle("starved source", (starved > 8) ? 1000 + 200 * starved : 2000);
     if (lead != 0) cfg.idle_limit = 7'd64;
   endtask
 

@@ -352,14 +352,14 @@ module tb_issue_check
         for (int s = 0; s < P; s++) under[s] = share_i == 0 || count_old[s] < 32'(share_i);
       end
 
-      // Used counts: the share count less the idle credit and twice the
-      // recent takes, not below 0. Stale counts: the used count less
+      // Used counts: the share count less the idle credit and eight times
+      // a quarter of the recent takes, not below 0. Stale counts: the used count less
       // cap / 32 while silent or not fresh. Used total: every used count.
       stale_total = 0;
       used_total = 0;
       for (int s = 0; s < P; s++) begin
         used[s] = (hold[s] && count_old[s] != 0) ? count_old[s] - 1 : count_old[s];
-        used[s] = (used[s] > 2 * took[s]) ? used[s] - 2 * took[s] : 0;
+        used[s] = (used[s] > 8 * (took[s] / 4)) ? used[s] - 8 * (took[s] / 4) : 0;
         quiet_s = !(seen[s] || seen_prev[s]);
         silent_s = quiet_s && !seen_old[s] && !seen_older[s];
         stale[s] = (silent_s || !fresh[s]) && used[s] > 32'(cap_i) / 32
@@ -390,7 +390,7 @@ module tb_issue_check
         end
       end
       if (ph_i) begin
-        trickle_ok = stale_total_before <= 32'(cap_i) / 4 + 32'(cap_i) / 8;
+        trickle_ok = stale_total_before <= 32'(cap_i) / 4 + 32'(cap_i) / 8 && !full;
         park_stale = stale_total_before;
         stale_total_before = stale_total;
         if (stale_total > stale_total_peak) stale_total_peak = stale_total;
