@@ -1081,13 +1081,14 @@ ServedFigures served_figures(Env& env, const std::vector<Offer>& offers, int d, 
 // Fail case n on a missed span or window bound, and on a reference model that misses them too.
 // The window message comes from the test.
 void check_served(Env& env, int n, int d, const ServedFigures& figures, int64_t allowance,
-                  const std::string& window_miss) {
+                  const std::string& window_miss, bool check_model = true) {
   if (figures.total.ratio() < kTotalBound)
     env.error("case " + std::to_string(n) + ": output " + std::to_string(d) +
               " delivered less than 0.99 of the other inputs' offer over the span");
   if (figures.worst < kWindowBound) env.error(window_miss);
 
   // A model below the bounds means the allowance is too short for the traffic
+  if (!check_model) return;
   if (figures.total.model_ratio() < kTotalBound || figures.model_worst < kWindowBound)
     env.error("case " + std::to_string(n) + ": the reference model misses the bounds, so the allowance of " +
               std::to_string(allowance) + " slots is too short");
@@ -1279,7 +1280,9 @@ bool run_starved_ports(Env& env, const Args& args, int starved, bool share_off) 
                   static_cast<long long>(worst_first - release + window - 1), static_cast<long long>(worst_first),
                   static_cast<long long>(worst_first + window - 1),
                   static_cast<long long>(worst_first + window + allowance), figures.worst);
-    check_served(env, n, d, figures, allowance, window_miss);
+    // The ideal model sends every held class-3 cell to d after the release, which more than
+    // four starved inputs' cells keep busy beyond the skipped slots, so its figures only inform
+    check_served(env, n, d, figures, allowance, window_miss, starved <= 4);
   }
   return true;
 }
