@@ -18,7 +18,10 @@ Row H1 records a fault of the credit scheduler seen at the ports of the
 review of that rule before its RTL was built. Row H5 records the same
 fault with several starved ports. Rows H6 to H21 come from three reviews
 of its mend, a bound on what stale sources hold together, before its RTL
-was taken into the design, and row H22 from its unit test. Each row gives the failing case, its
+was taken into the design, and row H22 from its unit test. Row H23
+records the same fault with starved ports that still launch now and then,
+and rows H24 to H29 come from a review of its mend before it was taken
+into the design. Each row gives the failing case, its
 severity, the fix now in the design or the reason for none, and the test or
 run that covers it. A covering entry marked *planned* names a test that
 is written down in the test plan but not yet run, and the known-issues list
@@ -976,8 +979,9 @@ Credits held by a starved source
      - The rules of H1 bound each source. A third rule bounds the sources
        whose credits are not being used together: each has a stale count,
        and while the stale counts of an output add up to more than a
-       quarter of the cap, every source whose stale count is above 2 is
-       held back (credit scheduler chapter, section Held sources).
+       quarter of the cap, every source with a stale count is held back
+       (credit scheduler chapter, section Held sources). Rows H23 and H24
+       give the rules as they stand.
      - ``harness-starved-ports4``, ``harness-starved-ports3`` and their
        ``-share0`` forms; the four- and three-port cases of ``make
        unit-credit_sched``
@@ -1179,7 +1183,95 @@ Credits held by a starved source
      - A silent source now needs three whole epochs without a take, and
        the stale count has an allowance of ``credit_cap`` / 32, which keeps
        the flowing sources out of the total. The leaked source still
-       cannot be told from a starved one, so the two cases fail and are
-       listed.
-     - the ``leak`` and ``leak2`` parts of ``make unit-credit_sched``,
-       known failures
+       cannot be told from a starved one, which is listed. The two cases
+       pass.
+     - the ``leak`` and ``leak2`` parts of ``make unit-credit_sched``
+   * - H23
+     - Found by ``harness-starved-ports4`` on the RTL of the mend of H5.
+       The four starved inputs still launch a class-3 cell now and then
+       (65 of 800 in 8,000 slots), and each launch leaves the input not
+       silent for 192 to 256 slots, in which only the rules of H1 bound
+       it. The four inputs climbed back towards a quarter of the cap each,
+       and the worst windows of 1,000 slots delivered 0.54 to 0.82 of the
+       others' offer on three of six cases. The same inputs are neither
+       fresh nor silent after their credit-hold returns.
+     - critical
+     - A source that is not fresh counts in the stale total whether or
+       not it is silent. Its used count leaves out twice its recent takes,
+       so a flow's own credits in flight never count, and a held-back
+       source gets one credit for each take, so a flow held back keeps
+       its rate and a starved port gets back only the credit it used.
+     - ``harness-starved-ports4`` and ``-ports3`` and their ``-share0``
+       forms; the ``starved-launch`` and ``starved-return`` parts of
+       ``make unit-credit_sched``
+   * - H24
+     - Review of the fix of H23. The fresh total and the stale total
+       were two pools with limits of their own, each source could reach
+       ``credit_cap`` / 32 + 1 beyond both, a fresh source that turned
+       stale opened the fresh pool again, and the rule of the reserve let
+       a source collect up to a quarter of the cap while the stale total
+       was low. In a rough model of one output at 16 ports, 8 starved
+       ports held 92 to 113 of the 128 credits and 15 held 127 to 128,
+       and the others' worst windows fell to 0.73 to 0.88.
+     - critical
+     - One used total over every source replaces the fresh total, and
+       while it is above half the cap every source with a used count
+       above ``credit_cap`` / 32 is held back. The rule of the reserve is
+       removed, because the used total bounds the same sources. The take
+       allowance is rounded down to a multiple of 8, because the unit
+       case of 15 starved ports still climbed 2 to 4 credits with each
+       pair of launches in one epoch, and the trickle waits while the
+       output is full. In the unit test 8 starved ports hold 69 to 71
+       credits and 15 hold 79 to 87, with the others' worst windows
+       0.978 to 0.982.
+     - the ``starved-many`` part of ``make unit-credit_sched``;
+       ``harness-starved-ports8``, ``harness-starved-ports14`` and their
+       ``-share0`` forms
+   * - H25
+     - Review of the fix of H23. A flowing source whose count was left 20
+       high by cells dropped after the OM read is never fresh, so at an
+       output crowded by four starved ports it counts as stale and is held
+       back. In a rough model it delivered 0.55 to 0.95 of its offer.
+     - major
+     - None in this mend. The refill keeps the credits that such a source
+       has in flight, but once it has none its next cell waits for the
+       trickle. Counts lost after the OM read are listed with H7 and
+       H22.
+     - listed
+   * - H26
+     - Review of the fix of H23. The refill flag remembers one take, so a
+       held-back source with two takes before its next grant gets one
+       credit, and its count falls by one.
+     - minor
+     - None. The chapter states that one take not yet answered is
+       remembered. A flowing source is held back only for the few slots
+       in which its recent takes catch up with its count.
+     - listed
+   * - H27
+     - Review of the fix of H23. A starved port that never launches
+       stays fresh, and its credit-hold return ends its silence, so it
+       left the stale total and could collect again in the fresh pool.
+     - minor
+     - The used total of H24 counts every source, fresh or not, so the
+       return no longer opens a pool of its own.
+     - the ``starved-return`` part of ``make unit-credit_sched``
+   * - H28
+     - Review of the fix of H23: four and three starved ports that
+       launch about once in 500 slots, share 8 and 0.
+     - none, holds
+     - None. The ports turn stale at their first take, after which the
+       stale limit of a quarter of the cap plus ``credit_cap`` / 32 each
+       applies.
+     - ``harness-starved-ports4`` and ``-ports3`` and their ``-share0``
+       forms
+   * - H29
+     - Review of the fix of H23: the bounds and the lone flow. Twice the
+       recent takes cover r T for T up to about 128 slots, and a lone
+       flow at full rate is crowded on its own for about 20 slots after
+       its first take at k = 8, in which its refills keep its count.
+     - none, holds
+     - None. Bursts of 10 and 30, the permutation at 64 ports and the
+       hot spot were not worked through and are measured by ``make
+       throughput``.
+     - ``harness-lone-flow``, ``harness-lone-flow-64``, ``make
+       throughput``

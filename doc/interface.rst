@@ -316,10 +316,10 @@ high, and low at all other times, in reset too.
        0 or above 128. Bits [31:8] are reserved, so a write of 0x180 sets
        128. Lowering the cap takes back no credit already issued. A source
        that holds more than a quarter of the cap can be held back at that
-       output while its cells stop reaching the egress or the output holds
-       half the cap, and sources whose credits have gone unused can be
-       held back while they hold more than a quarter of the cap together
-       (Credit scheduler chapter, section Held sources).
+       output while its cells stop reaching the egress, and sources that
+       hold credits beyond what their cells' take reports account for can
+       be held back while such credits add up to more than a quarter or
+       half of the cap (Credit scheduler chapter, section Held sources).
    * - 0x0018
      - ``IDLE_LIMIT``
      - RW

@@ -519,10 +519,13 @@ request waits. A port returns an idle credit that it has held unused for
 ``idle_ret_time`` slots while the output is starved, and the credited cells
 of a VOQ whose head has not launched for ``credit_hold_time`` slots. Until
 then an output holds back a source with more than a quarter of its cap
-while none of that source's cells has reached the egress for 64 slots, and
-while half the cap is out besides the idle credits. A port starved by
-strict priority therefore collects at most about half of an output's cap,
-and little more than a quarter while none of its cells launch.
+while none of that source's cells has reached the egress for 64 slots,
+and it bounds the credits that sources hold beyond what their recent take
+reports account for: at half the cap over all sources, and at a quarter
+of the cap over the sources that are silent or whose counts do not
+return to zero. A held-back source still gets one credit for each take.
+Ports starved by strict priority therefore hold together about half of
+an output's cap, whatever their number up to 16.
 
 The revised plane chapter specifies the word format, the counters, the
 range checks, the loop bound and both ends in full.

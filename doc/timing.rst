@@ -385,10 +385,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_om``
    * - ``msf_credit_sched``
-     - 968,102
-     - 120,703
+     - 915,566
+     - 116,175
      - 336 x ``fakeregfile_32x46``
-     - 20.5 (in2reg)
+     - 7.7 (in2reg)
      - 0
      - ``make synth-unit-msf_credit_sched``
    * - ``msf_stats_acc``
@@ -532,10 +532,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_credit_build``
    * - ``msf_credit_out``
-     - 39,739
-     - 3,003
+     - 39,382
+     - 3,067
      - none
-     - 114.8 (in2out)
+     - 136.3 (in2out)
      - 0
      - ``make synth-unit-msf_credit_out``
    * - ``msf_clos_xbar_slice``
@@ -660,9 +660,9 @@ module below the top.
        leaves
 
 Every leaf is under the budget of 40,000 cells. The largest is
-``msf_credit_out`` with 39,739 cells, and the ``leaf`` lines of each
-summary give the rest. The rows of the 16-port fabric were not
-synthesized again with the held-back rules of stale and fresh sources.
+``msf_credit_out`` with 39,382 cells, and the ``leaf`` lines of each
+summary give the rest. The 16-port fabric was not synthesized again with
+the present held-back rules of the credit scheduler.
 ``msf_clos_lane_dly`` is small at its defaults and
 ``msf_clos_sel_lookup`` with its rotation table, and both are timed at
 their full size inside ``msf_clos_core``.

@@ -511,6 +511,25 @@ does not fail the target. Remove it from the list once it passes.
      - yes
      - as ``harness-starved-ports3`` with ``CREDIT_SHARE`` 0
      - as ``harness-starved-port``
+   * - ``harness-starved-ports8``
+     - yes
+     - as ``harness-starved-ports4`` with eight starved inputs and eight
+       others
+     - as ``harness-starved-port``, without the check of the reference
+       model (see Several starved ports)
+   * - ``harness-starved-ports8-share0``
+     - yes
+     - as ``harness-starved-ports8`` with ``CREDIT_SHARE`` 0
+     - as ``harness-starved-ports8``
+   * - ``harness-starved-ports14``
+     - yes
+     - as ``harness-starved-ports4`` with fourteen starved inputs and two
+       others, d's own input among them
+     - as ``harness-starved-ports8``
+   * - ``harness-starved-ports14-share0``
+     - yes
+     - as ``harness-starved-ports14`` with ``CREDIT_SHARE`` 0
+     - as ``harness-starved-ports8``
    * - ``harness-hotspot-1class``
      - yes
      - the hot spot at 0.98 with every cell in class 0, the warm-up and
@@ -664,11 +683,10 @@ ports. Without returns the probe cells would wait until the 6,000-slot
 stream ends. The test also fails when no probe cell waited at least half of
 ``CREDIT_HOLD_TIME``, because the output was then never held at its cap and
 no return was needed. With the held-back sources of the credit scheduler
-that is what happens now. The class-3 source is held back once it holds a
-quarter of the cap, the output never reaches its cap, and the longest probe
+that is what happens now. The class-3 source is held back long before it
+holds the cap, the output never reaches its cap, and the longest probe
 delay on seed 1 at 16 ports is 92 cycles, so the test fails and is listed
-in :doc:`known_issues`. ``harness-hold-return-held`` below reaches the cap
-with four starved sources.
+in :doc:`known_issues`.
 
 After the stream the test restores ``CREDIT_CAP`` 128 and
 ``CREDIT_HOLD_TIME`` 4,096. It sends one lone cell to every output after 400
@@ -700,20 +718,15 @@ back, and the test skips the check that one of them waited. It therefore
 cannot show at the ports that the class-3 cells were credited at all, and
 rests on ``harness-hold-return`` for that.
 
-``harness-hold-return-held`` builds the case under the held-back sources of
-the credit scheduler chapter (section "Held sources"), which no longer let
-one starved port hold an output's whole cap. A source is never held back
-while it holds a quarter of ``CREDIT_CAP`` or less, so a starved port keeps
-collecting credits of the output until it holds ``CREDIT_CAP`` / 4 + 1 of
-them, 33 at the reset cap of 128. Beyond that it is held back once it is
-quiet, and at once while the output holds half the cap besides its idle
-credits. Three starved ports can therefore take 99 credits, fewer than the
-cap, but four can take 132. The test starves four ports. Each of them is a
-candidate until it holds 33, so the output issues one credit per slot until
-it reaches its cap, by these rules some 130 slots after the class-3 cells
-are queued, and every credit then sits at a class-3 VOQ that cannot launch. The trickle
-grant that the output offers its held-back sources every 512 slots also
-needs room under the cap, so it frees nothing.
+``harness-hold-return-held`` was written to build the case under the
+held-back sources of the credit scheduler chapter (section "Held
+sources") with four starved ports, which the rules of one source at a
+time let take 132 credits. The rules that bound the starved sources
+together keep them to about half the cap, so the output never reaches
+its cap, the first probe cell leaves 86 cycles after it arrives, 686
+cycles after the class-3 cells were queued and before any return could
+come, and the test fails and is listed in :doc:`known_issues` (seed 1,
+16 ports). It is kept as it was built.
 
 The starved ports are ports 0 to 3 of IM 1 (inputs 4 to 7 at 16 ports).
 Ports 0 and 1 stream class 0 to the outputs of OM 0, and ports 2 and 3 to
@@ -729,8 +742,7 @@ one for the held output, and because the output marks itself starved in its
 credit words while it is at its cap with a candidate, the ports would return
 the idle credits unused for ``IDLE_RET_TIME``, which also frees the cap.
 Without idle credits only a credit-hold return can free a credit of the held
-output while the streams run, and the reserve of the held rule is the
-outstanding count alone. ``IDLE_LIMIT`` is set back to 64 after the streams.
+output while the streams run. ``IDLE_LIMIT`` is set back to 64 after the streams.
 
 Input P - 1 sends one class-1 cell to the held output every 100 slots, from
 300 slots after the class-3 cells are queued, when the cap is full. The
@@ -748,47 +760,9 @@ After the streams the test runs the lone cells and the cap-1 probe of
 ``harness-hold-return`` and the statistics reconciliation, so a credit lost
 or gained in a return fails it.
 
-The table gives the first probe cell, and the longest probe delay against
-its bound, at the test's hold time of 1,024 and at others (``make
-harness-hold-return-held``, with ``HARNESS_ARGS=+hold=N`` for the others,
-seed 1, 16 ports). Every figure is in cycles, and the first cell's delivery
-is counted from the queueing of the class-3 cells.
-The first probe cell leaves shortly after the first possible return at
-every hold time, and with ``+hold=65535`` it waits until the streams stop,
-so the test fails. With ``HARNESS_ARGS=+starved=3`` only three ports are
-starved. They queue their cells together and share the output's grants, so
-the reserve is set before any of them holds 33 and they can hold at most 99
-credits between them. The first probe cell then leaves 86 cycles after it
-arrives, and the test fails as well.
-
-.. list-table:: Probe delays of ``harness-hold-return-held``
-   :header-rows: 1
-
-   * - ``CREDIT_HOLD_TIME``
-     - First probe cell delay
-     - First probe cell delivered (least)
-     - Longest probe delay (bound)
-     - Result
-   * - 512
-     - 558
-     - 1,158 (1,024)
-     - 918 (1,936)
-     - pass
-   * - 1,024
-     - 1,582
-     - 2,182 (2,048)
-     - 2,048 (2,960)
-     - pass
-   * - 2,048
-     - 3,630
-     - 4,230 (4,096)
-     - 3,854 (5,008)
-     - pass
-   * - 65,535
-     - 8,280
-     - 8,880, after the streams stopped
-     - 8,280 (131,854)
-     - fail
+The test fails if the first probe cell leaves before ``CREDIT_HOLD_TIME``
+slots after the class-3 cells were queued, because the output was then not
+held at its cap.
 
 The test sees a return only through the probe flow's wait. It does not count
 the returned credits or show which VOQ returned them, and it holds one
@@ -1108,13 +1082,14 @@ of one OM. The other inputs' backlog at d stays at 79 cells or fewer.
 Several starved ports
 ~~~~~~~~~~~~~~~~~~~~~
 
-``harness-starved-ports4`` and ``harness-starved-ports3`` starve four and
-three inputs at one output. The credit scheduler chapter (section "Held
-sources") lets each starved source collect ``CREDIT_CAP`` / 4 + 1 credits
-of the output before it is held back, so four of them can hold the whole
-cap and three of them 99 credits. That leaves the other inputs fewer
-credits than they need at 0.9 cells per slot, which is the load of these
-tests. The ``-share0`` tests run the same cases with ``CREDIT_SHARE`` 0.
+``harness-starved-ports3``, ``-ports4``, ``-ports8`` and ``-ports14``
+starve three, four, eight and fourteen inputs at one output. Bounded one
+by one, such sources would together hold more of the output's credits
+than the other inputs leave free at 0.9 cells per slot, which is the load
+of these tests, so the tests show that the rules of the credit scheduler
+chapter (section "Held sources") bound them together. The starved inputs
+still launch a class-3 cell now and then. The ``-share0`` tests run the
+same cases with ``CREDIT_SHARE`` 0.
 
 Each test runs three cases, one after the other, each from a reset of its
 own. Case i uses seed n + i, where n is ``HARNESS_SEED``. The seed draws
@@ -1145,14 +1120,11 @@ the run. You can run one case alone with ``HARNESS_SEED`` set to its seed
 and ``HARNESS_ARGS=+cases=1``, and its slots in the run then count from
 its own reset.
 
-``harness-starved-ports3`` and its ``-share0`` form pass.
-``harness-starved-ports4`` and its ``-share0`` form fail and are listed in
-``HARNESS_KNOWN``. The table gives every case of the four-input tests
-(seed 1, 16 ports). Up to 3,500 slots after the release every window
-meets its bound, and the misses fall in the window that holds the starved
-inputs' credit-hold return.
+All eight tests pass. The table gives every case (seed 1, 16 ports).
+The last column counts the starved inputs' class-3 cells delivered in the
+8,000 slots.
 
-.. list-table:: Four starved inputs (``make harness-starved-ports4`` and ``-share0``)
+.. list-table:: Starved inputs (``make harness-starved-portsN`` and ``-share0``)
    :header-rows: 1
 
    * - Test
@@ -1162,34 +1134,87 @@ inputs' credit-hold return.
      - Span
      - Worst window
      - Model span (worst window)
+     - Starved cells delivered
+   * - ``harness-starved-ports3``
+     - 1
+     - 2, 4, 15
+     - 14
+     - 1.0000
+     - 1.0000
+     - 1.0000 (0.9935)
+     - 59 of 600
+   * - ``harness-starved-ports3``
+     - 2
+     - 5, 11, 14
+     - 10
+     - 1.0000
+     - 1.0000
+     - 1.0000 (0.9932)
+     - 60 of 600
+   * - ``harness-starved-ports3``
+     - 3
+     - 7, 10, 14
+     - 13
+     - 1.0000
+     - 1.0000
+     - 1.0000 (0.9934)
+     - 64 of 600
+   * - ``harness-starved-ports3-share0``
+     - 1
+     - 2, 4, 15
+     - 14
+     - 1.0000
+     - 1.0000
+     - 1.0000 (0.9935)
+     - 57 of 600
+   * - ``harness-starved-ports3-share0``
+     - 2
+     - 5, 11, 14
+     - 10
+     - 1.0000
+     - 1.0000
+     - 1.0000 (0.9932)
+     - 62 of 600
+   * - ``harness-starved-ports3-share0``
+     - 3
+     - 7, 10, 14
+     - 13
+     - 1.0000
+     - 1.0000
+     - 1.0000 (0.9934)
+     - 65 of 600
    * - ``harness-starved-ports4``
      - 1
      - 2, 3, 4, 15
      - 14
      - 1.0000
-     - 0.7721 (window 3)
+     - 1.0000
      - 1.0000 (0.9888)
+     - 65 of 800
    * - ``harness-starved-ports4``
      - 2
      - 5, 8, 11, 14
      - 10
-     - 0.9866
-     - 0.5379 (window 3)
+     - 1.0000
+     - 1.0000
      - 1.0000 (0.9944)
+     - 64 of 800
    * - ``harness-starved-ports4``
      - 3
      - 5, 7, 10, 14
      - 13
      - 1.0000
-     - 0.9855 (window 5)
+     - 1.0000
      - 1.0000 (0.9738)
+     - 70 of 800
    * - ``harness-starved-ports4-share0``
      - 1
      - 2, 3, 4, 15
      - 14
      - 1.0000
-     - 0.8112 (window 3)
+     - 1.0000
      - 1.0000 (0.9888)
+     - 64 of 800
    * - ``harness-starved-ports4-share0``
      - 2
      - 5, 8, 11, 14
@@ -1197,24 +1222,123 @@ inputs' credit-hold return.
      - 1.0000
      - 1.0000
      - 1.0000 (0.9944)
+     - 63 of 800
    * - ``harness-starved-ports4-share0``
      - 3
      - 5, 7, 10, 14
      - 13
      - 1.0000
-     - 0.8191 (window 3)
+     - 1.0000
      - 1.0000 (0.9738)
+     - 70 of 800
+   * - ``harness-starved-ports8``
+     - 1
+     - 2, 3, 4, 6, 7, 9, 11, 15
+     - 14
+     - 1.0000
+     - 1.0000
+     - 0.9385 (0.7385)
+     - 76 of 1600
+   * - ``harness-starved-ports8``
+     - 2
+     - 0, 3, 5, 8, 9, 11, 12, 14
+     - 10
+     - 1.0000
+     - 1.0000
+     - 0.9273 (0.7137)
+     - 82 of 1600
+   * - ``harness-starved-ports8``
+     - 3
+     - 0, 1, 3, 5, 7, 10, 14, 15
+     - 13
+     - 1.0000
+     - 1.0000
+     - 0.9331 (0.7395)
+     - 79 of 1600
+   * - ``harness-starved-ports8-share0``
+     - 1
+     - 2, 3, 4, 6, 7, 9, 11, 15
+     - 14
+     - 1.0000
+     - 1.0000
+     - 0.9385 (0.7385)
+     - 80 of 1600
+   * - ``harness-starved-ports8-share0``
+     - 2
+     - 0, 3, 5, 8, 9, 11, 12, 14
+     - 10
+     - 1.0000
+     - 1.0000
+     - 0.9273 (0.7137)
+     - 81 of 1600
+   * - ``harness-starved-ports8-share0``
+     - 3
+     - 0, 1, 3, 5, 7, 10, 14, 15
+     - 13
+     - 1.0000
+     - 1.0000
+     - 0.9331 (0.7395)
+     - 77 of 1600
+   * - ``harness-starved-ports14``
+     - 1
+     - all but 14 and 8
+     - 14
+     - 1.0000
+     - 1.0000
+     - 0.7957 (0.7227)
+     - 213 of 2800
+   * - ``harness-starved-ports14``
+     - 2
+     - all but 10 and 7
+     - 10
+     - 1.0000
+     - 1.0000
+     - 0.7950 (0.7175)
+     - 193 of 2800
+   * - ``harness-starved-ports14``
+     - 3
+     - all but 13 and 6
+     - 13
+     - 1.0000
+     - 0.9978
+     - 0.7894 (0.7263)
+     - 212 of 2800
+   * - ``harness-starved-ports14-share0``
+     - 1
+     - all but 14 and 8
+     - 14
+     - 1.0000
+     - 1.0000
+     - 0.7957 (0.7227)
+     - 198 of 2800
+   * - ``harness-starved-ports14-share0``
+     - 2
+     - all but 10 and 7
+     - 10
+     - 1.0000
+     - 1.0000
+     - 0.7950 (0.7175)
+     - 192 of 2800
+   * - ``harness-starved-ports14-share0``
+     - 3
+     - all but 13 and 6
+     - 13
+     - 1.0000
+     - 1.0000
+     - 0.7894 (0.7263)
+     - 205 of 2800
+
 
 The reference model moves a credited cell to its output queue at once, so
 in the model the class-3 cells of the starved inputs are not held at their
-ingress and compete with the other inputs' cells at d. The allowance of
-200 slots is then not always long enough for the model with four starved
-inputs. With ``HARNESS_SEED=4`` the third case (seed 6, inputs 3, 7, 11
-and 14, d 4) serves only 0.9206 of one window in the model, so both
-four-input tests fail on that case whatever the fabric does (``make
-harness-starved-ports4`` and ``harness-starved-ports4-share0``). The
-model's worst windows on seeds 4 and 5 are 0.9764 and 0.9729. ``make
-test`` runs seed 1.
+ingress and compete with the other inputs' cells at d. With eight or
+fourteen starved inputs their 1,600 or 2,800 cells keep d busy in the
+model well past the skipped 500 slots, so those tests report the model's
+figures and do not check them. With four, the allowance of 200 slots is
+not always long enough for the model either. With ``HARNESS_SEED=4`` the
+third case (seed 6, inputs 3, 7, 11 and 14, d 4) serves only 0.9206 of
+one window in the model, so both four-input tests fail on that case
+whatever the fabric does. ``make test`` runs seed 1.
 
 Hot spot in one class
 ~~~~~~~~~~~~~~~~~~~~~

@@ -899,6 +899,15 @@ outstanding count and all P share counts. The cases above run with
   before ports 32 to 46 start, at a share of 8 and with no idle credits
   parked, with the same window checks from 500 slots after the others
   start,
+* four starved ports that launch a credited cell with probability 1/500
+  in each slot and return the credits they hold for output 0 once they
+  have held them for 4,096 slots since their first credit or last launch,
+  as the credit-hold return of the ingress does, and four that launch
+  with probability 1/5,000 and return after 2,048 slots, at a share of 8
+  and of 0, with the same window checks,
+* eight starved ports (5 to 26) and fifteen (1 to 29, two apart) that
+  launch with probability 1/500 and return after 4,096 slots, at a share
+  of 8 and of 0, with the same window checks,
 * every source holding an idle credit at every output (cap 128, limit 64),
   then random traffic at about 0.3 and then 0.9 cells per slot per output
   for 2,000 slots each, with no port starved. The model of every output
@@ -926,46 +935,79 @@ outstanding count and all P share counts. The cases above run with
    * - 2
      - 8
      - 1,000 / 987
-     - 46 to 60
+     - 46 to 59
    * - 3
      - 8
-     - 999 / 972
+     - 997 / 972
      - 51 to 64
    * - 3
      - 0
-     - 1,002 / 983
-     - 51 to 65
+     - 1,002 / 981
+     - 51 to 64
    * - 4
      - 8
-     - 1,003 / 986
+     - 1,003 / 985
      - 56 to 69
    * - 4
      - 0
-     - 1,000 / 956
-     - 57 to 71
+     - 999 / 966
+     - 57 to 69
    * - 8, others 400 slots later
      - 8
-     - 1,001 / 988
-     - 72 to 81
+     - 1,001 / 984
+     - 67 to 67
+   * - 4, launching 1 in 500
+     - 8
+     - 998 / 972
+     - 57 to 69
+   * - 4, launching 1 in 500
+     - 0
+     - 1,000 / 985
+     - 56 to 69
+   * - 4, launching 1 in 5,000, returns after 2,048
+     - 8
+     - 999 / 969
+     - 57 to 55
+   * - 4, launching 1 in 5,000, returns after 2,048
+     - 0
+     - 1,001 / 981
+     - 56 to 55
+   * - 8, launching 1 in 500
+     - 8
+     - 998 / 982
+     - 70 to 70
+   * - 8, launching 1 in 500
+     - 0
+     - 998 / 979
+     - 70 to 71
+   * - 15, launching 1 in 500
+     - 8
+     - 1,000 / 981
+     - 82 to 87
+   * - 15, launching 1 in 500
+     - 0
+     - 1,007 / 978
+     - 79 to 86
 
-The starved ports gain about 2 credits per 1,000 slots from the trickle
-until the stale total passes 48. In the case of parked idle
-credits the stale total of output 0 stayed at 0, and no source was held
-back by the third rule at any output.
+The starved ports gain a few credits over the run from the trickle until
+the stale total passes 48 or the output is full. In the case of parked
+idle credits the stale total of output 0 stayed at 0, and no source was
+held back for its stale count at any output.
 
 The test fails unless every share case above is reached: grants over the
 share, grants decided by it, class 0 over it ahead of weighted classes,
 picks past it, slots taken from the class in turn and grants to a class
 owed its turn, falls by take reports and returns, clears, an issue in the
 cycle of a clear and a clamp. It also fails unless the starved cases hold
-a source back for quiet, for the reserve, for its stale count while the
-output is crowded and for its used count while it is fresh-full, pass over
-a request of a held-back source and make a trickle grant.
+a source back for quiet, for its stale count while the output is crowded
+and for its used count while it is full, pass over a request of a
+held-back source, make a trickle grant and make a grant to a held-back
+source for its take.
 
 Parts
 ~~~~~
 
-The scenarios above are 25 cases, and every case begins with a reset of the
+The scenarios above are 33 cases, and every case begins with a reset of the
 unit and of the testbench model. The cases run in the parts below, which
 make runs side by side from one build. ``make unit-credit_sched-PART`` runs
 one part and records ``unit/credit_sched-PART``. ``make unit-credit_sched``
@@ -990,49 +1032,61 @@ of them.
    * - Part
      - Cases
      - Run time
+   * - ``starved-many``
+     - eight and fifteen starved ports that launch now and then, at a
+       share of 8 and of 0
+     - 468 s
+   * - ``starved-launch``
+     - four starved ports that launch 1 cell in 500 slots, at a share of
+       8 and of 0
+     - 198 s
+   * - ``starved-return``
+     - four starved ports that launch 1 cell in 5,000 slots and return
+       their credits, at a share of 8 and of 0
+     - 200 s
    * - ``starved-pair``
      - ports 5 and 9 starved at a share of 8
-     - 95 s
+     - 109 s
    * - ``starved8``
      - port 5 starved at a share of 8
-     - 128 s
+     - 91 s
    * - ``starved0``
      - port 5 starved at a share of 0
-     - 111 s
+     - 85 s
    * - ``held``
      - count 40 high at a quiet source, random traffic with the share
-     - 86 s
+     - 77 s
    * - ``leak``
      - count 20 high in class 0
      - 37 s
    * - ``leak2``
      - count 20 high in class 2
-     - 29 s
+     - 39 s
    * - ``pacing``
      - egress pacing, idle credits parked at every source
-     - 126 s
+     - 162 s
    * - ``wrap``
      - bound wrap, cap 32 flow, eight starved ports ahead of the others
-     - 129 s
+     - 188 s
    * - ``plane``
      - idle parking, faulty words, idle-credited drop and return race,
        range checks, two fields of one group and corrected words, idle
        limit, three starved ports at a share of 0
-     - 162 s
+     - 200 s
    * - ``random``
      - random traffic with the share off, three starved ports at a share
        of 8
-     - 154 s
+     - 174 s
    * - ``class``
      - class pair, four starved ports at a share of 0
-     - 132 s
+     - 162 s
    * - ``policy``
      - class policy and stopped output, directed share cases, saturation,
        four starved ports at a share of 8
-     - 136 s
+     - 167 s
 
-The run times were measured with ``make -j8 unit-credit_sched``, without
-coverage, while the machine ran other jobs (load about 12 on eight cores).
+The run times were measured with ``make -j4 unit-credit_sched``, without
+coverage, while the machine ran other jobs.
 
 Timing
 ------
@@ -1100,27 +1154,28 @@ Known limits
   words of several ports in one cycle can together pass it, and the count
   then saturates at zero.
 * The port restart is not built (see Receiving).
-* A source whose count is lost by more than a quarter of the cap plus its
-  recent takes gets only the trickle of one grant per 512 slots, and then
-  one credit per take, while its output holds half the cap besides idle
-  credits, and no trickle while the stale total is above ``credit_cap`` / 4
-  plus ``credit_cap`` / 8 (see Held sources). A lost count also counts in
-  the stale total, so it lowers what starved sources at that output may
-  hold.
-* Starved sources that are fresh take up to half the cap before they are
-  silent or have a take. Once they are, a second set of fresh starved
-  sources can take as much again. A starved source whose cells flowed at
-  rate r just before has an allowance of twice its recent takes, up to
-  256 r, which halves every epoch, so several such sources can take much
-  of the cap in their first epochs while no other source requests at the
-  output. In these cases a source that starts later waits for the
-  credit-hold returns.
-* Each starved source keeps ``credit_cap`` / 32 credits outside the stale
-  total, so N starved sources hold up to 4 N + 32 credits at the reset
-  cap. With 15 starved inputs at one output of the 16-port fabric that
-  leaves 36 credits to the 16th; at 64 ports, 24 or more starved inputs at
-  one output leave the others fewer than the 32 that 0.9 cells per slot
-  need.
+* A source whose count is lost by more than ``credit_cap`` / 32 beyond
+  twice its recent takes is held back while its output is crowded or
+  full, and then gets the trickle of one grant per 512 slots and one
+  credit per take. The trickle stops while the stale total is above
+  ``credit_cap`` / 4 plus ``credit_cap`` / 8 or the output is full (see
+  Held sources). A flowing source with a count lost by 20 beside four
+  starved ports delivered 0.55 to 0.95 of its offer in a rough model of
+  one output (design review row H25). A lost count also counts in both
+  totals, so it lowers what starved sources at that output may hold.
+* A starved source whose cells flowed at rate r just before has an
+  allowance of twice its recent takes, up to about 256 r, which halves
+  every epoch, so a few such sources can take much of the cap in their
+  first epochs while no other source requests at the output. A source
+  that starts later then waits for their credit-hold returns.
+* Each source keeps ``credit_cap`` / 32 + 1 credits outside the limit of
+  the used total, and an idle credit it held before its cells came, so N
+  starved sources can hold up to 5 N credits and more at the reset cap
+  once N is above 12. With 14 starved inputs at one output of the 16-port
+  fabric that leaves about 50 credits to the others (``make
+  harness-starved-ports14``). At 64 ports, about 20 or more starved inputs
+  at one output leave the others fewer than the 32 that 0.9 cells per
+  slot need, which no test runs.
 * The epoch, the quiet time and the trickle period do not scale with
   ``credit_cap``. At a lowered cap, starved sources can hold more than the
   others need before they are quiet.

@@ -88,9 +88,11 @@ doc/timing.rst and doc/layout.rst.
   takes, and a rejoin lead after an egress stall.
 - A soft credit share per source at every output (`CREDIT_SHARE`), and
   held-back sources: a source that holds over a quarter of an output's cap
-  gets no more of its credits while its cells stop reaching the egress or
-  the output holds half its cap, and sources whose credits go unused get
-  no more while they hold over a quarter of the cap together.
+  gets no more of its credits while its cells stop reaching the egress,
+  and sources that hold credits beyond what their cells' take reports
+  account for get no more while those credits add up to over half the cap,
+  or over a quarter of it for silent sources and sources whose counts do
+  not return to zero. A held-back source still gets one credit per take.
 - A time base carried from the slot counter of the Clos core to a register
   of every unit through a registered tree of at most eight loads per
   register, reset so that every leaf shows the core's count from the first
