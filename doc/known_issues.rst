@@ -129,17 +129,6 @@ Hold-return tests              ``harness-hold-return`` and
                                sources now prevent. ``harness-hold-return-wrap``
                                and the hold case of ``make
                                unit-ingress_sched`` still fire returns.
-Four starved ports             ``harness-starved-ports4`` and
-                               ``harness-starved-ports4-share0`` fail. Up to
-                               3,500 slots after the release the others get
-                               their offer, but around the starved ports'
-                               credit-hold return the worst 1,000-slot
-                               window of seed 1 gives 0.77 and 0.81 of it,
-                               and of seed 2 0.54 with a span of 0.987
-                               (:doc:`verification`, section Several
-                               starved ports). The cause is not found.
-                               ``harness-starved-ports3`` and
-                               ``-share0`` pass.
 Held sources before the fix    The unit case of the starved port was not run
                                on the RTL before the held-back sources.
 Harness tests at 64 ports      Seed 1 only, outside CI. ``harness-lone-flow-64``
@@ -204,23 +193,24 @@ Return bound                   A faulty port can return other sources' credits
                                (review row P5).
 Share counts                   A cell lost after the OM leaves its source's
                                count high. No run uses a share of 1.
-Held sources                   Starved ports hold at most a quarter of an
-                               output's cap together once they are silent,
-                               and half of it while they are fresh, but
-                               they can take more before that: a second set
-                               of fresh starved ports, ports whose cells
-                               flowed just before they were starved, and
-                               ports that still launch a cell every few tens
-                               of slots can take the whole cap while no
-                               other source requests there, and a source
-                               that starts later waits for their credit-hold
-                               returns (design review rows H18 and H19).
-                               The epoch and the quiet time do not scale
-                               with ``CREDIT_CAP``. A count leaked above a
-                               quarter of the cap gets one grant in 512
-                               slots while the output holds half its cap,
-                               and none while the stale total is above 48. No test reaches the count clamp of
-                               255 of row S6 any more.
+Held sources                   Starved ports hold about half an output's
+                               cap together, plus ``CREDIT_CAP`` / 32 + 1
+                               each beyond it and an idle credit each, so
+                               at 64 ports about 20 or more starved inputs
+                               at one output would leave the others fewer
+                               credits than 0.9 cells per slot need, which
+                               no test runs. A starved port whose cells
+                               flowed just before keeps an allowance of
+                               twice its recent takes for a few epochs
+                               (design review row H18). A flowing source
+                               with a count lost after the OM read is held
+                               back beside starved ports and can fall to
+                               the trickle (row H25, 0.55 to 0.95 of its
+                               offer in a rough model), and the refill
+                               remembers one take only (row H26). The
+                               epoch and the quiet time do not scale with
+                               ``CREDIT_CAP``. No test reaches the count
+                               clamp of 255 of row S6 any more.
 Slot counter                   Every lookup and the time base tree reload
                                from the one slot counter of the Clos core,
                                so an upset in it moves the whole fabric's

@@ -3375,7 +3375,7 @@ tests of ``HARNESS_FIRST`` start once it is done, longest first.
 Elaboration waits for the harness build, because Yosys on the 16-port
 fabric needs about 5 GB and the harness verilation about 4 GB.
 
-The credit scheduler test runs as eleven parts side by side
+The credit scheduler test runs as fifteen parts side by side
 (:doc:`units/credit_sched`). A mutant builds its test without coverage,
 because only its verdict is read, and runs every part of it. Under ``make
 ci`` the unmutated credit scheduler is also built without coverage once
@@ -3385,8 +3385,9 @@ output module testbenches are verilated with ``--unroll-count 1``, which
 cuts the credit scheduler model from 171 MB of C++ to 53 MB.
 
 ``make mutant-M33`` built its model in 49 s on one core with the unmutated
-objects in the cache, and then ran the eleven parts one after another in
-734 s, with the survivor's verdict.
+objects in the cache, and then ran the parts one after another in 734 s,
+with the survivor's verdict, when the test had eleven parts. The four
+parts added since run about 960 s more on one core.
 
 On a fresh clone with an empty ``HOME``, the last CI run on eight cores
 passed 97 checks with 8 listed known failures (``harness/hold-return`` and

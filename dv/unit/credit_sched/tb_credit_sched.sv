@@ -2324,139 +2324,99 @@ module tb_credit_sched;
     case_end(CASE_LEAK0);
   end
 
-  // Starved ports at the reset values, and with the share off
+  // Run one starved case in its turn
+  // The settings before the case take the share of the first argument.
+  task automatic starved_case(input case_e id, input logic [7:0] prior_share,
+                              input logic [7:0] share_value, input int unsigned starved,
+                              input int unsigned lead = 0, input int unsigned launch_every = 0,
+                              input int unsigned hold_return = 0);
+    case_start(id);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, prior_share);
+    starved_source(share_value, starved, lead, launch_every, hold_return);
+    case_end(id);
+  endtask
+
+  // Starved ports: one to four and eight at the reset values and with the
+  // share off, four that launch now and then or return their credits, and
+  // eight and fifteen that launch now and then
   initial begin
     wait (turn == CASE_STARVED8);
-    case_start(CASE_STARVED8);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
-    starved_source(8'd8, 1);
-    case_end(CASE_STARVED8);
+    starved_case(CASE_STARVED8, 8'd8, 8'd8, 1);
   end
 
   initial begin
     wait (turn == CASE_STARVED0);
-    case_start(CASE_STARVED0);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
-    starved_source(8'd0, 1);
-    case_end(CASE_STARVED0);
+    starved_case(CASE_STARVED0, 8'd8, 8'd0, 1);
   end
 
   initial begin
     wait (turn == CASE_STARVED_PAIR);
-    case_start(CASE_STARVED_PAIR);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
-    starved_source(8'd8, 2);
-    case_end(CASE_STARVED_PAIR);
+    starved_case(CASE_STARVED_PAIR, 8'd0, 8'd8, 2);
   end
 
-  // Three and four starved ports, and four that request before the others
   initial begin
     wait (turn == CASE_STARVED4_8);
-    case_start(CASE_STARVED4_8);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
-    starved_source(8'd8, 4);
-    case_end(CASE_STARVED4_8);
+    starved_case(CASE_STARVED4_8, 8'd8, 8'd8, 4);
   end
 
   initial begin
     wait (turn == CASE_STARVED4_0);
-    case_start(CASE_STARVED4_0);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
-    starved_source(8'd0, 4);
-    case_end(CASE_STARVED4_0);
+    starved_case(CASE_STARVED4_0, 8'd0, 8'd0, 4);
   end
 
   initial begin
     wait (turn == CASE_STARVED3_8);
-    case_start(CASE_STARVED3_8);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
-    starved_source(8'd8, 3);
-    case_end(CASE_STARVED3_8);
+    starved_case(CASE_STARVED3_8, 8'd8, 8'd8, 3);
   end
 
   initial begin
     wait (turn == CASE_STARVED3_0);
-    case_start(CASE_STARVED3_0);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
-    starved_source(8'd0, 3);
-    case_end(CASE_STARVED3_0);
+    starved_case(CASE_STARVED3_0, 8'd0, 8'd0, 3);
   end
 
   initial begin
     wait (turn == CASE_STARVED_LEAD);
-    case_start(CASE_STARVED_LEAD);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
-    starved_source(8'd8, 8, 400);
-    case_end(CASE_STARVED_LEAD);
+    starved_case(CASE_STARVED_LEAD, 8'd8, 8'd8, 8, 400, 0, 0);
   end
 
-  // Four starved ports that still launch a cell now and then, and return
-  // their credits after the reset value of the hold time
   initial begin
     wait (turn == CASE_STARVED_LAUNCH8);
-    case_start(CASE_STARVED_LAUNCH8);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
-    starved_source(8'd8, 4, 0, 500, 4096);
-    case_end(CASE_STARVED_LAUNCH8);
+    starved_case(CASE_STARVED_LAUNCH8, 8'd8, 8'd8, 4, 0, 500, 4096);
   end
 
   initial begin
     wait (turn == CASE_STARVED_LAUNCH0);
-    case_start(CASE_STARVED_LAUNCH0);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
-    starved_source(8'd0, 4, 0, 500, 4096);
-    case_end(CASE_STARVED_LAUNCH0);
+    starved_case(CASE_STARVED_LAUNCH0, 8'd0, 8'd0, 4, 0, 500, 4096);
   end
 
-  // Four starved ports that launch rarely enough to return their credits
-  // twice in the run
   initial begin
     wait (turn == CASE_STARVED_RETURN8);
-    case_start(CASE_STARVED_RETURN8);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
-    starved_source(8'd8, 4, 0, 5000, 2048);
-    case_end(CASE_STARVED_RETURN8);
+    starved_case(CASE_STARVED_RETURN8, 8'd8, 8'd8, 4, 0, 5000, 2048);
   end
 
   initial begin
     wait (turn == CASE_STARVED_RETURN0);
-    case_start(CASE_STARVED_RETURN0);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
-    starved_source(8'd0, 4, 0, 5000, 2048);
-    case_end(CASE_STARVED_RETURN0);
+    starved_case(CASE_STARVED_RETURN0, 8'd0, 8'd0, 4, 0, 5000, 2048);
   end
 
-  // Eight and fifteen starved ports that launch a cell now and then
   initial begin
     wait (turn == CASE_STARVED_MANY8_8);
-    case_start(CASE_STARVED_MANY8_8);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
-    starved_source(8'd8, 8, 0, 500, 4096);
-    case_end(CASE_STARVED_MANY8_8);
+    starved_case(CASE_STARVED_MANY8_8, 8'd8, 8'd8, 8, 0, 500, 4096);
   end
 
   initial begin
     wait (turn == CASE_STARVED_MANY8_0);
-    case_start(CASE_STARVED_MANY8_0);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
-    starved_source(8'd0, 8, 0, 500, 4096);
-    case_end(CASE_STARVED_MANY8_0);
+    starved_case(CASE_STARVED_MANY8_0, 8'd0, 8'd0, 8, 0, 500, 4096);
   end
 
   initial begin
     wait (turn == CASE_STARVED_MANY15_8);
-    case_start(CASE_STARVED_MANY15_8);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd8);
-    starved_source(8'd8, 15, 0, 500, 4096);
-    case_end(CASE_STARVED_MANY15_8);
+    starved_case(CASE_STARVED_MANY15_8, 8'd8, 8'd8, 15, 0, 500, 4096);
   end
 
   initial begin
     wait (turn == CASE_STARVED_MANY15_0);
-    case_start(CASE_STARVED_MANY15_0);
-    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, 8'd0);
-    starved_source(8'd0, 15, 0, 500, 4096);
-    case_end(CASE_STARVED_MANY15_0);
+    starved_case(CASE_STARVED_MANY15_0, 8'd0, 8'd0, 15, 0, 500, 4096);
   end
 
   // Idle credits parked everywhere
