@@ -35,10 +35,9 @@ Egress runs at load 0.95       Single outputs at 1.0148 (r 0.97) and 0.9897
                                harness-egress-sweep HARNESS_PORTS=64``).
 16-port fabric timing          The time base tree meets 480 MHz, but the
                                fabric misses by 3.4 ps at one ``msf_voq_mgr``
-                               endpoint (``make synth-unit-msf_fabric_cell_16``).
-                               It was timed with the VOQ manager before its
-                               cell RAM pins were driven from registers, and
-                               has not been timed again since.
+                               endpoint, from ``ew_seq_q[0]`` to the
+                               sequence store, through models of its leaves
+                               (``make synth-unit-msf_fabric_cell_16``).
 Layout                         Thirteen of the 31 units pass ``make
                                pnr-unit`` at WC and BC with the port budget
                                table, ``msf_alloc_port`` among them

@@ -295,9 +295,8 @@ Results
 
 The rows of ``msf_om`` and ``msf_om_data`` were synthesized with an
 earlier write launch of the RAM wrappers below them, which changes no logic
-but the edge of the write pins. The 16-port fabric was synthesized before
-the changes of this release and is described in section Time base of the
-16-port fabric. Every other row is of the present RTL.
+but the edge of the write pins. The 16-port fabric is described in section
+Time base of the 16-port fabric. Every other row is of the present RTL.
 
 Cells include the flops of small memories and the buffers that ABC and
 ``insbuf`` place, and exclude the macros. Slack is the worst setup slack
@@ -651,18 +650,18 @@ module below the top.
      - 0
      - ``make synth-unit-msf_time_base``
    * - ``msf_fabric_cell_16``
-     - 3,785,342
-     - not recorded
+     - 3,866,789
+     - 542,209
      - 816 x ``fakeram7_256x256``, 448 x ``fakeregfile_128x64``, 727 x ``fakeregfile_32x46``, 176 x ``fakeregfile_64x64``
-     - miss at the level of ``msf_voq_mgr`` (:doc:`known_issues`)
+     - -3.4 at the level of ``msf_voq_mgr``, from ``ew_seq_q[0]`` to
+       the sequence store (:doc:`known_issues`)
      - 1
      - ``make synth-unit-msf_fabric_cell_16``, through models of its
        leaves
 
 Every leaf is under the budget of 40,000 cells. The largest is
 ``msf_credit_out`` with 39,382 cells, and the ``leaf`` lines of each
-summary give the rest. The 16-port fabric was not synthesized again with
-the present held-back rules of the credit scheduler.
+summary give the rest.
 ``msf_clos_lane_dly`` is small at its defaults and
 ``msf_clos_sel_lookup`` with its rotation table, and both are timed at
 their full size inside ``msf_clos_core``.
