@@ -716,9 +716,9 @@ Results
 
 The table gives every unit laid out with the port budgets of
 ``syn/budgets.tsv`` as they are now, each by ``make pnr-unit UNIT=<unit>
-NUM_CORES=2`` (1 for ``msf_isched_launch`` and ``msf_om_rows``) on the
-present RTL, at 2,083 ps. Cells after synthesis are
-those of the flow's own synthesis, which keeps arrays under 1,024 bits as
+NUM_CORES=2`` (1 for ``msf_isched_launch`` and ``msf_om_rows``, 4 for
+``msf_credit_out``) on the present RTL, at 2,083 ps. Cells after synthesis
+are those of the flow's own synthesis, which keeps arrays under 1,024 bits as
 flops, so the count can be far above the block figure of :doc:`timing`. A
 figure after global routing is the worse of the two corners from the
 flow's global-route metrics, and is given for a run that did not reach
@@ -827,13 +827,12 @@ at both corners unless its result says otherwise.
      - 0
      - pass
    * - ``msf_credit_out``
-     - 36,402
-     - 11.2, 151.6
-     - 33.4, 12.1
-     - 0 of 41,433
+     - 45,170
+     - 25.6, 160.0
+     - 48.6, 11.4
+     - 0 of 50,432
      - 0
-     - not run on the present RTL, pass before its held-back rules of
-       stale and fresh sources
+     - pass
    * - ``msf_om_alloc``
      - 17,224
      - 1.3 after global routing
@@ -842,11 +841,11 @@ at both corners unless its result says otherwise.
      - not finished
      - fail, memory in detailed routing
 
-Thirteen units of the 31 in ``PNR_UNITS`` pass on the present RTL.
-``msf_credit_out`` has not been laid out since its held-back rules of
-stale and fresh sources, which add about 8,000 cells. The other units have no
-layout with the budget table, and most of them have none on the present
-RTL at all.
+Fourteen units of the 31 in ``PNR_UNITS`` pass on the present RTL. The
+other units have no layout with the budget table, and most of them have
+none on the present RTL at all. In ``msf_credit_out`` the worst setup
+path at WC and the worst hold path at BC both run from a flop of
+``budget_o`` to its registered output port.
 
 Misses
 ~~~~~~
@@ -922,15 +921,25 @@ than with the threads.
      - 5.70
      - 6.49
      - 7.33
+   * - ``msf_credit_out``
+     - 50,561
+     - 1.57
+     - 4.85
+     - 8.33
+     - 10.25
+     - 12.32
+     - 13.91
 
 The nets are those of global routing, and the figures are the router's
 own report in ``5_2_route.log`` (``make pnr-unit``). ``msf_alloc_occ`` had
 reached 7.5 GB and ``msf_credit_lane`` 9.8 GB at a fifth of the first
 pass. Two runs at a time may each take 9 GB of virtual memory (``ulimit
--v``), so these two units must be routed alone, with up to 15 GB. The
-resident memory of a run counts against the whole machine, and a run can
-be stopped by the kernel when the jobs beside it take the rest, even below
-its own cap.
+-v``), so these two units and ``msf_credit_out`` must be routed alone,
+with up to 15 GB. The whole run of ``msf_credit_out`` peaked at 14.2 GB
+resident (``make pnr-unit`` under ``/usr/bin/time -v``), close to that
+cap. The resident memory of a run counts against the whole machine, and a
+run can be stopped by the kernel when the jobs beside it take the rest,
+even below its own cap.
 
 Gate-level check
 ----------------
