@@ -38,12 +38,11 @@ Egress runs at load 0.95       Single outputs at 1.0148 (r 0.97) and 0.9897
                                endpoint, from ``ew_seq_q[0]`` to the
                                sequence store, through models of its leaves
                                (``make synth-unit-msf_fabric_cell_16``).
-Layout                         Thirteen of the 31 units pass ``make
+Layout                         Fourteen of the 31 units pass ``make
                                pnr-unit`` at WC and BC with the port budget
-                               table, ``msf_alloc_port`` among them
-                               (:doc:`layout`). ``msf_credit_out`` is not
-                               laid out with its held-back rules of stale
-                               and fresh sources. ``msf_om_alloc``
+                               table, ``msf_alloc_port`` and
+                               ``msf_credit_out`` among them
+                               (:doc:`layout`). ``msf_om_alloc``
                                stopped at a 7 GB limit in detailed routing.
                                Of the rest, ``msf_voq_mgr`` missed setup by
                                171.4 ps after global routing and
