@@ -1894,17 +1894,20 @@ gap still widened slowly, so boundedness at 64 ports is not shown.
 Results
 ~~~~~~~
 
-The figures of the table were measured on the RTL before the held-back
-rules of stale and fresh sources, with seed 1, with ``CTRL.ENABLE``
+The figures of the table were measured on the present RTL, with the
+held-back sources of the credit scheduler, on seed 1, with ``CTRL.ENABLE``
 written 2,000 cycles after reset and taking effect when
 ``STATUS.INIT_DONE`` sets, and with ``CREDIT_SHARE`` at its reset value.
 The 64-port figures come from the targets as written
-(``MEASURE_PORTS=64``) and the 16-port figures from the same targets with
-``MEASURE_PORTS=16``. The 16-port patterns are scaled as described in
-Traffic patterns (hot spot to (src + 8) mod 16, permutation over 4 x 4
+(``MEASURE_PORTS=64``), with each throughput run started by its own target
+(``make throughput-burst30 HARNESS_PORTS=64``), and the 16-port figures
+from the same targets with ``MEASURE_PORTS=16``. The 16-port patterns are
+scaled as described in Traffic patterns (hot spot to (src + 8) mod 16, permutation over 4 x 4
 modules).
 The model columns give the reference model on the same traffic. The
-transpose and the permutation are not figures of the requirements. The
+transpose and the permutation are not figures of the requirements, and
+their 64-port figures, here and in one class below, were measured on the
+RTL before the held-back sources and have not been run again. The
 ``RESULT`` line still compares them with 0.99 and no drops and marks them
 "not a requirement figure".
 
@@ -1927,21 +1930,21 @@ transpose and the permutation are not figures of the requirements. The
      - ``make throughput``
    * - ON-OFF burst 10
      - 0.99, no drops
-     - 0.9981, no drops (met)
+     - 0.9986, no drops (met)
      - 0.9985
-     - 1.0018, no drops on seed 1, drops on seeds 2 and 3 (MISS)
+     - 1.0019, no drops (met)
      - 1.0014
      - ``make throughput``
    * - ON-OFF burst 30
      - 0.99, no drops
-     - 0.9725, 34,657 drops (MISS)
+     - 0.9846, 20,028 drops (MISS)
      - 0.9929, 9,876 drops
-     - 0.9797, 6,255 drops (MISS)
+     - 0.9804, 6,067 drops (MISS)
      - 0.9867, 4,086 drops
      - ``make throughput``
    * - unbalanced 0.6
      - 0.99, no drops
-     - 1.0005, no drops (met)
+     - 1.0004, no drops (met)
      - 1.0000
      - 1.0002, no drops (met)
      - 1.0001
@@ -1957,7 +1960,7 @@ transpose and the permutation are not figures of the requirements. The
      - 0.99, no drops
      - 1.0002, no drops (met)
      - 1.0000
-     - 0.9999, no drops (met)
+     - 1.0000, no drops (met)
      - 0.9998
      - ``make throughput``
    * - permutation of finding D1
@@ -1971,7 +1974,7 @@ transpose and the permutation are not figures of the requirements. The
      - none, not a requirement figure
      - 0.7644, 278,856 drops
      - 1.0000
-     - 0.9459, 12,841 drops
+     - 0.9479, 12,280 drops
      - 1.0000
      - ``make throughput``
    * - zero-load latency, idle credits
@@ -2009,12 +2012,21 @@ show.
 ON-OFF bursts of 30 miss the target at both sizes, and the reference model
 drops cells on them too. :doc:`known_issues` gives the reason.
 
+On seeds 2 to 4 the 16-port bursts of 10 give 0.9992 without drops, 0.9976
+with 20 drops (MISS) against the model's 0.9978 with 1 drop, and 1.0031
+without drops (``make throughput-burst10 MEASURE_PORTS=16 HARNESS_SEED=N``).
+The runs on seeds 3 and 4 also fail the warm-up criterion, because the
+model's backlog changes by 0.0014 and 0.0022 of the offered cells over the
+window.
+
 Patterns in one class
 ~~~~~~~~~~~~~~~~~~~~~
 
-The runs with every cell in class 0 were measured on the RTL before the
-held-back rules of stale and fresh sources, with seed 1 and the reset
-values, by ``make throughput`` and ``make throughput MEASURE_PORTS=16``.
+The runs with every cell in class 0 were measured on the present RTL, with
+the held-back sources of the credit scheduler, on seed 1 with the reset
+values, by the runs of ``make throughput`` (``make
+throughput-burst30_1class HARNESS_PORTS=64``) and by ``make throughput
+MEASURE_PORTS=16``.
 Drops are cells offered in the window and never delivered.
 
 .. list-table::
@@ -2036,13 +2048,13 @@ Drops are cells offered in the window and never delivered.
      - 0.99, no drops
      - 0.9990, no drops (met)
      - 0.9985
-     - 1.0018, no drops on seed 1, drops on seeds 2 and 3 (MISS)
+     - 1.0019, no drops (met)
      - 1.0014
    * - ``burst30_1class``
      - 0.99, no drops
-     - 0.9893, 13,495 drops (MISS)
+     - 0.9901, 12,614 drops (MISS)
      - 0.9939, 8,281 drops
-     - 0.9817, 5,665 drops (MISS)
+     - 0.9819, 5,617 drops (MISS)
      - 0.9850, 4,706 drops
    * - ``unbalanced_1class``
      - 0.99, no drops
@@ -2054,7 +2066,7 @@ Drops are cells offered in the window and never delivered.
      - 0.99, no drops
      - 1.0005, no drops (met)
      - 1.0000
-     - 0.9995, no drops (met)
+     - 0.9992, no drops (met)
      - 0.9997
    * - ``om_flows_1class``
      - 0.99, no drops
@@ -2075,8 +2087,11 @@ Drops are cells offered in the window and never delivered.
      - 0.6009, 125,129 drops
      - 1.0000
 
-The hot spot in one class meets the target at both sizes. Bursts of 30
-in one class miss it at both sizes, as in four classes, and the reference
+Bursts of 10 in one class were measured again on seed 1 only, so the drops
+on seeds 2 and 3 that the earlier RTL gave at 16 ports (MISS) are not
+checked on the present RTL. The hot spot in one class meets the target at
+both sizes. Bursts of 30 in one class miss it at both sizes, as in four
+classes, and the reference
 model drops cells on them too. In one class each port of a permutation
 has a single flow, and both permutations lose cells at both sizes
 (:doc:`perf_model`, section "Permutations in one class").
@@ -2205,11 +2220,15 @@ and at 64 ports (``HARNESS_PORTS=64``). Delivered / offered and delivered /
 egress rate are over all outputs, with the worst single output in
 parentheses where the run checks each output against that figure. Drops
 are congestion drops over the whole run, and the model column gives the
-reference model's delivered / offered on the same traffic. At 16 ports
-every row but those of ``harness-egress-hold`` was measured on the RTL
-before the rejoin lead of the OM, which moves only outputs that return to
-their plan after a stall of 8 slots. Every run of the sweep passes at 16
-ports.
+reference model's delivered / offered on the same traffic. The 16-port
+figures were measured on the present RTL, with the held-back sources of the
+credit scheduler. Every run of the sweep passes at 16 ports. At 64 ports
+only ``harness-egress-r090-l095-64`` and ``harness-egress-hold-64`` were run
+again on the present RTL, each by its own target (``make
+harness-egress-r090-l095 HARNESS_PORTS=64`` and ``make harness-egress-hold
+HARNESS_PORTS=64``). The other 64-port rows, and the two misses below, were
+measured on the RTL before the held-back sources and have not been run
+again.
 
 .. list-table:: Egress-rate runs, 16-port fabric (``make harness-egress-sweep``)
    :header-rows: 1
@@ -2227,25 +2246,25 @@ ports.
      - 1.0000
      - pass
    * - ``harness-egress-r097-l080``
-     - 1.0000 (0.9986)
+     - 1.0000 (0.9985)
      - 0.8256
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l090``
-     - 1.0000 (0.9978)
+     - 0.9999 (0.9978)
      - 0.9269
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l095``
      - 1.0000 (0.9968)
-     - 0.9787
+     - 0.9786
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r099-l080``
-     - 1.0000 (0.9985)
+     - 1.0000 (0.9984)
      - 0.8089
      - 0
      - 1.0000
@@ -2257,7 +2276,7 @@ ports.
      - 1.0000
      - pass
    * - ``harness-egress-r099-l095``
-     - 1.0000 (0.9982)
+     - 1.0000 (0.9983)
      - 0.9588
      - 0
      - 1.0000
@@ -2269,26 +2288,26 @@ ports.
      - 1.0000
      - pass
    * - ``harness-egress-r100-l090``
-     - 0.9999 (0.9984)
+     - 0.9999 (0.9985)
      - 0.8993
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r100-l095``
-     - 1.0000 (0.9985)
+     - 1.0000 (0.9984)
      - 0.9495
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r090-l095``
-     - 0.9479
-     - 0.9996 (0.9972)
+     - 0.9478
+     - 0.9994 (0.9967)
      - 2,143
      - 0.9483
      - pass
    * - ``harness-egress-r090-l090``
-     - 0.9962
-     - 0.9950
+     - 0.9965
+     - 0.9953
      - 0
      - 0.9965
      - no figure; scoreboard and statistics pass
@@ -2301,40 +2320,40 @@ ports.
      - Value
    * - ``harness-egress-isolation``
      - always-ready outputs, delivered / offered, cells lost
-     - 1.0000, 0
+     - 0.9999, 0
    * -
      - always-ready outputs against the run with every port ready (worst
        output)
-     - 1.0000 (0.9998)
+     - 0.9999 (0.9996)
    * -
      - slow outputs, delivered / egress rate, worst output
-     - 1.0000
+     - 0.9971
    * -
      - run with every port ready, delivered / offered, drops
      - 1.0000, 0
    * - ``harness-egress-hold``
      - cells for output 5 waiting at the release
-     - 1,116
+     - 1,115
    * -
      - first slot after the release from which every window meets 99%
-     - 82 (bound 400)
+     - 78 (bound 400)
    * -
-     - worst window from slot 400 on (3,544 windows)
+     - worst window from slot 400 on (3,540 windows)
      - 1.0000 (fewest 200 cells of 200 between slots 400 and 3,000)
    * -
      - other outputs, worst of 5 windows of 1,000 slots
-     - 1.0033
+     - 1.0030
    * -
      - other outputs against the model over 4,000 slots, worst output
-     - 1.0022
+     - 0.9980
    * -
      - cells lost or out of order, congestion drops
      - 0, 0
 
 The 16-port hold run also passes on seeds 1 to 10 (``make
-harness-egress-hold HARNESS_SEED=n``, the model started with ``+seed=n``
-for seeds 4 to 10). The held output is back at its rate from slot 74 to 103
-after the release, and every window of 200 slots from slot 400 on delivers
+harness-egress-hold HARNESS_SEED=n``). The held output is back at its rate
+from slot 75 to 87 after the release, and every window of 200 slots from
+slot 400 on delivers
 200 cells, as the model does.
 
 At 64 ports two runs at load 0.95 miss the 1% bound at single outputs,
@@ -2413,9 +2432,9 @@ The 64-port hold run passes.
      - 1.0000
      - pass
    * - ``harness-egress-r090-l095-64``
-     - 0.9466
-     - 0.9992 (0.9955)
-     - 14,596
+     - 0.9472
+     - 0.9997 (0.9961)
+     - 13,761
      - 0.9474
      - pass
    * - ``harness-egress-r090-l090-64``
@@ -2446,19 +2465,19 @@ The 64-port hold run passes.
      - 1.0000, 0
    * - ``harness-egress-hold-64``
      - cells for output 5 waiting at the release
-     - 1,070
+     - 1,069
    * -
      - first slot after the release from which every window meets 99%
-     - 163 (bound 400)
+     - 179 (bound 400)
    * -
-     - worst window from slot 400 on (3,529 windows)
+     - worst window from slot 400 on (3,545 windows)
      - 1.0000 (fewest 200 cells of 200 between slots 400 and 3,000)
    * -
      - other outputs, worst of 5 windows of 1,000 slots
-     - 1.0011
+     - 0.9988
    * -
      - other outputs against the model over 4,000 slots, worst output
-     - 0.9954
+     - 0.9948
    * -
      - cells lost or out of order, congestion drops
      - 0, 0
@@ -2747,10 +2766,10 @@ every counter over APB and takes 9,800 of its cycles.
      - 62 MB
    * - ``harness-lone-flow-64``
      - pass
-     - 71,793
-     - 673 s
-     - 666 s
-     - 113 MB
+     - 71,827
+     - 1,195 s
+     - 1,181 s
+     - 120 MB
    * - ``harness-full-drop-64``
      - pass
      - 21,642
@@ -2764,7 +2783,7 @@ exactly once and in order or counted as a drop, and the reconciliation found
 no plane error and as many voids discarded as sent. Only
 ``harness-lone-flow-64``, whose background offers OM 1 3.9 times its rate,
 and ``harness-full-drop-64`` allow congestion drops. The first counts
-391,190, against 390,821 in the reference model, and the second 72, as the
+392,041, against 391,308 in the reference model, and the second 72, as the
 model does. Every other run counts none. The table below gives the figures
 that the tests check beyond the scoreboard.
 
@@ -2829,11 +2848,11 @@ that the tests check beyond the scoreboard.
      - at least one cell of 200 cycles or more
    * - ``harness-lone-flow-64``
      - longest gap of the lone flow in class 0 and class 2
-     - 102 and 106 cycles (543 and 547 cells)
+     - 138 and 174 cycles (522 and 447 cells)
      - at most 870 and 902
    * - ``harness-lone-flow-64``
      - OM 1 cells per slot in the class-0 and class-2 windows
-     - 7.970 and 7.986
+     - 7.948 and 7.974
      - at least 7.6 (0.95 of 8)
    * - ``harness-full-drop-64``
      - ``RX_CELL``, ``THR_DROP`` and ``FULL_DROP`` of input 5 with its
@@ -2844,12 +2863,14 @@ that the tests check beyond the scoreboard.
 The hold returns are not counted at 64 ports, because that model has no
 coverage build, so the 5,900 returned credits of
 ``harness-hold-return-wrap-64`` remain an estimate. ``harness-long`` and
-other seeds have not been run at 64 ports. The figures were measured on the
-RTL before the Clos core looked its selects up three cycles ahead. That
-change left the cells of three 16-port runs byte-identical at the ports
-(Clos core chapter, section Verification). On the present RTL every
-target but ``harness-lone-flow-64`` passes, and that one has not been run
-on it. ``harness-hold-return-held-64`` was added later and run on the
+other seeds have not been run at 64 ports. The figures other than those of
+``harness-lone-flow-64`` were measured on the RTL before the Clos core
+looked its selects up three cycles ahead. That change left the cells of
+three 16-port runs byte-identical at the ports (Clos core chapter, section
+Verification). On the present RTL every target but
+``harness-lone-flow-64`` passed when it was last run, and
+``harness-lone-flow-64`` was run on the RTL with the held-back sources of
+the credit scheduler, where it passes with the figures above. ``harness-hold-return-held-64`` was added later and run on the
 present RTL only, where its lone cells took at most 62 cycles and the
 shortest cap-1 gap was 62 cycles.
 

@@ -109,11 +109,13 @@ runs its patterns. The bursts are warmed for 60,000 slots and the other
 patterns for 2,000, and every run checks that the reference model's backlog
 is stationary over its window. doc/verification.rst gives the method, the
 reference model's figures beside the fabric's, and the patterns that are
-not requirement figures. Every figure of the table below was measured on
-the RTL before the held-back rules of stale and fresh sources in the
-credit scheduler, which act only while sources hold credits they do not
-use, and has not been measured again (doc/known_issues.rst). A miss is
-marked, and its figure and reason are in doc/known_issues.rst.
+not requirement figures. The figures of the table below were measured on
+the present RTL, which holds back sources in the credit scheduler that keep
+credits they do not use. Every row was run again at both sizes, except that
+bursts of 10 on seeds 2 to 4 were run at 16 ports in four classes only. The
+one-class drops on seeds 2 and 3 at 16 ports therefore come from the
+earlier RTL. A miss is marked, and doc/known_issues.rst lists it with its
+reason.
 
 | Figure | Target | 64 ports | 16 ports | Measured by |
 |---|---|---|---|---|
@@ -121,29 +123,32 @@ marked, and its figure and reason are in doc/known_issues.rst.
 | zero-load latency after a quiet period | at most 80 cycles | 48 to 62 cycles | 48 to 54 cycles | `make latency` |
 | isolation, background mean delay | within 10%, no loss | ratio 1.002, no loss | ratio 1.001, no loss | `make isolation` |
 | uniform | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
-| diagonal 0.6 | within 1%, no drops | 1.0005, no drops | 1.0002, no drops | `make throughput` |
+| diagonal 0.6 | within 1%, no drops | 1.0004, no drops | 1.0002, no drops | `make throughput` |
 | hot spot | within 1%, no drops | 1.0005, no drops | 0.9994, no drops | `make throughput` |
-| flows into one OM | within 1%, no drops | 1.0002, no drops | 0.9999, no drops | `make throughput` |
-| ON-OFF bursts of 10 | within 1%, no drops | 0.9981, no drops | 1.0018, no drops on seed 1, drops on seeds 2 and 3 (miss) | `make throughput` |
-| ON-OFF bursts of 30 | within 1%, no drops | 0.9725, 34,657 drops (miss) | 0.9797, 6,255 drops (miss) | `make throughput` |
+| flows into one OM | within 1%, no drops | 1.0002, no drops | 1.0000, no drops | `make throughput` |
+| ON-OFF bursts of 10 | within 1%, no drops | 0.9986, no drops | 1.0019, no drops on seed 1 | `make throughput` |
+| ON-OFF bursts of 10, seeds 2 to 4 | within 1%, no drops | not run | 0.9992 without drops on seed 2, 0.9976 with 20 drops on seed 3 (miss), 1.0031 without drops on seed 4, and on seeds 3 and 4 the runs fail the warm-up criterion | `make throughput-burst10 MEASURE_PORTS=16 HARNESS_SEED=N` |
+| ON-OFF bursts of 30 | within 1%, no drops | 0.9846, 20,028 drops (miss) | 0.9804, 6,067 drops (miss) | `make throughput` |
 | uniform, one class | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
 | diagonal 0.6, one class | within 1%, no drops | 1.0003, no drops | 1.0002, no drops | `make throughput` |
-| hot spot, one class | within 1%, no drops | 1.0005, no drops | 0.9995, no drops | `make throughput` |
+| hot spot, one class | within 1%, no drops | 1.0005, no drops | 0.9992, no drops | `make throughput` |
 | flows into one OM, one class | within 1%, no drops | 1.0001, no drops | 1.0000, no drops | `make throughput` |
-| ON-OFF bursts of 10, one class | within 1%, no drops | 0.9990, no drops | 1.0018, no drops on seed 1, drops on seeds 2 and 3 (miss) | `make throughput` |
-| ON-OFF bursts of 30, one class | within 1%, no drops | 0.9893, 13,495 drops (miss) | 0.9817, 5,665 drops (miss) | `make throughput` |
+| ON-OFF bursts of 10, one class | within 1%, no drops | 0.9990, no drops | 1.0019, no drops on seed 1, and drops on seeds 2 and 3 (miss) on the earlier RTL, not run again | `make throughput` |
+| ON-OFF bursts of 30, one class | within 1%, no drops | 0.9901, 12,614 drops (miss) | 0.9819, 5,617 drops (miss) | `make throughput` |
 
 Under egress backpressure each port's `tready` is drawn at random for each
-cycle on a fraction r of cycles, with uniform load L on every input. At 16
-ports the runs other than the held port used the RTL before the rejoin
-lead, which changes only outputs that rejoin their plan after a stall.
+cycle on a fraction r of cycles, with uniform load L on every input. The
+16-port figures and the 64-port rows of `harness-egress-r090-l095` and
+`harness-egress-hold` were measured on the present RTL. The 64-port rows of
+the sweep and of `harness-egress-isolation` were measured on the RTL before
+the held-back sources and have not been run again.
 
 | Figure | Target | 64 ports | 16 ports | Measured by |
 |---|---|---|---|---|
 | r in {0.90, 0.97, 0.99, 1.0}, L in {0.8, 0.9, 0.95}, L at most r - 0.02 | no drops, every output within 1% | no drops, two runs miss at single outputs | met | `make harness-egress-sweep` |
-| r 0.90, L 0.95 | every output within 1% of its egress rate | 0.9992, worst output 0.9955 | 0.9996, worst 0.9972 | `make harness-egress-r090-l095` |
-| every fourth port at r 0.90, L 0.95 | other outputs as without slow ports | 1.0000 of the run without slow ports, worst output 0.9996 | 1.0000, worst 0.9998 | `make harness-egress-isolation` |
-| one port held for 1,000 slots | no loss, back at its rate within 400 slots | no loss, back from slot 163 | no loss, back from slot 74 to 103 (seeds 1 to 10) | `make harness-egress-hold` |
+| r 0.90, L 0.95 | every output within 1% of its egress rate | 0.9997, worst output 0.9961 | 0.9994, worst 0.9967 | `make harness-egress-r090-l095` |
+| every fourth port at r 0.90, L 0.95 | other outputs as without slow ports | 1.0000 of the run without slow ports, worst output 0.9996 | 0.9999, worst 0.9996 | `make harness-egress-isolation` |
+| one port held for 1,000 slots | no loss, back at its rate within 400 slots | no loss, back from slot 179 | no loss, back from slot 75 to 87 (seeds 1 to 10) | `make harness-egress-hold` |
 
 Verification and implementation:
 
