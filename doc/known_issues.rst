@@ -11,21 +11,25 @@ Targets missed
 =============================  =============================================
 Item                           Best figure and reason
 =============================  =============================================
-Throughput, bursts of 30       0.9725 with 34,657 drops at 64 ports and
-                               0.9797 with 6,255 at 16, against the
+Throughput, bursts of 30       0.9846 with 20,028 drops at 64 ports and
+                               0.9804 with 6,067 at 16, against the
                                reference model's 0.9929 with 9,876 and
                                0.9867 with 4,086, which drops too (D9). In
-                               one class 0.9893 with 13,495 drops at 64
-                               ports and 0.9817 with 5,665 at 16, reference
+                               one class 0.9901 with 12,614 drops at 64
+                               ports and 0.9819 with 5,617 at 16, reference
                                0.9939 with 8,281 and 0.9850 with 4,706
                                (``make throughput``). Credited cells wait in
                                holds before non-empty VOMQs
                                (:doc:`perf_model`).
 Throughput, bursts of 10       At 16 ports the 20,000-slot window drops
-                               cells on two of seeds 1 to 4, 0.9989 with 16
-                               drops on seed 2 and 0.9975 with 43 on seed 3
-                               (``make throughput-burst10 HARNESS_SEED=N``).
-                               Over 200,000 slots it gives 0.9998 with 121
+                               cells on one of seeds 1 to 4, 0.9976 with 20
+                               drops on seed 3, where the reference model
+                               drops 1 (``make throughput-burst10
+                               MEASURE_PORTS=16 HARNESS_SEED=N``). In one
+                               class seeds 2 and 3 dropped cells on the RTL
+                               before the held-back sources and were not
+                               run again. Over 200,000 slots, on that RTL,
+                               it gave 0.9998 with 121
                                drops, reference 0.9998 with 48 (``make
                                throughput-long MEASURE_PORTS=16``), because
                                the ingress buffers fill on rare long
@@ -111,14 +115,16 @@ Item                           Reason
 =============================  =============================================
 Credit pacing unit check       ``make unit-credit_sched`` passes it by 8 cells
                                on its seed and failed it on four of six others.
-Measured results               The throughput, latency, isolation and egress
-                               figures of the README and of
-                               :doc:`verification`, and the shift, lone-flow
-                               and egress on-off figures of this list, were
+Measured results               The 64-port egress sweep and
+                               ``harness-egress-isolation``, the 64-port
+                               permutation and transpose, ``make
+                               throughput-long``, and the shift, lone-flow
+                               and egress on-off figures of this list were
                                measured on the RTL before the held-back
-                               rules of stale and fresh sources and have not
-                               been run again. The harness tests of ``make
-                               test`` run on the present RTL.
+                               sources of the credit scheduler and have not
+                               been run again. Every other figure of the
+                               README and of :doc:`verification` was
+                               measured on the present RTL.
 Hold-return tests              ``harness-hold-return`` and
                                ``harness-hold-return-held`` fail. Their
                                checks that a probe cell waited for a return
@@ -129,8 +135,7 @@ Hold-return tests              ``harness-hold-return`` and
                                unit-ingress_sched`` still fire returns.
 Held sources before the fix    The unit case of the starved port was not run
                                on the RTL before the held-back sources.
-Harness tests at 64 ports      Seed 1 only, outside CI. ``harness-lone-flow-64``
-                               not run on the present RTL.
+Harness tests at 64 ports      Seed 1 only, outside CI.
 Coverage at 64 ports           The unit libraries carry no coverage, and the
                                flat model does not build in time.
 ``make lint-64`` top level     Without ``UNOPTFLAT``, because unit wrappers tie
@@ -278,7 +283,7 @@ Warm-up on other seeds         After 60,000 slots about half the 16-port
                                wanders on a longer time scale.
 Permutations                   The transpose loses cells at both sizes,
                                0.7644 with 278,856 drops at 64 ports and
-                               0.9459 with 12,841 at 16, and the permutation
+                               0.9479 with 12,280 at 16, and the permutation
                                of finding D1 at 64 ports, 0.9198 with 86,335
                                (``make throughput``, :doc:`verification`).
                                The 64-port permutation stays below the

@@ -160,16 +160,16 @@ Verification and implementation:
 | mutants | every one killed, proved equivalent, or at most two waived | 23 killed, 5 equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 | proofs at k = n = m = 2 | permutations, conservation, order | permutations unbounded, conservation and order bounded (doc/verification.rst) | `make formal` |
 | CI | every check passes, about 30 minutes on 8 cores | 97 checks pass, 8 listed known failures, make step 1,806 s | `.ci/run` |
-| leaf size | under 40,000 cells | every leaf, largest `msf_credit_out` with 31,891 cells | `make synth-unit-NAME` |
+| leaf size | under 40,000 cells | every leaf, largest `msf_credit_out` with 39,382 cells | `make synth-unit-NAME` |
 | synthesis timing | 480 MHz at the slow corner | every unit met it (doc/timing.rst) | `make synth-unit-NAME` |
-| 16-port fabric timing | 480 MHz at the slow corner | miss at one endpoint | `make synth-unit-msf_fabric_cell_16` |
+| 16-port fabric timing | 480 MHz at the slow corner | -3.4 ps at one `msf_voq_mgr` endpoint, miss | `make synth-unit-msf_fabric_cell_16` |
 | layout | routed, no DRC, no negative slack at WC and BC | 14 of 31 units pass with the budget table, miss | `make pnr-unit UNIT=NAME` |
 | port budgets of the 16-port fabric | every path between units timed within the period | 7,149 of 11,016 connections untimed, miss | `make pnr-budgets` |
 | gate-level test from X | control outputs known after reset, cells correct | pass | `make gate` |
 
-The gate-level test and the timing of the 16-port fabric used the RTL
-before the time base tree and the registered outputs of the VOQ manager and
-the counter store, and have not been repeated on the present RTL. A few
+The gate-level test used the RTL before the time base tree and the
+registered outputs of the VOQ manager and the counter store, and has not
+been repeated on the present RTL. A few
 unit rows of doc/timing.rst were synthesized with an earlier write launch
 of their RAM wrappers, as that chapter says.
 
