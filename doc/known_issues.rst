@@ -55,6 +55,16 @@ Layout                         Fourteen of the 31 units pass ``make
                                detailed routing, all with the earlier
                                uniform budget, and the other twelve have no
                                layout with the budget table.
+CI run time                    The make step of ``.ci/run`` takes 3,067 s
+                               on eight cores with nothing else running,
+                               against about 30 minutes. The 16-port
+                               harness build takes 2,000 s of it while the
+                               credit scheduler's fifteen unit parts, with
+                               the starved-port parts that take up to 468 s
+                               each without coverage, and their mutant runs
+                               share the cores, and the eight harness tests
+                               of several starved ports follow it. The run
+                               has not been shortened.
 Untimed fabric paths           ``make pnr-budgets`` fails: of 11,016
                                connections of the 16-port fabric, the 3,867
                                straight between two units or to a fabric

@@ -3411,9 +3411,11 @@ with the survivor's verdict, when the test had eleven parts. The four
 parts added since run about 960 s more on one core.
 
 On a fresh clone with an empty ``HOME``, the last CI run on eight cores
-passed 97 checks with 8 listed known failures (``harness/hold-return`` and
-the seven mutant survivors), and its make step took 1,806 s, beside one
-unit layout on two threads. CI has also passed on two cores (``taskset -c
+passed 108 checks with 9 listed known failures (``harness/hold-return``,
+``harness/hold-return-held`` and the seven mutant survivors), and its make
+step took 3,067 s with nothing else running. The 16-port harness build
+took 2,000 s of it, because the credit scheduler's unit parts and their
+mutant runs share the cores with its compile. CI has also passed on two cores (``taskset -c
 0,1``) on an earlier RTL.
 
 The top level also carries ``a_time_base_leaves``, which compares every

@@ -159,7 +159,7 @@ Verification and implementation:
 | cover points | hit or listed | 36 of 46 hit, 10 missed and listed | `make coverage` |
 | mutants | every one killed, proved equivalent, or at most two waived | 23 killed, 5 equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 | proofs at k = n = m = 2 | permutations, conservation, order | permutations unbounded, conservation and order bounded (doc/verification.rst) | `make formal` |
-| CI | every check passes, about 30 minutes on 8 cores | 97 checks pass, 8 listed known failures, make step 1,806 s | `.ci/run` |
+| CI | every check passes, about 30 minutes on 8 cores | 108 checks pass, 9 listed known failures, make step 3,067 s (miss) | `.ci/run` |
 | leaf size | under 40,000 cells | every leaf, largest `msf_credit_out` with 39,382 cells | `make synth-unit-NAME` |
 | synthesis timing | 480 MHz at the slow corner | every unit met it (doc/timing.rst) | `make synth-unit-NAME` |
 | 16-port fabric timing | 480 MHz at the slow corner | -3.4 ps at one `msf_voq_mgr` endpoint, miss | `make synth-unit-msf_fabric_cell_16` |
