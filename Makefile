@@ -133,7 +133,7 @@ $(addprefix unit-,$(UNIT_WHOLE)): unit-%: $(COV_VLT)
 # passed, every case has run once and every share and held-back case has
 # been reached (dv/unit/credit_sched/reached.awk). A failed part also fails
 # unit/credit_sched at once, since make does not go on to the check.
-CREDIT_SCHED_PARTS := starved-pair starved8 starved0 held leak leak2 pacing wrap plane random class policy
+CREDIT_SCHED_PARTS := starved-many starved-launch starved-return starved-pair starved8 starved0 held leak leak2 pacing wrap plane random class policy
 # Parts that fail on an item of the known-issues list. Their failure is
 # recorded as known-fail and does not fail unit/credit_sched.
 CREDIT_SCHED_KNOWN :=
@@ -251,7 +251,8 @@ endif
 # The mutants of a unit start as soon as its test passes, ahead of the short
 # harness runs that fill the end.
 HARNESS_FIRST := harness-egress-isolation harness-starved-ports4 harness-starved-ports4-share0 \
-                 harness-starved-ports3 harness-starved-ports3-share0 harness-starved-port harness-starved-port-share0 \
+                 harness-starved-ports8 harness-starved-ports8-share0 harness-starved-ports14 \
+                 harness-starved-ports14-share0 harness-starved-ports3 harness-starved-ports3-share0 harness-starved-port harness-starved-port-share0 \
                  harness-egress-r090-l095 harness-lone-flow harness-egress-r097-l095 harness-egress-r097-l090
 
 ci: $(HARNESS_BIN) elab harness-long $(HARNESS_FIRST) lint unit-tests mutants test coverage formal

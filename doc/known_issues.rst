@@ -11,21 +11,25 @@ Targets missed
 =============================  =============================================
 Item                           Best figure and reason
 =============================  =============================================
-Throughput, bursts of 30       0.9725 with 34,657 drops at 64 ports and
-                               0.9797 with 6,255 at 16, against the
+Throughput, bursts of 30       0.9846 with 20,028 drops at 64 ports and
+                               0.9804 with 6,067 at 16, against the
                                reference model's 0.9929 with 9,876 and
                                0.9867 with 4,086, which drops too (D9). In
-                               one class 0.9893 with 13,495 drops at 64
-                               ports and 0.9817 with 5,665 at 16, reference
+                               one class 0.9901 with 12,614 drops at 64
+                               ports and 0.9819 with 5,617 at 16, reference
                                0.9939 with 8,281 and 0.9850 with 4,706
                                (``make throughput``). Credited cells wait in
                                holds before non-empty VOMQs
                                (:doc:`perf_model`).
 Throughput, bursts of 10       At 16 ports the 20,000-slot window drops
-                               cells on two of seeds 1 to 4, 0.9989 with 16
-                               drops on seed 2 and 0.9975 with 43 on seed 3
-                               (``make throughput-burst10 HARNESS_SEED=N``).
-                               Over 200,000 slots it gives 0.9998 with 121
+                               cells on one of seeds 1 to 4, 0.9976 with 20
+                               drops on seed 3, where the reference model
+                               drops 1 (``make throughput-burst10
+                               MEASURE_PORTS=16 HARNESS_SEED=N``). In one
+                               class seeds 2 and 3 dropped cells on the RTL
+                               before the held-back sources and were not
+                               run again. Over 200,000 slots, on that RTL,
+                               it gave 0.9998 with 121
                                drops, reference 0.9998 with 48 (``make
                                throughput-long MEASURE_PORTS=16``), because
                                the ingress buffers fill on rare long
@@ -35,16 +39,14 @@ Egress runs at load 0.95       Single outputs at 1.0148 (r 0.97) and 0.9897
                                harness-egress-sweep HARNESS_PORTS=64``).
 16-port fabric timing          The time base tree meets 480 MHz, but the
                                fabric misses by 3.4 ps at one ``msf_voq_mgr``
-                               endpoint (``make synth-unit-msf_fabric_cell_16``).
-                               It was timed with the VOQ manager before its
-                               cell RAM pins were driven from registers, and
-                               has not been timed again since.
-Layout                         Thirteen of the 31 units pass ``make
+                               endpoint, from ``ew_seq_q[0]`` to the
+                               sequence store, through models of its leaves
+                               (``make synth-unit-msf_fabric_cell_16``).
+Layout                         Fourteen of the 31 units pass ``make
                                pnr-unit`` at WC and BC with the port budget
-                               table, ``msf_alloc_port`` among them
-                               (:doc:`layout`). ``msf_credit_out`` is not
-                               laid out with its held-back rules of stale
-                               and fresh sources. ``msf_om_alloc``
+                               table, ``msf_alloc_port`` and
+                               ``msf_credit_out`` among them
+                               (:doc:`layout`). ``msf_om_alloc``
                                stopped at a 7 GB limit in detailed routing.
                                Of the rest, ``msf_voq_mgr`` missed setup by
                                171.4 ps after global routing and
@@ -53,6 +55,16 @@ Layout                         Thirteen of the 31 units pass ``make
                                detailed routing, all with the earlier
                                uniform budget, and the other twelve have no
                                layout with the budget table.
+CI run time                    The make step of ``.ci/run`` takes 3,067 s
+                               on eight cores with nothing else running,
+                               against about 30 minutes. The 16-port
+                               harness build takes 2,000 s of it while the
+                               credit scheduler's fifteen unit parts, with
+                               the starved-port parts that take up to 468 s
+                               each without coverage, and their mutant runs
+                               share the cores, and the eight harness tests
+                               of several starved ports follow it. The run
+                               has not been shortened.
 Untimed fabric paths           ``make pnr-budgets`` fails: of 11,016
                                connections of the 16-port fabric, the 3,867
                                straight between two units or to a fabric
@@ -113,14 +125,16 @@ Item                           Reason
 =============================  =============================================
 Credit pacing unit check       ``make unit-credit_sched`` passes it by 8 cells
                                on its seed and failed it on four of six others.
-Measured results               The throughput, latency, isolation and egress
-                               figures of the README and of
-                               :doc:`verification`, and the shift, lone-flow
-                               and egress on-off figures of this list, were
+Measured results               The 64-port egress sweep and
+                               ``harness-egress-isolation``, the 64-port
+                               permutation and transpose, ``make
+                               throughput-long``, and the shift, lone-flow
+                               and egress on-off figures of this list were
                                measured on the RTL before the held-back
-                               rules of stale and fresh sources and have not
-                               been run again. The harness tests of ``make
-                               test`` run on the present RTL.
+                               sources of the credit scheduler and have not
+                               been run again. Every other figure of the
+                               README and of :doc:`verification` was
+                               measured on the present RTL.
 Hold-return tests              ``harness-hold-return`` and
                                ``harness-hold-return-held`` fail. Their
                                checks that a probe cell waited for a return
@@ -129,21 +143,9 @@ Hold-return tests              ``harness-hold-return`` and
                                sources now prevent. ``harness-hold-return-wrap``
                                and the hold case of ``make
                                unit-ingress_sched`` still fire returns.
-Four starved ports             ``harness-starved-ports4`` and
-                               ``harness-starved-ports4-share0`` fail. Up to
-                               3,500 slots after the release the others get
-                               their offer, but around the starved ports'
-                               credit-hold return the worst 1,000-slot
-                               window of seed 1 gives 0.77 and 0.81 of it,
-                               and of seed 2 0.54 with a span of 0.987
-                               (:doc:`verification`, section Several
-                               starved ports). The cause is not found.
-                               ``harness-starved-ports3`` and
-                               ``-share0`` pass.
 Held sources before the fix    The unit case of the starved port was not run
                                on the RTL before the held-back sources.
-Harness tests at 64 ports      Seed 1 only, outside CI. ``harness-lone-flow-64``
-                               not run on the present RTL.
+Harness tests at 64 ports      Seed 1 only, outside CI.
 Coverage at 64 ports           The unit libraries carry no coverage, and the
                                flat model does not build in time.
 ``make lint-64`` top level     Without ``UNOPTFLAT``, because unit wrappers tie
@@ -204,23 +206,24 @@ Return bound                   A faulty port can return other sources' credits
                                (review row P5).
 Share counts                   A cell lost after the OM leaves its source's
                                count high. No run uses a share of 1.
-Held sources                   Starved ports hold at most a quarter of an
-                               output's cap together once they are silent,
-                               and half of it while they are fresh, but
-                               they can take more before that: a second set
-                               of fresh starved ports, ports whose cells
-                               flowed just before they were starved, and
-                               ports that still launch a cell every few tens
-                               of slots can take the whole cap while no
-                               other source requests there, and a source
-                               that starts later waits for their credit-hold
-                               returns (design review rows H18 and H19).
-                               The epoch and the quiet time do not scale
-                               with ``CREDIT_CAP``. A count leaked above a
-                               quarter of the cap gets one grant in 512
-                               slots while the output holds half its cap,
-                               and none while the stale total is above 48. No test reaches the count clamp of
-                               255 of row S6 any more.
+Held sources                   Starved ports hold about half an output's
+                               cap together, plus ``CREDIT_CAP`` / 32 + 1
+                               each beyond it and an idle credit each, so
+                               at 64 ports about 20 or more starved inputs
+                               at one output would leave the others fewer
+                               credits than 0.9 cells per slot need, which
+                               no test runs. A starved port whose cells
+                               flowed just before keeps an allowance of
+                               twice its recent takes for a few epochs
+                               (design review row H18). A flowing source
+                               with a count lost after the OM read is held
+                               back beside starved ports and can fall to
+                               the trickle (row H25, 0.55 to 0.95 of its
+                               offer in a rough model), and the refill
+                               remembers one take only (row H26). The
+                               epoch and the quiet time do not scale with
+                               ``CREDIT_CAP``. No test reaches the count
+                               clamp of 255 of row S6 any more.
 Slot counter                   Every lookup and the time base tree reload
                                from the one slot counter of the Clos core,
                                so an upset in it moves the whole fabric's
@@ -290,7 +293,7 @@ Warm-up on other seeds         After 60,000 slots about half the 16-port
                                wanders on a longer time scale.
 Permutations                   The transpose loses cells at both sizes,
                                0.7644 with 278,856 drops at 64 ports and
-                               0.9459 with 12,841 at 16, and the permutation
+                               0.9479 with 12,280 at 16, and the permutation
                                of finding D1 at 64 ports, 0.9198 with 86,335
                                (``make throughput``, :doc:`verification`).
                                The 64-port permutation stays below the

@@ -511,6 +511,25 @@ does not fail the target. Remove it from the list once it passes.
      - yes
      - as ``harness-starved-ports3`` with ``CREDIT_SHARE`` 0
      - as ``harness-starved-port``
+   * - ``harness-starved-ports8``
+     - yes
+     - as ``harness-starved-ports4`` with eight starved inputs and eight
+       others
+     - as ``harness-starved-port``, without the check of the reference
+       model (see Several starved ports)
+   * - ``harness-starved-ports8-share0``
+     - yes
+     - as ``harness-starved-ports8`` with ``CREDIT_SHARE`` 0
+     - as ``harness-starved-ports8``
+   * - ``harness-starved-ports14``
+     - yes
+     - as ``harness-starved-ports4`` with fourteen starved inputs and two
+       others, d's own input among them
+     - as ``harness-starved-ports8``
+   * - ``harness-starved-ports14-share0``
+     - yes
+     - as ``harness-starved-ports14`` with ``CREDIT_SHARE`` 0
+     - as ``harness-starved-ports8``
    * - ``harness-hotspot-1class``
      - yes
      - the hot spot at 0.98 with every cell in class 0, the warm-up and
@@ -664,11 +683,10 @@ ports. Without returns the probe cells would wait until the 6,000-slot
 stream ends. The test also fails when no probe cell waited at least half of
 ``CREDIT_HOLD_TIME``, because the output was then never held at its cap and
 no return was needed. With the held-back sources of the credit scheduler
-that is what happens now. The class-3 source is held back once it holds a
-quarter of the cap, the output never reaches its cap, and the longest probe
+that is what happens now. The class-3 source is held back long before it
+holds the cap, the output never reaches its cap, and the longest probe
 delay on seed 1 at 16 ports is 92 cycles, so the test fails and is listed
-in :doc:`known_issues`. ``harness-hold-return-held`` below reaches the cap
-with four starved sources.
+in :doc:`known_issues`.
 
 After the stream the test restores ``CREDIT_CAP`` 128 and
 ``CREDIT_HOLD_TIME`` 4,096. It sends one lone cell to every output after 400
@@ -700,20 +718,15 @@ back, and the test skips the check that one of them waited. It therefore
 cannot show at the ports that the class-3 cells were credited at all, and
 rests on ``harness-hold-return`` for that.
 
-``harness-hold-return-held`` builds the case under the held-back sources of
-the credit scheduler chapter (section "Held sources"), which no longer let
-one starved port hold an output's whole cap. A source is never held back
-while it holds a quarter of ``CREDIT_CAP`` or less, so a starved port keeps
-collecting credits of the output until it holds ``CREDIT_CAP`` / 4 + 1 of
-them, 33 at the reset cap of 128. Beyond that it is held back once it is
-quiet, and at once while the output holds half the cap besides its idle
-credits. Three starved ports can therefore take 99 credits, fewer than the
-cap, but four can take 132. The test starves four ports. Each of them is a
-candidate until it holds 33, so the output issues one credit per slot until
-it reaches its cap, by these rules some 130 slots after the class-3 cells
-are queued, and every credit then sits at a class-3 VOQ that cannot launch. The trickle
-grant that the output offers its held-back sources every 512 slots also
-needs room under the cap, so it frees nothing.
+``harness-hold-return-held`` was written to build the case under the
+held-back sources of the credit scheduler chapter (section "Held
+sources") with four starved ports, which the rules of one source at a
+time let take 132 credits. The rules that bound the starved sources
+together keep them to about half the cap, so the output never reaches
+its cap, the first probe cell leaves 86 cycles after it arrives, 686
+cycles after the class-3 cells were queued and before any return could
+come, and the test fails and is listed in :doc:`known_issues` (seed 1,
+16 ports). It is kept as it was built.
 
 The starved ports are ports 0 to 3 of IM 1 (inputs 4 to 7 at 16 ports).
 Ports 0 and 1 stream class 0 to the outputs of OM 0, and ports 2 and 3 to
@@ -729,8 +742,7 @@ one for the held output, and because the output marks itself starved in its
 credit words while it is at its cap with a candidate, the ports would return
 the idle credits unused for ``IDLE_RET_TIME``, which also frees the cap.
 Without idle credits only a credit-hold return can free a credit of the held
-output while the streams run, and the reserve of the held rule is the
-outstanding count alone. ``IDLE_LIMIT`` is set back to 64 after the streams.
+output while the streams run. ``IDLE_LIMIT`` is set back to 64 after the streams.
 
 Input P - 1 sends one class-1 cell to the held output every 100 slots, from
 300 slots after the class-3 cells are queued, when the cap is full. The
@@ -748,47 +760,9 @@ After the streams the test runs the lone cells and the cap-1 probe of
 ``harness-hold-return`` and the statistics reconciliation, so a credit lost
 or gained in a return fails it.
 
-The table gives the first probe cell, and the longest probe delay against
-its bound, at the test's hold time of 1,024 and at others (``make
-harness-hold-return-held``, with ``HARNESS_ARGS=+hold=N`` for the others,
-seed 1, 16 ports). Every figure is in cycles, and the first cell's delivery
-is counted from the queueing of the class-3 cells.
-The first probe cell leaves shortly after the first possible return at
-every hold time, and with ``+hold=65535`` it waits until the streams stop,
-so the test fails. With ``HARNESS_ARGS=+starved=3`` only three ports are
-starved. They queue their cells together and share the output's grants, so
-the reserve is set before any of them holds 33 and they can hold at most 99
-credits between them. The first probe cell then leaves 86 cycles after it
-arrives, and the test fails as well.
-
-.. list-table:: Probe delays of ``harness-hold-return-held``
-   :header-rows: 1
-
-   * - ``CREDIT_HOLD_TIME``
-     - First probe cell delay
-     - First probe cell delivered (least)
-     - Longest probe delay (bound)
-     - Result
-   * - 512
-     - 558
-     - 1,158 (1,024)
-     - 918 (1,936)
-     - pass
-   * - 1,024
-     - 1,582
-     - 2,182 (2,048)
-     - 2,048 (2,960)
-     - pass
-   * - 2,048
-     - 3,630
-     - 4,230 (4,096)
-     - 3,854 (5,008)
-     - pass
-   * - 65,535
-     - 8,280
-     - 8,880, after the streams stopped
-     - 8,280 (131,854)
-     - fail
+The test fails if the first probe cell leaves before ``CREDIT_HOLD_TIME``
+slots after the class-3 cells were queued, because the output was then not
+held at its cap.
 
 The test sees a return only through the probe flow's wait. It does not count
 the returned credits or show which VOQ returned them, and it holds one
@@ -1108,13 +1082,14 @@ of one OM. The other inputs' backlog at d stays at 79 cells or fewer.
 Several starved ports
 ~~~~~~~~~~~~~~~~~~~~~
 
-``harness-starved-ports4`` and ``harness-starved-ports3`` starve four and
-three inputs at one output. The credit scheduler chapter (section "Held
-sources") lets each starved source collect ``CREDIT_CAP`` / 4 + 1 credits
-of the output before it is held back, so four of them can hold the whole
-cap and three of them 99 credits. That leaves the other inputs fewer
-credits than they need at 0.9 cells per slot, which is the load of these
-tests. The ``-share0`` tests run the same cases with ``CREDIT_SHARE`` 0.
+``harness-starved-ports3``, ``-ports4``, ``-ports8`` and ``-ports14``
+starve three, four, eight and fourteen inputs at one output. Bounded one
+by one, such sources would together hold more of the output's credits
+than the other inputs leave free at 0.9 cells per slot, which is the load
+of these tests, so the tests show that the rules of the credit scheduler
+chapter (section "Held sources") bound them together. The starved inputs
+still launch a class-3 cell now and then. The ``-share0`` tests run the
+same cases with ``CREDIT_SHARE`` 0.
 
 Each test runs three cases, one after the other, each from a reset of its
 own. Case i uses seed n + i, where n is ``HARNESS_SEED``. The seed draws
@@ -1145,14 +1120,11 @@ the run. You can run one case alone with ``HARNESS_SEED`` set to its seed
 and ``HARNESS_ARGS=+cases=1``, and its slots in the run then count from
 its own reset.
 
-``harness-starved-ports3`` and its ``-share0`` form pass.
-``harness-starved-ports4`` and its ``-share0`` form fail and are listed in
-``HARNESS_KNOWN``. The table gives every case of the four-input tests
-(seed 1, 16 ports). Up to 3,500 slots after the release every window
-meets its bound, and the misses fall in the window that holds the starved
-inputs' credit-hold return.
+All eight tests pass. The table gives every case (seed 1, 16 ports).
+The last column counts the starved inputs' class-3 cells delivered in the
+8,000 slots.
 
-.. list-table:: Four starved inputs (``make harness-starved-ports4`` and ``-share0``)
+.. list-table:: Starved inputs (``make harness-starved-portsN`` and ``-share0``)
    :header-rows: 1
 
    * - Test
@@ -1162,34 +1134,87 @@ inputs' credit-hold return.
      - Span
      - Worst window
      - Model span (worst window)
+     - Starved cells delivered
+   * - ``harness-starved-ports3``
+     - 1
+     - 2, 4, 15
+     - 14
+     - 1.0000
+     - 1.0000
+     - 1.0000 (0.9935)
+     - 59 of 600
+   * - ``harness-starved-ports3``
+     - 2
+     - 5, 11, 14
+     - 10
+     - 1.0000
+     - 1.0000
+     - 1.0000 (0.9932)
+     - 60 of 600
+   * - ``harness-starved-ports3``
+     - 3
+     - 7, 10, 14
+     - 13
+     - 1.0000
+     - 1.0000
+     - 1.0000 (0.9934)
+     - 64 of 600
+   * - ``harness-starved-ports3-share0``
+     - 1
+     - 2, 4, 15
+     - 14
+     - 1.0000
+     - 1.0000
+     - 1.0000 (0.9935)
+     - 57 of 600
+   * - ``harness-starved-ports3-share0``
+     - 2
+     - 5, 11, 14
+     - 10
+     - 1.0000
+     - 1.0000
+     - 1.0000 (0.9932)
+     - 62 of 600
+   * - ``harness-starved-ports3-share0``
+     - 3
+     - 7, 10, 14
+     - 13
+     - 1.0000
+     - 1.0000
+     - 1.0000 (0.9934)
+     - 65 of 600
    * - ``harness-starved-ports4``
      - 1
      - 2, 3, 4, 15
      - 14
      - 1.0000
-     - 0.7721 (window 3)
+     - 1.0000
      - 1.0000 (0.9888)
+     - 65 of 800
    * - ``harness-starved-ports4``
      - 2
      - 5, 8, 11, 14
      - 10
-     - 0.9866
-     - 0.5379 (window 3)
+     - 1.0000
+     - 1.0000
      - 1.0000 (0.9944)
+     - 64 of 800
    * - ``harness-starved-ports4``
      - 3
      - 5, 7, 10, 14
      - 13
      - 1.0000
-     - 0.9855 (window 5)
+     - 1.0000
      - 1.0000 (0.9738)
+     - 70 of 800
    * - ``harness-starved-ports4-share0``
      - 1
      - 2, 3, 4, 15
      - 14
      - 1.0000
-     - 0.8112 (window 3)
+     - 1.0000
      - 1.0000 (0.9888)
+     - 64 of 800
    * - ``harness-starved-ports4-share0``
      - 2
      - 5, 8, 11, 14
@@ -1197,24 +1222,123 @@ inputs' credit-hold return.
      - 1.0000
      - 1.0000
      - 1.0000 (0.9944)
+     - 63 of 800
    * - ``harness-starved-ports4-share0``
      - 3
      - 5, 7, 10, 14
      - 13
      - 1.0000
-     - 0.8191 (window 3)
+     - 1.0000
      - 1.0000 (0.9738)
+     - 70 of 800
+   * - ``harness-starved-ports8``
+     - 1
+     - 2, 3, 4, 6, 7, 9, 11, 15
+     - 14
+     - 1.0000
+     - 1.0000
+     - 0.9385 (0.7385)
+     - 76 of 1600
+   * - ``harness-starved-ports8``
+     - 2
+     - 0, 3, 5, 8, 9, 11, 12, 14
+     - 10
+     - 1.0000
+     - 1.0000
+     - 0.9273 (0.7137)
+     - 82 of 1600
+   * - ``harness-starved-ports8``
+     - 3
+     - 0, 1, 3, 5, 7, 10, 14, 15
+     - 13
+     - 1.0000
+     - 1.0000
+     - 0.9331 (0.7395)
+     - 79 of 1600
+   * - ``harness-starved-ports8-share0``
+     - 1
+     - 2, 3, 4, 6, 7, 9, 11, 15
+     - 14
+     - 1.0000
+     - 1.0000
+     - 0.9385 (0.7385)
+     - 80 of 1600
+   * - ``harness-starved-ports8-share0``
+     - 2
+     - 0, 3, 5, 8, 9, 11, 12, 14
+     - 10
+     - 1.0000
+     - 1.0000
+     - 0.9273 (0.7137)
+     - 81 of 1600
+   * - ``harness-starved-ports8-share0``
+     - 3
+     - 0, 1, 3, 5, 7, 10, 14, 15
+     - 13
+     - 1.0000
+     - 1.0000
+     - 0.9331 (0.7395)
+     - 77 of 1600
+   * - ``harness-starved-ports14``
+     - 1
+     - all but 14 and 8
+     - 14
+     - 1.0000
+     - 1.0000
+     - 0.7957 (0.7227)
+     - 213 of 2800
+   * - ``harness-starved-ports14``
+     - 2
+     - all but 10 and 7
+     - 10
+     - 1.0000
+     - 1.0000
+     - 0.7950 (0.7175)
+     - 193 of 2800
+   * - ``harness-starved-ports14``
+     - 3
+     - all but 13 and 6
+     - 13
+     - 1.0000
+     - 0.9978
+     - 0.7894 (0.7263)
+     - 212 of 2800
+   * - ``harness-starved-ports14-share0``
+     - 1
+     - all but 14 and 8
+     - 14
+     - 1.0000
+     - 1.0000
+     - 0.7957 (0.7227)
+     - 198 of 2800
+   * - ``harness-starved-ports14-share0``
+     - 2
+     - all but 10 and 7
+     - 10
+     - 1.0000
+     - 1.0000
+     - 0.7950 (0.7175)
+     - 192 of 2800
+   * - ``harness-starved-ports14-share0``
+     - 3
+     - all but 13 and 6
+     - 13
+     - 1.0000
+     - 1.0000
+     - 0.7894 (0.7263)
+     - 205 of 2800
+
 
 The reference model moves a credited cell to its output queue at once, so
 in the model the class-3 cells of the starved inputs are not held at their
-ingress and compete with the other inputs' cells at d. The allowance of
-200 slots is then not always long enough for the model with four starved
-inputs. With ``HARNESS_SEED=4`` the third case (seed 6, inputs 3, 7, 11
-and 14, d 4) serves only 0.9206 of one window in the model, so both
-four-input tests fail on that case whatever the fabric does (``make
-harness-starved-ports4`` and ``harness-starved-ports4-share0``). The
-model's worst windows on seeds 4 and 5 are 0.9764 and 0.9729. ``make
-test`` runs seed 1.
+ingress and compete with the other inputs' cells at d. With eight or
+fourteen starved inputs their 1,600 or 2,800 cells keep d busy in the
+model well past the skipped 500 slots, so those tests report the model's
+figures and do not check them. With four, the allowance of 200 slots is
+not always long enough for the model either. With ``HARNESS_SEED=4`` the
+third case (seed 6, inputs 3, 7, 11 and 14, d 4) serves only 0.9206 of
+one window in the model, so both four-input tests fail on that case
+whatever the fabric does. ``make test`` runs seed 1.
 
 Hot spot in one class
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1770,17 +1894,20 @@ gap still widened slowly, so boundedness at 64 ports is not shown.
 Results
 ~~~~~~~
 
-The figures of the table were measured on the RTL before the held-back
-rules of stale and fresh sources, with seed 1, with ``CTRL.ENABLE``
+The figures of the table were measured on the present RTL, with the
+held-back sources of the credit scheduler, on seed 1, with ``CTRL.ENABLE``
 written 2,000 cycles after reset and taking effect when
 ``STATUS.INIT_DONE`` sets, and with ``CREDIT_SHARE`` at its reset value.
 The 64-port figures come from the targets as written
-(``MEASURE_PORTS=64``) and the 16-port figures from the same targets with
-``MEASURE_PORTS=16``. The 16-port patterns are scaled as described in
-Traffic patterns (hot spot to (src + 8) mod 16, permutation over 4 x 4
+(``MEASURE_PORTS=64``), with each throughput run started by its own target
+(``make throughput-burst30 HARNESS_PORTS=64``), and the 16-port figures
+from the same targets with ``MEASURE_PORTS=16``. The 16-port patterns are
+scaled as described in Traffic patterns (hot spot to (src + 8) mod 16, permutation over 4 x 4
 modules).
 The model columns give the reference model on the same traffic. The
-transpose and the permutation are not figures of the requirements. The
+transpose and the permutation are not figures of the requirements, and
+their 64-port figures, here and in one class below, were measured on the
+RTL before the held-back sources and have not been run again. The
 ``RESULT`` line still compares them with 0.99 and no drops and marks them
 "not a requirement figure".
 
@@ -1803,21 +1930,21 @@ transpose and the permutation are not figures of the requirements. The
      - ``make throughput``
    * - ON-OFF burst 10
      - 0.99, no drops
-     - 0.9981, no drops (met)
+     - 0.9986, no drops (met)
      - 0.9985
-     - 1.0018, no drops on seed 1, drops on seeds 2 and 3 (MISS)
+     - 1.0019, no drops (met)
      - 1.0014
      - ``make throughput``
    * - ON-OFF burst 30
      - 0.99, no drops
-     - 0.9725, 34,657 drops (MISS)
+     - 0.9846, 20,028 drops (MISS)
      - 0.9929, 9,876 drops
-     - 0.9797, 6,255 drops (MISS)
+     - 0.9804, 6,067 drops (MISS)
      - 0.9867, 4,086 drops
      - ``make throughput``
    * - unbalanced 0.6
      - 0.99, no drops
-     - 1.0005, no drops (met)
+     - 1.0004, no drops (met)
      - 1.0000
      - 1.0002, no drops (met)
      - 1.0001
@@ -1833,7 +1960,7 @@ transpose and the permutation are not figures of the requirements. The
      - 0.99, no drops
      - 1.0002, no drops (met)
      - 1.0000
-     - 0.9999, no drops (met)
+     - 1.0000, no drops (met)
      - 0.9998
      - ``make throughput``
    * - permutation of finding D1
@@ -1847,7 +1974,7 @@ transpose and the permutation are not figures of the requirements. The
      - none, not a requirement figure
      - 0.7644, 278,856 drops
      - 1.0000
-     - 0.9459, 12,841 drops
+     - 0.9479, 12,280 drops
      - 1.0000
      - ``make throughput``
    * - zero-load latency, idle credits
@@ -1885,12 +2012,21 @@ show.
 ON-OFF bursts of 30 miss the target at both sizes, and the reference model
 drops cells on them too. :doc:`known_issues` gives the reason.
 
+On seeds 2 to 4 the 16-port bursts of 10 give 0.9992 without drops, 0.9976
+with 20 drops (MISS) against the model's 0.9978 with 1 drop, and 1.0031
+without drops (``make throughput-burst10 MEASURE_PORTS=16 HARNESS_SEED=N``).
+The runs on seeds 3 and 4 also fail the warm-up criterion, because the
+model's backlog changes by 0.0014 and 0.0022 of the offered cells over the
+window.
+
 Patterns in one class
 ~~~~~~~~~~~~~~~~~~~~~
 
-The runs with every cell in class 0 were measured on the RTL before the
-held-back rules of stale and fresh sources, with seed 1 and the reset
-values, by ``make throughput`` and ``make throughput MEASURE_PORTS=16``.
+The runs with every cell in class 0 were measured on the present RTL, with
+the held-back sources of the credit scheduler, on seed 1 with the reset
+values, by the runs of ``make throughput`` (``make
+throughput-burst30_1class HARNESS_PORTS=64``) and by ``make throughput
+MEASURE_PORTS=16``.
 Drops are cells offered in the window and never delivered.
 
 .. list-table::
@@ -1912,13 +2048,13 @@ Drops are cells offered in the window and never delivered.
      - 0.99, no drops
      - 0.9990, no drops (met)
      - 0.9985
-     - 1.0018, no drops on seed 1, drops on seeds 2 and 3 (MISS)
+     - 1.0019, no drops (met)
      - 1.0014
    * - ``burst30_1class``
      - 0.99, no drops
-     - 0.9893, 13,495 drops (MISS)
+     - 0.9901, 12,614 drops (MISS)
      - 0.9939, 8,281 drops
-     - 0.9817, 5,665 drops (MISS)
+     - 0.9819, 5,617 drops (MISS)
      - 0.9850, 4,706 drops
    * - ``unbalanced_1class``
      - 0.99, no drops
@@ -1930,7 +2066,7 @@ Drops are cells offered in the window and never delivered.
      - 0.99, no drops
      - 1.0005, no drops (met)
      - 1.0000
-     - 0.9995, no drops (met)
+     - 0.9992, no drops (met)
      - 0.9997
    * - ``om_flows_1class``
      - 0.99, no drops
@@ -1951,8 +2087,11 @@ Drops are cells offered in the window and never delivered.
      - 0.6009, 125,129 drops
      - 1.0000
 
-The hot spot in one class meets the target at both sizes. Bursts of 30
-in one class miss it at both sizes, as in four classes, and the reference
+Bursts of 10 in one class were measured again on seed 1 only, so the drops
+on seeds 2 and 3 that the earlier RTL gave at 16 ports (MISS) are not
+checked on the present RTL. The hot spot in one class meets the target at
+both sizes. Bursts of 30 in one class miss it at both sizes, as in four
+classes, and the reference
 model drops cells on them too. In one class each port of a permutation
 has a single flow, and both permutations lose cells at both sizes
 (:doc:`perf_model`, section "Permutations in one class").
@@ -2081,11 +2220,15 @@ and at 64 ports (``HARNESS_PORTS=64``). Delivered / offered and delivered /
 egress rate are over all outputs, with the worst single output in
 parentheses where the run checks each output against that figure. Drops
 are congestion drops over the whole run, and the model column gives the
-reference model's delivered / offered on the same traffic. At 16 ports
-every row but those of ``harness-egress-hold`` was measured on the RTL
-before the rejoin lead of the OM, which moves only outputs that return to
-their plan after a stall of 8 slots. Every run of the sweep passes at 16
-ports.
+reference model's delivered / offered on the same traffic. The 16-port
+figures were measured on the present RTL, with the held-back sources of the
+credit scheduler. Every run of the sweep passes at 16 ports. At 64 ports
+only ``harness-egress-r090-l095-64`` and ``harness-egress-hold-64`` were run
+again on the present RTL, each by its own target (``make
+harness-egress-r090-l095 HARNESS_PORTS=64`` and ``make harness-egress-hold
+HARNESS_PORTS=64``). The other 64-port rows, and the two misses below, were
+measured on the RTL before the held-back sources and have not been run
+again.
 
 .. list-table:: Egress-rate runs, 16-port fabric (``make harness-egress-sweep``)
    :header-rows: 1
@@ -2103,25 +2246,25 @@ ports.
      - 1.0000
      - pass
    * - ``harness-egress-r097-l080``
-     - 1.0000 (0.9986)
+     - 1.0000 (0.9985)
      - 0.8256
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l090``
-     - 1.0000 (0.9978)
+     - 0.9999 (0.9978)
      - 0.9269
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l095``
      - 1.0000 (0.9968)
-     - 0.9787
+     - 0.9786
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r099-l080``
-     - 1.0000 (0.9985)
+     - 1.0000 (0.9984)
      - 0.8089
      - 0
      - 1.0000
@@ -2133,7 +2276,7 @@ ports.
      - 1.0000
      - pass
    * - ``harness-egress-r099-l095``
-     - 1.0000 (0.9982)
+     - 1.0000 (0.9983)
      - 0.9588
      - 0
      - 1.0000
@@ -2145,26 +2288,26 @@ ports.
      - 1.0000
      - pass
    * - ``harness-egress-r100-l090``
-     - 0.9999 (0.9984)
+     - 0.9999 (0.9985)
      - 0.8993
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r100-l095``
-     - 1.0000 (0.9985)
+     - 1.0000 (0.9984)
      - 0.9495
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r090-l095``
-     - 0.9479
-     - 0.9996 (0.9972)
+     - 0.9478
+     - 0.9994 (0.9967)
      - 2,143
      - 0.9483
      - pass
    * - ``harness-egress-r090-l090``
-     - 0.9962
-     - 0.9950
+     - 0.9965
+     - 0.9953
      - 0
      - 0.9965
      - no figure; scoreboard and statistics pass
@@ -2177,40 +2320,40 @@ ports.
      - Value
    * - ``harness-egress-isolation``
      - always-ready outputs, delivered / offered, cells lost
-     - 1.0000, 0
+     - 0.9999, 0
    * -
      - always-ready outputs against the run with every port ready (worst
        output)
-     - 1.0000 (0.9998)
+     - 0.9999 (0.9996)
    * -
      - slow outputs, delivered / egress rate, worst output
-     - 1.0000
+     - 0.9971
    * -
      - run with every port ready, delivered / offered, drops
      - 1.0000, 0
    * - ``harness-egress-hold``
      - cells for output 5 waiting at the release
-     - 1,116
+     - 1,115
    * -
      - first slot after the release from which every window meets 99%
-     - 82 (bound 400)
+     - 78 (bound 400)
    * -
-     - worst window from slot 400 on (3,544 windows)
+     - worst window from slot 400 on (3,540 windows)
      - 1.0000 (fewest 200 cells of 200 between slots 400 and 3,000)
    * -
      - other outputs, worst of 5 windows of 1,000 slots
-     - 1.0033
+     - 1.0030
    * -
      - other outputs against the model over 4,000 slots, worst output
-     - 1.0022
+     - 0.9980
    * -
      - cells lost or out of order, congestion drops
      - 0, 0
 
 The 16-port hold run also passes on seeds 1 to 10 (``make
-harness-egress-hold HARNESS_SEED=n``, the model started with ``+seed=n``
-for seeds 4 to 10). The held output is back at its rate from slot 74 to 103
-after the release, and every window of 200 slots from slot 400 on delivers
+harness-egress-hold HARNESS_SEED=n``). The held output is back at its rate
+from slot 75 to 87 after the release, and every window of 200 slots from
+slot 400 on delivers
 200 cells, as the model does.
 
 At 64 ports two runs at load 0.95 miss the 1% bound at single outputs,
@@ -2289,9 +2432,9 @@ The 64-port hold run passes.
      - 1.0000
      - pass
    * - ``harness-egress-r090-l095-64``
-     - 0.9466
-     - 0.9992 (0.9955)
-     - 14,596
+     - 0.9472
+     - 0.9997 (0.9961)
+     - 13,761
      - 0.9474
      - pass
    * - ``harness-egress-r090-l090-64``
@@ -2322,19 +2465,19 @@ The 64-port hold run passes.
      - 1.0000, 0
    * - ``harness-egress-hold-64``
      - cells for output 5 waiting at the release
-     - 1,070
+     - 1,069
    * -
      - first slot after the release from which every window meets 99%
-     - 163 (bound 400)
+     - 179 (bound 400)
    * -
-     - worst window from slot 400 on (3,529 windows)
+     - worst window from slot 400 on (3,545 windows)
      - 1.0000 (fewest 200 cells of 200 between slots 400 and 3,000)
    * -
      - other outputs, worst of 5 windows of 1,000 slots
-     - 1.0011
+     - 0.9988
    * -
      - other outputs against the model over 4,000 slots, worst output
-     - 0.9954
+     - 0.9948
    * -
      - cells lost or out of order, congestion drops
      - 0, 0
@@ -2623,10 +2766,10 @@ every counter over APB and takes 9,800 of its cycles.
      - 62 MB
    * - ``harness-lone-flow-64``
      - pass
-     - 71,793
-     - 673 s
-     - 666 s
-     - 113 MB
+     - 71,827
+     - 1,195 s
+     - 1,181 s
+     - 120 MB
    * - ``harness-full-drop-64``
      - pass
      - 21,642
@@ -2640,7 +2783,7 @@ exactly once and in order or counted as a drop, and the reconciliation found
 no plane error and as many voids discarded as sent. Only
 ``harness-lone-flow-64``, whose background offers OM 1 3.9 times its rate,
 and ``harness-full-drop-64`` allow congestion drops. The first counts
-391,190, against 390,821 in the reference model, and the second 72, as the
+392,041, against 391,308 in the reference model, and the second 72, as the
 model does. Every other run counts none. The table below gives the figures
 that the tests check beyond the scoreboard.
 
@@ -2705,11 +2848,11 @@ that the tests check beyond the scoreboard.
      - at least one cell of 200 cycles or more
    * - ``harness-lone-flow-64``
      - longest gap of the lone flow in class 0 and class 2
-     - 102 and 106 cycles (543 and 547 cells)
+     - 138 and 174 cycles (522 and 447 cells)
      - at most 870 and 902
    * - ``harness-lone-flow-64``
      - OM 1 cells per slot in the class-0 and class-2 windows
-     - 7.970 and 7.986
+     - 7.948 and 7.974
      - at least 7.6 (0.95 of 8)
    * - ``harness-full-drop-64``
      - ``RX_CELL``, ``THR_DROP`` and ``FULL_DROP`` of input 5 with its
@@ -2720,12 +2863,14 @@ that the tests check beyond the scoreboard.
 The hold returns are not counted at 64 ports, because that model has no
 coverage build, so the 5,900 returned credits of
 ``harness-hold-return-wrap-64`` remain an estimate. ``harness-long`` and
-other seeds have not been run at 64 ports. The figures were measured on the
-RTL before the Clos core looked its selects up three cycles ahead. That
-change left the cells of three 16-port runs byte-identical at the ports
-(Clos core chapter, section Verification). On the present RTL every
-target but ``harness-lone-flow-64`` passes, and that one has not been run
-on it. ``harness-hold-return-held-64`` was added later and run on the
+other seeds have not been run at 64 ports. The figures other than those of
+``harness-lone-flow-64`` were measured on the RTL before the Clos core
+looked its selects up three cycles ahead. That change left the cells of
+three 16-port runs byte-identical at the ports (Clos core chapter, section
+Verification). On the present RTL every target but
+``harness-lone-flow-64`` passed when it was last run, and
+``harness-lone-flow-64`` was run on the RTL with the held-back sources of
+the credit scheduler, where it passes with the figures above. ``harness-hold-return-held-64`` was added later and run on the
 present RTL only, where its lone cells took at most 62 cycles and the
 shortest cap-1 gap was 62 cycles.
 
@@ -3251,7 +3396,7 @@ tests of ``HARNESS_FIRST`` start once it is done, longest first.
 Elaboration waits for the harness build, because Yosys on the 16-port
 fabric needs about 5 GB and the harness verilation about 4 GB.
 
-The credit scheduler test runs as eleven parts side by side
+The credit scheduler test runs as fifteen parts side by side
 (:doc:`units/credit_sched`). A mutant builds its test without coverage,
 because only its verdict is read, and runs every part of it. Under ``make
 ci`` the unmutated credit scheduler is also built without coverage once
@@ -3261,13 +3406,16 @@ output module testbenches are verilated with ``--unroll-count 1``, which
 cuts the credit scheduler model from 171 MB of C++ to 53 MB.
 
 ``make mutant-M33`` built its model in 49 s on one core with the unmutated
-objects in the cache, and then ran the eleven parts one after another in
-734 s, with the survivor's verdict.
+objects in the cache, and then ran the parts one after another in 734 s,
+with the survivor's verdict, when the test had eleven parts. The four
+parts added since run about 960 s more on one core.
 
 On a fresh clone with an empty ``HOME``, the last CI run on eight cores
-passed 97 checks with 8 listed known failures (``harness/hold-return`` and
-the seven mutant survivors), and its make step took 1,806 s, beside one
-unit layout on two threads. CI has also passed on two cores (``taskset -c
+passed 108 checks with 9 listed known failures (``harness/hold-return``,
+``harness/hold-return-held`` and the seven mutant survivors), and its make
+step took 3,067 s with nothing else running. The 16-port harness build
+took 2,000 s of it, because the credit scheduler's unit parts and their
+mutant runs share the cores with its compile. CI has also passed on two cores (``taskset -c
 0,1``) on an earlier RTL.
 
 The top level also carries ``a_time_base_leaves``, which compares every

@@ -444,9 +444,12 @@ class-0 stream to another output is such a source. Its requests stay
 pending, the sparse requests of other sources often leave it the only
 candidate, and it keeps every credit it gets until the port's credit-hold
 return. Several such ports at one output would hold its whole cap between
-them. Four rules therefore hold back sources, whatever ``share_i`` is.
-Two of them bound each source that already has many credits, and two
-bound what the sources whose credits are not being used hold together.
+them, even when each launches a cell now and then. Three rules therefore
+hold back sources, whatever ``share_i`` is. The first bounds a single
+source that has many credits and no takes, and the other two bound what
+the sources hold together beyond the credits that their own takes
+account for. A held-back source still gets one credit for a take, so
+holding it back does not lower the rate at which its cells already flow.
 
 .. list-table:: Flags and counts of source s at output d
    :header-rows: 1
@@ -469,28 +472,25 @@ bound what the sources whose credits are not being used hold together.
      - 7 bits, one more for every take report that names s, halved at the
        end of every epoch, saturating at 127
    * - used count
-     - the share count of s less 1 while s holds an idle credit for d,
-       but not below 0
+     - the share count of s, less 1 while s holds an idle credit for d,
+       less twice the recent takes rounded down to a multiple of 8, but
+       not below 0
    * - stale count
      - the used count less ``credit_cap`` / 32 (4 at reset), if s is
-       silent and the used count is above it, and otherwise 0
+       silent or not fresh and the used count is above it, and otherwise 0
    * - stale total
      - the sum of the stale counts of the P sources
-   * - fresh total
-     - the sum of the used counts of the sources that are fresh and not
-       silent
+   * - used total
+     - the sum of the used counts of the P sources
    * - crowded
      - the stale total is above ``credit_cap`` / 4
-   * - fresh-full
-     - the fresh total is above ``credit_cap`` / 2
-   * - reserve
-     - the outstanding count, less the sources that hold an idle credit
-       for d, is at least ``credit_cap`` / 2 (64 at reset)
+   * - full
+     - the used total is above ``credit_cap`` / 2
    * - held back
-     - heavy and quiet, or the share count above ``credit_cap`` / 4 plus
-       the recent takes while reserve is set, or crowded while the stale
-       count of s is not 0, or fresh-full while s is fresh, not silent
-       and its used count is above ``credit_cap`` / 32
+     - heavy and quiet, or crowded while the stale count of s is not 0,
+       or full while the used count of s is above ``credit_cap`` / 32
+   * - refill
+     - set by a take report that names s, cleared by the next grant to s
 
 Here ``credit_cap`` is the clamped cap, and all divisions round down.
 Epochs are 64 slots long and counted per output from reset, so a quiet
@@ -499,44 +499,47 @@ the last 128, and a silent one for at least the last 192 and at most the
 last 256. A take or a zero count in the last cycle of an epoch counts
 in that epoch, and the recent takes are halved before it is added. At a
 steady rate of r cells per slot the recent takes stay between 64 r and
-128 r. Fresh is set by reset and by the clear of the counts, and a take report
-that names s sets it when the changes of its cycle, an issue aside, leave
-the count at 0, and clears it otherwise. A count that falls to 0 by
-returns leaves the flag as it was, so a starved source whose credits come
-back by the credit-hold return is not fresh again. The idle credit
-holders are the count registered in phase 0 for the park limit, and the
-idle credit of s is its hold bit. The share count can be 0 while the
-hold bit is still set, when a cell sent on the idle credit has reached
-the egress before its idle use clears the bit, so the used count is
-floored at 0. The flags are taken at the end of phase
-1 of every slot, with the under flags, from the counts and the
-outstanding count as they stood at the start of that cycle, and they hold
-for the whole of the next slot. The two totals are summed in a pipeline,
-so crowded and fresh-full are taken from the counts of the slot before.
-Both totals share one adder tree of two registered stages, which takes
-the stale terms in phase 1 and the fresh terms in phase 0. The flags taken
-at the end of phase 1 of slot t therefore compare the stale total of the
-counts at the start of phase 1 of slot t - 1 and the fresh total of the
-counts at the start of phase 0 of slot t - 1. The trickle allowance is
-taken with the flags from the same stale total. Every used count is
-clamped at 127 before it is summed, which leaves every comparison of a
-total exact, because no threshold is above 64.
+128 r. Fresh is set by reset and by the clear of the counts, and a take
+report that names s sets it when the changes of its cycle, an issue
+aside, leave the count at 0, and clears it otherwise. A count that falls
+to 0 by returns leaves the flag as it was. The idle credit of s is its
+hold bit. The share count can be 0 while the hold bit is still set, when
+a cell sent on the idle credit has reached the egress before its idle
+use clears the bit, so the used count is floored at 0. The refill flag
+is set at the end of the cycle after the take report reaches the output,
+with the share count's fall, and a take and a grant of s in the same
+cycle leave it set, so one take not yet answered is remembered, not two.
+
+The flags are taken at the end of phase 1 of every slot, with the under
+flags, from the counts as they stood at the start of that cycle, and they
+hold for the whole of the next slot. The two totals are summed in a
+pipeline, so crowded and full are taken from the counts of the slot
+before. Both totals share one adder tree of two registered stages, which
+takes the stale counts in phase 1 and the used counts in phase 0. The
+flags taken at the end of phase 1 of slot t therefore compare the stale
+total of the counts at the start of phase 1 of slot t - 1 and the used
+total of the counts at the start of phase 0 of slot t - 1. The trickle
+allowance is taken with the flags from the same stale total. Every used
+count is clamped at 127 before it is summed, which leaves every
+comparison of a total exact, because no threshold is above 64.
 
 A held-back source is offered to no arbiter in any class, including the
-fair pick, and it gets no idle credit. Class 0 stays strict and the turn
-and round-robin order stay as above among the sources that are offered.
-An output at which every source with a budget is held back issues no
-credit and may park idle credits at other sources.
+fair pick, and it gets no idle credit, unless its refill flag is set, in
+which case it is offered as if it were not held back, for grants only.
+Class 0 stays strict and the turn and round-robin order stay as above
+among the sources that are offered. An output at which every source with
+a budget is held back and has no refill issues no credit and may park
+idle credits at other sources.
 
 Once every 8 epochs (512 slots) the output offers the held-back sources
 for one grant, if the stale total is at most ``credit_cap`` / 4 plus
-``credit_cap`` / 8 (48 at reset). The
-flag is set at the end of every eighth epoch, counted from reset, and
-cleared by the first grant to a held-back source. While it is set and the
+``credit_cap`` / 8 (48 at reset) and the output is not full. The flag is set at the end of every
+eighth epoch, counted from reset, and cleared by the first grant to a
+held-back source whose refill flag is clear. While it is set and the
 total allows it, every source with a budget is offered as if none were
 held back, for grants only. A count left high by cells lost after the OM
 read cannot be told from a starved source at the output, and a cell that
-reaches the egress on such a grant makes the source not quiet again.
+reaches the egress on such a grant brings the source one more credit.
 
 The rules rest on the following figures at the reset cap of 128.
 
@@ -548,65 +551,58 @@ The rules rest on the following figures at the reset cap of 128.
   about 36 slots at k = 4 and 48 at k = 8 with empty VOMQs. Congestion
   at the ingress lengthens it, to about 100 slots on bursts of 10 at 0.98
   load (Slot-level performance model, section "Source share").
-* A source whose cells flow is never quiet, because a take report comes
-  every few slots. It is held back for the reserve only while it holds
-  more than 32 + 64 r credits, that is while its turnaround exceeds
-  64 + 32 / r slots (96 slots at full rate). Idle credits are left out of
-  the reserve and of the used counts because up to half the cap can be
-  parked at an output, 63 credits at 64 ports, and a parked credit waits
-  for a cell by design.
-* A source whose cells reach the egress is not silent, so its stale
-  count is 0 and the third rule never holds it back, however long its
-  turnaround. Its count may be high only because cells of it were lost
-  after the OM read, so it is left to the first two rules. Silence takes
-  three whole epochs rather than the one of quiet, because at a congested
-  output the cells of a flowing source can wait long enough for it to
-  turn quiet, and holding it back would then stop its takes altogether.
-  At an output at its cap shared by many sources, a source can go a long
-  time without a take while it holds a few credits, and the allowance of
-  ``credit_cap`` / 32 keeps such sources out of the stale total. A source
-  held back for a stale count is released by the first take that names
-  it.
+* Twice the recent takes of a flowing source, rounded down to a multiple
+  of 8, at least 128 r - 6, cover its r T credits in flight, but for 6,
+  while its turnaround T is at most 128 slots. An
+  output that delivers a cell every slot has a turnaround of at most the
+  cap, 128 slots, so the used count of a flowing source is 0 but for a
+  few credits of a flow that is still speeding up. The two totals
+  therefore count the credits that no take accounts for. A starved port
+  that launches a cell now and then is not fresh after its first take
+  and counts in the stale total from then on. Its take lowers its used
+  count by one, and its refill brings back one credit. Fewer than four
+  takes in an epoch give it no room, so such a port cannot climb a
+  little with every launch.
 * A flow that starts from nothing is fresh until its first take, one
-  turnaround later, and it is not silent before 192 slots, so the start
-  of a burst is never stale even on a congested output, nor a new source
-  at an output at its cap, where the turnaround is about the cap over the
-  output's rate (128 slots at full rate). The output issues at most one
-  credit per slot, so the fresh sources whose cells flow hold
-  about one turnaround of credits together, and a lone flow stays well
-  below half the cap.
-* While the output is crowded, only sources with a stale count of 0 get
-  credits, and while it is fresh-full, no fresh source with more than
-  ``credit_cap`` / 32 credits gets another, so a source whose cells flow
-  and whose count touches 0 now and then is not held back by the fresh
-  starved sources. The stale total grows past a quarter of the cap only
-  when a source turns silent. Sources whose cells do not arrive hold
-  together at most half the cap while they are fresh, and once they are
-  silent at most a quarter of the cap plus ``credit_cap`` / 32 for each of
-  them, plus what they were issued before they turned silent, plus one
-  credit for each slot of the pipeline. In the
-  16-port case of four starved inputs, with the 12 other inputs offering
-  0.075 cells per slot each to d, the others need only about 0.9 x 36, so
-  about 32 credits.
-* Sources that hold at most a quarter of the cap are never held back by
-  the first two rules. A source whose cells do not arrive has no recent
-  takes, so it gets no credit above a quarter of the cap once the credits
-  out, idle credits aside, reach half the cap. The trickle adds at most
-  one credit per 512 slots to the held-back sources of an output, and
-  none while the stale total is above 48, so the trickle cannot raise
-  starved sources far above the bound of the third rule. Idle credits are
-  parked only while the idle credit holders and the stale total together
-  are below half the cap, so parked and stale credits leave the others
-  half the cap.
+  turnaround later, and counts only in the used total until then, so the
+  start of a burst is never stale. A flow at full rate holds at most
+  about 48 credits at its first take, below half the cap. If it holds
+  more than 36, it is crowded on its own for the few slots in which its
+  recent takes catch up with its count, and its refills keep its count
+  in that time.
+* A source that is held back keeps the credits it has and gets one more
+  for each take, so a flow held back keeps its rate. Silence takes three
+  whole epochs rather than the one of quiet, because at a congested
+  output the cells of a flowing fresh source can wait long enough for it
+  to turn quiet. At an output at its cap shared by many sources, a
+  source can go a long time without a take while it holds a few credits,
+  and the allowance of ``credit_cap`` / 32 keeps such sources out of the
+  stale total.
+* While the output is full, no source with more than ``credit_cap`` / 32
+  credits beyond twice its recent takes gets another. The sources whose
+  cells do not arrive therefore hold together at most half the cap, or
+  ``credit_cap`` / 32 + 1 each if that is more, plus the idle credits
+  they held before their cells came and one credit for each slot of the
+  pipeline. Once they have had a take or are silent, they also hold at
+  most a quarter of the cap plus ``credit_cap`` / 32 each. In the 16-port case of four starved inputs, with the 12 other
+  inputs offering 0.075 cells per slot each to d, the others need only
+  about 0.9 x 36, so about 32 credits. With 15 starved inputs the 16th
+  keeps at least 128 - 15 x 5 = 53.
+* The trickle adds at most one credit per 512 slots to the held-back
+  sources of an output, and none while the stale total is above 48 or
+  the output is full.
+  Idle credits are parked only while the idle credit holders and the
+  stale total together are below half the cap, so parked and stale
+  credits leave the others half the cap.
 
 A source whose count is above a quarter of the cap only because cells of
-it were lost after the OM read (see Known limits) gets a trickle grant
-within 512 slots for each held-back source with a request while the stale
-total is at most 48. Once a cell of it reaches the egress it is
-not quiet, and it is then held back only while the reserve is set and its
-count exceeds 32 plus its recent takes. Such a source can stay at
-the trickle rate until the clear of its output's counts, which does not
-come while idle credits are parked.
+it were lost after the OM read (see Known limits) is not fresh, and its
+used count keeps the loss. It gets a trickle grant within 512 slots while
+the stale total is at most 48, and each cell of it that reaches the
+egress then brings it one more credit, so it keeps at least one cell in
+flight, and its recent takes lower its used count as its rate grows.
+Such a source can stay held back until the clear of its output's counts,
+which does not come while idle credits are parked.
 
 When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is
@@ -903,6 +899,15 @@ outstanding count and all P share counts. The cases above run with
   before ports 32 to 46 start, at a share of 8 and with no idle credits
   parked, with the same window checks from 500 slots after the others
   start,
+* four starved ports that launch a credited cell with probability 1/500
+  in each slot and return the credits they hold for output 0 once they
+  have held them for 4,096 slots since their first credit or last launch,
+  as the credit-hold return of the ingress does, and four that launch
+  with probability 1/5,000 and return after 2,048 slots, at a share of 8
+  and of 0, with the same window checks,
+* eight starved ports (5 to 26) and fifteen (1 to 29, two apart) that
+  launch with probability 1/500 and return after 4,096 slots, at a share
+  of 8 and of 0, with the same window checks,
 * every source holding an idle credit at every output (cap 128, limit 64),
   then random traffic at about 0.3 and then 0.9 cells per slot per output
   for 2,000 slots each, with no port starved. The model of every output
@@ -930,46 +935,79 @@ outstanding count and all P share counts. The cases above run with
    * - 2
      - 8
      - 1,000 / 987
-     - 46 to 60
+     - 46 to 59
    * - 3
      - 8
-     - 999 / 972
+     - 997 / 972
      - 51 to 64
    * - 3
      - 0
-     - 1,002 / 983
-     - 51 to 65
+     - 1,002 / 981
+     - 51 to 64
    * - 4
      - 8
-     - 1,003 / 986
+     - 1,003 / 985
      - 56 to 69
    * - 4
      - 0
-     - 1,000 / 956
-     - 57 to 71
+     - 999 / 966
+     - 57 to 69
    * - 8, others 400 slots later
      - 8
-     - 1,001 / 988
-     - 72 to 81
+     - 1,001 / 984
+     - 67 to 67
+   * - 4, launching 1 in 500
+     - 8
+     - 998 / 972
+     - 57 to 69
+   * - 4, launching 1 in 500
+     - 0
+     - 1,000 / 985
+     - 56 to 69
+   * - 4, launching 1 in 5,000, returns after 2,048
+     - 8
+     - 999 / 969
+     - 57 to 55
+   * - 4, launching 1 in 5,000, returns after 2,048
+     - 0
+     - 1,001 / 981
+     - 56 to 55
+   * - 8, launching 1 in 500
+     - 8
+     - 998 / 982
+     - 70 to 70
+   * - 8, launching 1 in 500
+     - 0
+     - 998 / 979
+     - 70 to 71
+   * - 15, launching 1 in 500
+     - 8
+     - 1,000 / 981
+     - 82 to 87
+   * - 15, launching 1 in 500
+     - 0
+     - 1,007 / 978
+     - 79 to 86
 
-The starved ports gain about 2 credits per 1,000 slots from the trickle
-until the stale total passes 48. In the case of parked idle
-credits the stale total of output 0 stayed at 0, and no source was held
-back by the third rule at any output.
+The starved ports gain a few credits over the run from the trickle until
+the stale total passes 48 or the output is full. In the case of parked
+idle credits the stale total of output 0 stayed at 0, and no source was
+held back for its stale count at any output.
 
 The test fails unless every share case above is reached: grants over the
 share, grants decided by it, class 0 over it ahead of weighted classes,
 picks past it, slots taken from the class in turn and grants to a class
 owed its turn, falls by take reports and returns, clears, an issue in the
 cycle of a clear and a clamp. It also fails unless the starved cases hold
-a source back for quiet, for the reserve, for its stale count while the
-output is crowded and for its used count while it is fresh-full, pass over
-a request of a held-back source and make a trickle grant.
+a source back for quiet, for its stale count while the output is crowded
+and for its used count while it is full, pass over a request of a
+held-back source, make a trickle grant and make a grant to a held-back
+source for its take.
 
 Parts
 ~~~~~
 
-The scenarios above are 25 cases, and every case begins with a reset of the
+The scenarios above are 33 cases, and every case begins with a reset of the
 unit and of the testbench model. The cases run in the parts below, which
 make runs side by side from one build. ``make unit-credit_sched-PART`` runs
 one part and records ``unit/credit_sched-PART``. ``make unit-credit_sched``
@@ -994,49 +1032,61 @@ of them.
    * - Part
      - Cases
      - Run time
+   * - ``starved-many``
+     - eight and fifteen starved ports that launch now and then, at a
+       share of 8 and of 0
+     - 468 s
+   * - ``starved-launch``
+     - four starved ports that launch 1 cell in 500 slots, at a share of
+       8 and of 0
+     - 198 s
+   * - ``starved-return``
+     - four starved ports that launch 1 cell in 5,000 slots and return
+       their credits, at a share of 8 and of 0
+     - 200 s
    * - ``starved-pair``
      - ports 5 and 9 starved at a share of 8
-     - 95 s
+     - 109 s
    * - ``starved8``
      - port 5 starved at a share of 8
-     - 128 s
+     - 91 s
    * - ``starved0``
      - port 5 starved at a share of 0
-     - 111 s
+     - 85 s
    * - ``held``
      - count 40 high at a quiet source, random traffic with the share
-     - 86 s
+     - 77 s
    * - ``leak``
      - count 20 high in class 0
      - 37 s
    * - ``leak2``
      - count 20 high in class 2
-     - 29 s
+     - 39 s
    * - ``pacing``
      - egress pacing, idle credits parked at every source
-     - 126 s
+     - 162 s
    * - ``wrap``
      - bound wrap, cap 32 flow, eight starved ports ahead of the others
-     - 129 s
+     - 188 s
    * - ``plane``
      - idle parking, faulty words, idle-credited drop and return race,
        range checks, two fields of one group and corrected words, idle
        limit, three starved ports at a share of 0
-     - 162 s
+     - 200 s
    * - ``random``
      - random traffic with the share off, three starved ports at a share
        of 8
-     - 154 s
+     - 174 s
    * - ``class``
      - class pair, four starved ports at a share of 0
-     - 132 s
+     - 162 s
    * - ``policy``
      - class policy and stopped output, directed share cases, saturation,
        four starved ports at a share of 8
-     - 136 s
+     - 167 s
 
-The run times were measured with ``make -j8 unit-credit_sched``, without
-coverage, while the machine ran other jobs (load about 12 on eight cores).
+The run times were measured with ``make -j4 unit-credit_sched``, without
+coverage, while the machine ran other jobs.
 
 Timing
 ------
@@ -1104,19 +1154,28 @@ Known limits
   words of several ports in one cycle can together pass it, and the count
   then saturates at zero.
 * The port restart is not built (see Receiving).
-* A source whose count is lost by more than a quarter of the cap plus its
-  recent takes gets only the trickle of one grant per 512 slots while its
-  output holds half the cap besides idle credits, and none while the
-  stale total is above ``credit_cap`` / 4 plus ``credit_cap`` / 8 (see
-  Held sources).
-* Starved sources that are fresh take up to half the cap before they are
-  silent. Once they are silent, a second set of fresh starved sources can
-  take as much again. A starved source whose cells flowed just before is
-  bounded only by the first two rules until it is silent, 192 to 256
-  slots after its last take, so several such sources can take the whole
-  cap while no other source requests at the output. A starved port that
-  still launches a cell every few tens of slots is never silent. In these
-  cases a source that starts later waits for the credit-hold returns.
+* A source whose count is lost by more than ``credit_cap`` / 32 beyond
+  twice its recent takes is held back while its output is crowded or
+  full, and then gets the trickle of one grant per 512 slots and one
+  credit per take. The trickle stops while the stale total is above
+  ``credit_cap`` / 4 plus ``credit_cap`` / 8 or the output is full (see
+  Held sources). A flowing source with a count lost by 20 beside four
+  starved ports delivered 0.55 to 0.95 of its offer in a rough model of
+  one output (design review row H25). A lost count also counts in both
+  totals, so it lowers what starved sources at that output may hold.
+* A starved source whose cells flowed at rate r just before has an
+  allowance of twice its recent takes, up to about 256 r, which halves
+  every epoch, so a few such sources can take much of the cap in their
+  first epochs while no other source requests at the output. A source
+  that starts later then waits for their credit-hold returns.
+* Each source keeps ``credit_cap`` / 32 + 1 credits outside the limit of
+  the used total, and an idle credit it held before its cells came, so N
+  starved sources can hold up to 5 N credits and more at the reset cap
+  once N is above 12. With 14 starved inputs at one output of the 16-port
+  fabric that leaves about 50 credits to the others (``make
+  harness-starved-ports14``). At 64 ports, about 20 or more starved inputs
+  at one output leave the others fewer than the 32 that 0.9 cells per
+  slot need, which no test runs.
 * The epoch, the quiet time and the trickle period do not scale with
   ``credit_cap``. At a lowered cap, starved sources can hold more than the
   others need before they are quiet.

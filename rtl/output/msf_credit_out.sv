@@ -165,7 +165,6 @@ module msf_credit_out
   logic [TrickleW-1:0]                              trickle_cnt_q;
   logic                                             trickle_q;
   logic                                             epoch_end;
-  logic                                             reserve;
 
   logic [       P-1:0]                              fresh_q;
   logic [       P-1:0]                              seen_old_q;
@@ -175,10 +174,10 @@ module msf_credit_out
   logic [       P-1:0][    UsedW-1:0]               used;
   logic [       P-1:0][    UsedW-1:0]               stale_used;
   logic [       P-1:0]                              stale_any;
-  logic [       P-1:0]                              fresh_over;
+  logic [       P-1:0]                              used_over;
   logic [       P-1:0]                              kept_zero;
+  logic [       P-1:0]                              refill_q;
   logic [       P-1:0]                              stale_in;
-  logic [       P-1:0]                              fresh_in;
   logic [       P-1:0][    UsedW-1:0]               addend;
   logic [  Groups-1:0][   GroupW-1:0]               group_sum;
   logic [  Groups-1:0][   GroupW-1:0]               group_q;
@@ -186,7 +185,7 @@ module msf_credit_out
   logic [  TotalW-1:0]                              total_q;
   logic [  TotalW-1:0]                              stale_slot_q;
   logic                                             crowded;
-  logic [  TotalW-1:0]                              fresh_slot_q;
+  logic [  TotalW-1:0]                              used_slot_q;
   logic                                             trickle_ok_q;
   logic                                             park_room_q;
 
@@ -201,7 +200,7 @@ module msf_credit_out
   // Held-back sources are left out of every pick, so the fallback past the
   // share never reaches them.
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_share_req
-    assign offer[c]     = pending[c] & (~held_q | {P{trickle_q && trickle_ok_q}});
+    assign offer[c]     = pending[c] & (~held_q | refill_q | {P{trickle_q && trickle_ok_q}});
     assign cls_under[c] = (offer[c] & under_q) != '0;
     assign arb_req[c]   = cls_under[c] ? offer[c] & under_q : offer[c];
   end
@@ -610,12 +609,10 @@ module msf_credit_out
   // A source above a quarter of the cap is held back while none of its
   // cells has reached the egress since the start of the previous epoch. A
   // count of 0 counts as a take, so a flow that starts from nothing is not
-  // held before its first take. A source above a quarter of the cap plus
-  // its recent takes is also held back while the output holds half the cap
-  // besides its parked idle credits. While the stale total is above a
-  // quarter of the cap every source with a stale count is held back, and
-  // while the fresh total is above half the cap every fresh, not silent
-  // source with a used count.
+  // held before its first take. While the stale total is above a quarter
+  // of the cap every source with a stale count is held back, and while the
+  // used total is above half the cap every source with a used count above
+  // cap / 32. A held-back source still gets one credit for a take.
   always_comb begin
     for (int s = 0; s < P; s++) begin
       seen_now[s] = (take_q && 32'(take_src_q) == s) || share_q[s] == '0;
@@ -623,7 +620,6 @@ module msf_credit_out
   end
 
   assign epoch_end = phase_q && 32'(epoch_q) == EpochSlots - 1;
-  assign reserve   = 32'(outstanding_q) >= 32'(cap_i[7:1]) + 32'(hold_count_q);
   assign crowded   = 32'(total_q) > 32'(cap_i[7:2]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -647,13 +643,13 @@ module msf_credit_out
       end
       if (phase_q) begin
         epoch_q      <= epoch_q + 1'b1;
-        trickle_ok_q <= 32'(total_q) <= 32'(cap_i[7:2]) + 32'(cap_i[7:3]);
+        trickle_ok_q <= 32'(total_q) <= 32'(cap_i[7:2]) + 32'(cap_i[7:3])
+            && 32'(used_slot_q) <= 32'(cap_i[7:1]);
         stale_slot_q <= total_q;
         for (int s = 0; s < P; s++) begin
           held_q[s] <= (32'(share_q[s]) > 32'(cap_i[7:2]) && quiet[s])
-              || (32'(share_q[s]) > 32'(cap_i[7:2]) + 32'(took_q[s]) && reserve)
               || (crowded && stale_any[s])
-              || (32'(fresh_slot_q) > 32'(cap_i[7:1]) && fresh_over[s]);
+              || (32'(used_slot_q) > 32'(cap_i[7:1]) && used_over[s]);
         end
       end
     end
@@ -678,6 +674,24 @@ module msf_credit_out
     end
   end
 
+  // Give a source one credit back for each take, held back or not
+  // A source held back with cells flowing keeps its count, so a flow is
+  // never held below its rate, while a starved port that launches a cell
+  // now and then gets no more than the credit it used.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_q <= '0;
+    end else begin
+      for (int s = 0; s < P; s++) begin
+        if (take_q && 32'(take_src_q) == s) begin
+          refill_q[s] <= 1'b1;
+        end else if (issue_grant && 32'(grant_src) == s) begin
+          refill_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Mark sources whose last take left their count at 0
   // A count that falls to 0 by returns leaves the flag as it was, so the
   // credit-hold return of a starved source does not make it fresh again.
@@ -696,27 +710,32 @@ module msf_credit_out
   end
 
   // Form the used counts and the totals' terms
-  // A used count is clamped at 127 before it is summed. The thresholds are
-  // at most 64, so every comparison of a total gives the exact result.
+  // A used count leaves out the idle credit and twice the recent takes,
+  // rounded down to a multiple of 8, so a flow's own credits in flight
+  // never count and the odd take of a starved port that launches now and
+  // then earns it no room. It is clamped at 127 before
+  // it is summed. The thresholds are at most 64, so every comparison of a
+  // total gives the exact result.
   always_comb begin
     for (int s = 0; s < P; s++) begin
+      logic [SHARE_W:0]   over;
       logic [SHARE_W-1:0] less;
-      less          = share_q[s] - SHARE_W'(hold_q[s] && share_q[s] != '0);
+      over          = {1'b0, share_q[s]} - {1'b0, took_q[s][TookW-1:2], 2'b00, hold_q[s] && share_q[s] != '0};
+      less          = over[SHARE_W] ? '0 : over[SHARE_W-1:0];
       used[s]       = (less > SHARE_W'(UsedMax)) ? UsedMax : UsedW'(less);
       quiet[s]      = !(seen_q[s] || seen_prev_q[s]);
       silent[s]     = quiet[s] && !seen_old_q[s] && !seen_older_q[s];
-      stale_in[s]   = silent[s];
-      fresh_in[s]   = fresh_q[s] && !silent[s];
-      stale_any[s]  = stale_in[s] && less > SHARE_W'(cap_i[7:5]);
-      fresh_over[s] = fresh_in[s] && less > SHARE_W'(cap_i[7:5]);
+      stale_in[s]   = silent[s] || !fresh_q[s];
+      used_over[s]  = less > SHARE_W'(cap_i[7:5]);
+      stale_any[s]  = stale_in[s] && used_over[s];
       stale_used[s] = stale_any[s] ? used[s] - UsedW'(cap_i[7:5]) : '0;
-      addend[s]     = phase_q ? stale_used[s] : (fresh_in[s] ? used[s] : '0);
+      addend[s]     = phase_q ? stale_used[s] : used[s];
     end
   end
 
   // Sum both totals on one adder tree, in two registered stages
-  // The stale terms enter in phase 1 and the fresh terms in phase 0, so the
-  // total register holds the stale total in phase 1 and the fresh total in
+  // The stale terms enter in phase 1 and the used counts in phase 0, so the
+  // total register holds the stale total in phase 1 and the used total in
   // phase 0, each from the counts of two cycles before.
   always_comb begin
     for (int group = 0; group < Groups; group++) begin
@@ -740,14 +759,14 @@ module msf_credit_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_q      <= '0;
-      total_q      <= '0;
-      fresh_slot_q <= '0;
+      group_q     <= '0;
+      total_q     <= '0;
+      used_slot_q <= '0;
     end else begin
       group_q <= group_sum;
       total_q <= total;
       if (!phase_q) begin
-        fresh_slot_q <= total_q;
+        used_slot_q <= total_q;
       end
     end
   end
@@ -755,7 +774,8 @@ module msf_credit_out
   // Offer the held-back sources for one grant every eighth epoch
   // A count left high by cells lost after the OM read looks like a starved
   // source, and only a credit whose cell reaches the egress can show it.
-  // The offer waits while the stale total is above half the cap.
+  // The offer waits while the stale total is above three eighths of the cap
+  // or the used total above half of it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trickle_cnt_q <= '0;
@@ -766,7 +786,7 @@ module msf_credit_out
       end
       if (epoch_end && 32'(trickle_cnt_q) == TrickleEpochs - 1) begin
         trickle_q <= 1'b1;
-      end else if (issue_grant && held_q[grant_src]) begin
+      end else if (issue_grant && held_q[grant_src] && !refill_q[grant_src]) begin
         trickle_q <= 1'b0;
       end
     end
@@ -907,7 +927,8 @@ module msf_credit_out
 
   a_held_back :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(grant_o && held_q[grant_src_o] && !trickle_q) && !(park_o && held_q[park_src_o]))
+    !(grant_o && held_q[grant_src_o] && !trickle_q && !refill_q[grant_src_o])
+      && !(park_o && held_q[park_src_o]))
   else $error("msf_credit_out: credit issued to a held-back source");
 
   a_budget_no_wrap :
@@ -918,38 +939,40 @@ module msf_credit_out
   // Form the terms again from the registers, in whole numbers
   int unsigned stale_check[P];
   int unsigned stale_sum;
-  int unsigned fresh_sum;
+  int unsigned used_sum;
   logic [P-1:0] stale_hold;
-  logic [P-1:0] fresh_hold;
+  logic [P-1:0] used_hold;
 
   always_comb begin
     stale_sum = 0;
-    fresh_sum = 0;
+    used_sum  = 0;
     for (int s = 0; s < P; s++) begin
       int unsigned whole;
       bit quiet_s;
       bit silent_s;
       whole = 32'(share_q[s]);
       if (hold_q[s] && whole != 0) whole = whole - 1;
+      whole = (whole > 8 * (32'(took_q[s]) / 4)) ? whole - 8 * (32'(took_q[s]) / 4) : 0;
       quiet_s = !(seen_q[s] || seen_prev_q[s]);
       silent_s = quiet_s && !seen_old_q[s] && !seen_older_q[s];
-      stale_check[s] = silent_s && whole > 32'(cap_i[7:5]) ? whole - 32'(cap_i[7:5]) : 0;
+      stale_check[s] = (silent_s || !fresh_q[s]) && whole > 32'(cap_i[7:5])
+          ? whole - 32'(cap_i[7:5]) : 0;
       stale_hold[s] = stale_check[s] != 0;
-      fresh_hold[s] = fresh_q[s] && !silent_s && whole > 32'(cap_i[7:5]);
+      used_hold[s] = whole > 32'(cap_i[7:5]);
       stale_sum += (stale_check[s] > 32'(UsedMax)) ? 32'(UsedMax) : stale_check[s];
-      if (fresh_q[s] && !silent_s) fresh_sum += (whole > 32'(UsedMax)) ? 32'(UsedMax) : whole;
+      used_sum += (whole > 32'(UsedMax)) ? 32'(UsedMax) : whole;
     end
   end
 
   // Keep the sums of the last two cycles and the holds they cause
   int unsigned stale_lag1;
   int unsigned stale_lag2;
-  int unsigned fresh_lag1;
-  int unsigned fresh_lag2;
-  int unsigned fresh_kept;
+  int unsigned used_lag1;
+  int unsigned used_lag2;
+  int unsigned used_kept;
   int unsigned stale_kept;
   logic [P-1:0] crowded_held;
-  logic [P-1:0] fresh_full_held;
+  logic [P-1:0] full_held;
   logic trickle_allowed;
   logic [6:0] park_half;
 
@@ -957,29 +980,30 @@ module msf_credit_out
     if (!rst_ni) begin
       stale_lag1 <= 0;
       stale_lag2 <= 0;
-      fresh_lag1 <= 0;
-      fresh_lag2 <= 0;
-      fresh_kept <= 0;
+      used_lag1 <= 0;
+      used_lag2 <= 0;
+      used_kept <= 0;
       stale_kept <= 0;
       crowded_held <= '0;
-      fresh_full_held <= '0;
+      full_held <= '0;
       trickle_allowed <= 1'b0;
       park_half <= '0;
     end else begin
       stale_lag1 <= stale_sum;
       stale_lag2 <= stale_lag1;
-      fresh_lag1 <= fresh_sum;
-      fresh_lag2 <= fresh_lag1;
+      used_lag1 <= used_sum;
+      used_lag2 <= used_lag1;
       if (!ph_i) begin
-        fresh_kept <= fresh_lag2;
+        used_kept <= used_lag2;
         park_half  <= cap_i[7:1];
       end else begin
         stale_kept <= stale_lag2;
         for (int s = 0; s < P; s++) begin
           crowded_held[s] <= stale_lag2 > 32'(cap_i[7:2]) && stale_hold[s];
-          fresh_full_held[s] <= fresh_kept > 32'(cap_i[7:1]) && fresh_hold[s];
+          full_held[s] <= used_kept > 32'(cap_i[7:1]) && used_hold[s];
         end
-        trickle_allowed <= stale_lag2 <= 32'(cap_i[7:2]) + 32'(cap_i[7:3]);
+        trickle_allowed <= stale_lag2 <= 32'(cap_i[7:2]) + 32'(cap_i[7:3])
+            && used_kept <= 32'(cap_i[7:1]);
       end
     end
   end
@@ -991,28 +1015,28 @@ module msf_credit_out
         "msf_credit_out: stale total %0d, stale counts of the slot before %0d", total_q, stale_lag2
     );
 
-  a_fresh_total :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ph_i |-> 32'(total_q) == fresh_lag2)
+  a_used_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ph_i |-> 32'(total_q) == used_lag2)
   else
     $error(
-        "msf_credit_out: fresh total %0d, fresh counts of the slot before %0d", total_q, fresh_lag2
+        "msf_credit_out: used total %0d, used counts of the slot before %0d", total_q, used_lag2
     );
 
   a_crowded_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(grant_o && crowded_held[grant_src_o] && !(trickle_q && trickle_allowed))
-      && !(park_o && crowded_held[park_src_o]))
+    !(grant_o && crowded_held[grant_src_o] && !(trickle_q && trickle_allowed)
+      && !refill_q[grant_src_o]) && !(park_o && crowded_held[park_src_o]))
   else $error("msf_credit_out: credit issued to a stale source while crowded");
 
-  a_fresh_full_held :
+  a_full_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(grant_o && fresh_full_held[grant_src_o] && !(trickle_q && trickle_allowed))
-      && !(park_o && fresh_full_held[park_src_o]))
-  else $error("msf_credit_out: credit issued to a fresh source while fresh-full");
+    !(grant_o && full_held[grant_src_o] && !(trickle_q && trickle_allowed)
+      && !refill_q[grant_src_o]) && !(park_o && full_held[park_src_o]))
+  else $error("msf_credit_out: credit issued to a source with a used count while full");
 
   a_trickle_total :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    grant_o && held_q[grant_src_o] |-> trickle_q && trickle_allowed)
+    grant_o && held_q[grant_src_o] && !refill_q[grant_src_o] |-> trickle_q && trickle_allowed)
   else $error("msf_credit_out: trickle grant with the stale total above half the cap");
 
   a_park_limit :

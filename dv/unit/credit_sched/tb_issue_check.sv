@@ -86,12 +86,13 @@ module tb_issue_check
   bit          trickle;
   bit          trickle_ok;
   bit          fresh       [P];
+  bit          refill      [P];
   bit          kept_zero   [P];
   bit          seen_old    [P];
   bit          seen_older  [P];
   int unsigned stale_total_before;
-  int unsigned fresh_total_before;
-  int unsigned fresh_total_latest;
+  int unsigned used_total_before;
+  int unsigned used_total_latest;
   int unsigned park_stale;
   bit          park_room_q;
 
@@ -112,13 +113,13 @@ module tb_issue_check
   int unsigned clear_issues = 0;
   int unsigned clamps = 0;
   int unsigned held_quiet = 0;
-  int unsigned held_reserve = 0;
   int unsigned held_crowded = 0;
-  int unsigned held_fresh = 0;
+  int unsigned held_full = 0;
   int unsigned park_limited = 0;
   int unsigned stale_total_peak = 0;
   int unsigned held_waits = 0;
   int unsigned trickle_grants = 0;
+  int unsigned refill_grants = 0;
 
   function automatic int pick(input bit req[P], input int unsigned from);
     for (int step = 0; step < P; step++) begin
@@ -159,11 +160,12 @@ module tb_issue_check
     trickle = 1'b0;
     trickle_ok = 1'b0;
     foreach (fresh[s]) fresh[s] = 1'b1;
+    foreach (refill[s]) refill[s] = 1'b0;
     foreach (seen_old[s]) seen_old[s] = 1'b0;
     foreach (seen_older[s]) seen_older[s] = 1'b0;
     stale_total_before = 0;
-    fresh_total_before = 0;
-    fresh_total_latest = 0;
+    used_total_before = 0;
+    used_total_latest = 0;
     park_stale = 0;
     park_room_q = 1'b0;
     stale_total_peak = 0;
@@ -233,27 +235,31 @@ module tb_issue_check
       int unsigned count_old[P];
       bit seen_now[P];
       bit held_old[P];
+      bit refill_old[P];
       bit heavy;
-      bit reserve;
       bit quiet_s;
       bit crowded;
       bit rule_crowded;
-      bit rule_fresh;
+      bit rule_full;
       bit silent_s;
-      bit fresh_full;
+      bit full;
       int unsigned used[P];
       int unsigned stale[P];
       int unsigned stale_total;
-      int unsigned fresh_total;
+      int unsigned used_total;
 
       // Candidates: sources under the share first, else every pending
       // source, and every eighth grant of a class from all pending sources,
-      // in every case leaving out the held-back sources
+      // in every case leaving out the held-back sources but for one credit
+      // per take
       foreach (held[s]) held_old[s] = held[s];
-      foreach (pending[c, s]) pending[c][s] = budget[c][s] != 0 && (!held[s] || (trickle && trickle_ok));
+      foreach (refill[s]) refill_old[s] = refill[s];
+      foreach (pending[c, s]) begin
+        pending[c][s] = budget[c][s] != 0 && (!held[s] || refill[s] || (trickle && trickle_ok));
+      end
       for (int c = 0; c < NUM_CLS; c++) begin
         for (int s = 0; s < P; s++) begin
-          if (budget[c][s] != 0 && held[s] && !(trickle && trickle_ok)) held_waits++;
+          if (budget[c][s] != 0 && held[s] && !refill[s] && !(trickle && trickle_ok)) held_waits++;
         end
         has_under[c] = 1'b0;
         for (int s = 0; s < P; s++) has_under[c] |= pending[c][s] && under[s];
@@ -346,31 +352,29 @@ module tb_issue_check
         for (int s = 0; s < P; s++) under[s] = share_i == 0 || count_old[s] < 32'(share_i);
       end
 
-      // Used counts: the share count less the idle credit, not below 0.
-      // Stale counts: the used count while fresh and silent or not fresh
-      // and quiet. Fresh total: the used counts of fresh, not silent sources.
+      // Used counts: the share count less the idle credit and eight times
+      // a quarter of the recent takes, not below 0. Stale counts: the used count less
+      // cap / 32 while silent or not fresh. Used total: every used count.
       stale_total = 0;
-      fresh_total = 0;
+      used_total = 0;
       for (int s = 0; s < P; s++) begin
         used[s] = (hold[s] && count_old[s] != 0) ? count_old[s] - 1 : count_old[s];
+        used[s] = (used[s] > 8 * (took[s] / 4)) ? used[s] - 8 * (took[s] / 4) : 0;
         quiet_s = !(seen[s] || seen_prev[s]);
         silent_s = quiet_s && !seen_old[s] && !seen_older[s];
-        stale[s] = silent_s && used[s] > 32'(cap_i) / 32
+        stale[s] = (silent_s || !fresh[s]) && used[s] > 32'(cap_i) / 32
                    ? used[s] - 32'(cap_i) / 32 : 0;
         stale_total += stale[s];
-        if (fresh[s] && !silent_s) fresh_total += used[s];
+        used_total += used[s];
       end
 
       // Held back: above a quarter of the cap with no take and no zero
-      // count since the previous epoch began, or above a quarter of the cap
-      // plus the recent takes with half the cap out besides the idle
-      // credits, or a stale count above 0 while crowded, or fresh, not
-      // silent and a used count above 0 while fresh-full. Crowded takes the
-      // stale total of phase 1 of the slot before, and fresh-full the fresh
-      // total of phase 0 of the slot before.
-      reserve = outstanding >= 32'(cap_i) / 2 + hold_count_q;
+      // count since the previous epoch began, or a stale count above 0
+      // while crowded, or a used count above cap / 32 while full. Crowded
+      // takes the stale total of phase 1 of the slot before, and full the
+      // used total of phase 0 of the slot before.
       crowded = stale_total_before > 32'(cap_i) / 4;
-      fresh_full = fresh_total_before > 32'(cap_i) / 2;
+      full = used_total_before > 32'(cap_i) / 2;
       for (int s = 0; s < P; s++) begin
         seen_now[s] = (take_q && take_src_q == s) || count_old[s] == 0;
         if (ph_i) begin
@@ -378,24 +382,21 @@ module tb_issue_check
           quiet_s = !(seen[s] || seen_prev[s]);
           silent_s = quiet_s && !seen_old[s] && !seen_older[s];
           rule_crowded = crowded && stale[s] != 0;
-          rule_fresh = fresh_full && fresh[s] && !silent_s && used[s] > 32'(cap_i) / 32;
-          held[s] = (heavy && quiet_s)
-                    || (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve)
-                    || rule_crowded || rule_fresh;
+          rule_full = full && used[s] > 32'(cap_i) / 32;
+          held[s] = (heavy && quiet_s) || rule_crowded || rule_full;
           if (heavy && quiet_s) held_quiet++;
-          else if (count_old[s] > 32'(cap_i) / 4 + took[s] && reserve) held_reserve++;
           if (rule_crowded) held_crowded++;
-          if (rule_fresh) held_fresh++;
+          if (rule_full) held_full++;
         end
       end
       if (ph_i) begin
-        trickle_ok = stale_total_before <= 32'(cap_i) / 4 + 32'(cap_i) / 8;
+        trickle_ok = stale_total_before <= 32'(cap_i) / 4 + 32'(cap_i) / 8 && !full;
         park_stale = stale_total_before;
         stale_total_before = stale_total;
         if (stale_total > stale_total_peak) stale_total_peak = stale_total;
       end else begin
-        fresh_total_before = fresh_total_latest;
-        fresh_total_latest = fresh_total;
+        used_total_before = used_total_latest;
+        used_total_latest = used_total;
       end
 
       // Fresh: set by a clear, and by a take that leaves the count at 0
@@ -405,13 +406,20 @@ module tb_issue_check
         else if (take_q && take_src_q == s) fresh[s] = kept_zero[s];
       end
 
-      if (issue_grant && held_old[src] && trickle) trickle_grants++;
+      if (issue_grant && held_old[src] && !refill_old[src] && trickle) trickle_grants++;
+      if (issue_grant && held_old[src] && refill_old[src]) refill_grants++;
       if (ph_i && epoch == EpochSlots - 1) begin
         if (trickle_cnt == 7) trickle = 1'b1;
-        else if (issue_grant && held_old[src]) trickle = 1'b0;
+        else if (issue_grant && held_old[src] && !refill_old[src]) trickle = 1'b0;
         trickle_cnt = (trickle_cnt + 1) % 8;
-      end else if (issue_grant && held_old[src]) begin
+      end else if (issue_grant && held_old[src] && !refill_old[src]) begin
         trickle = 1'b0;
+      end
+
+      // One credit back for each take: set by the take, cleared by a grant
+      for (int s = 0; s < P; s++) begin
+        if (take_q && take_src_q == s) refill[s] = 1'b1;
+        else if (issue_grant && src == s) refill[s] = 1'b0;
       end
       for (int s = 0; s < P; s++) begin
         int unsigned kept;
