@@ -1275,3 +1275,94 @@ Credits held by a starved source
        throughput``.
      - ``harness-lone-flow``, ``harness-lone-flow-64``, ``make
        throughput``
+   * - H30
+     - Found at the fabric's ports, the case of H18 at 16 ports. Two
+       inputs offer class-3 cells to d at 0.6 cells per slot each for
+       2,000 slots, then stream class 0 to the other outputs, and 400
+       slots later the 14 other inputs offer d 0.9 cells per slot in
+       all. d delivered 0.15 to 0.48 of their offer until the two
+       inputs' credit-hold return, about 4,000 slots later. The used
+       count left out twice the recent takes, which halve once per
+       epoch, so the two sources held 124 of the 128 credits 173 slots
+       after their cells stopped, before any rule held them back.
+     - critical
+     - The recent takes of a source are held at 0 while it is not
+       active, that is, while it has had no take and a count above 0
+       in the present window and the one before. A source whose cells
+       stop then counts with all its credits in both totals soon after
+       its last take, and the crowded and full rules hold it back.
+     - ``harness-starved-overload2``, ``-overload4`` and their
+       ``-share0`` forms; the ``starved-flow8`` and ``starved-flow0``
+       parts of ``make unit-credit_sched``
+   * - H31
+     - Review of the fix of H30 with windows of 16 slots. The cells of
+       a starved port do not stop at once, because its class-0 cells
+       wait a request-to-credit loop for their first credits, and a
+       take 20 to 60 slots after the stop keeps the source active with
+       its old recent takes. In a rough model of one output at 16
+       ports, two such takes let two ports hold 100 credits (the others'
+       worst window 0.78 to 0.82) and three 114. The 64-port harness
+       showed it: two overloaded inputs, the others starting 400 slots
+       later, worst window 0.6169.
+     - critical
+     - Windows of 8 slots, so a source is not active after 8 to 16
+       slots without a take, and a take after that counts 1, which
+       earns no allowance until three more follow. The same 64-port
+       case then delivered every window in full.
+     - ``harness-starved-overload2-64`` and ``-overload4-64``; the
+       late-take cases of the ``starved-flow8`` and ``starved-flow0``
+       parts
+   * - H32
+     - Review of the fix of H30. A fixed window is the wrong mechanism:
+       a flow at 0.5 cells per slot is stopped after about 8 slots
+       without a take, a flow at 1/16 needs more than 16. A limit of
+       256 / recent takes slots, clamped to 8 to 24, from a counter of
+       slots since the last take, passed every case of the rough model.
+     - major
+     - Not taken. A counter per source with that limit synthesized to
+       41,316 cells and a two-level form to 40,851, both above the
+       40,000-cell leaf size. The window of 8 slots is no longer than
+       the limit for fast sources and shorter for slow ones, which
+       then lose their allowance in gaps of their takes (H35).
+     - listed
+   * - H33
+     - Review of the fix of H30. The claims were checked at 16 ports
+       only, and at 64 ports the margin is smaller: the turnaround is
+       longer and the others need about 43 to 47 credits at 0.9 cells
+       per slot.
+     - major
+     - The overload tests run at 64 ports as well, with 2 and 4
+       overloaded inputs, and with 8 and other start times as probes.
+     - ``harness-starved-overload2-64``, ``harness-starved-overload4-64``
+   * - H34
+     - Review of the fix of H30. At 64 ports, 8 sources that each
+       flowed at 1/8 cell per slot into d and whose launches thin out
+       over 50 to 100 slots held 93 to 107 credits in the rough model,
+       under every rule tried, and the others' worst window fell to
+       0.03 to 0.17. Takes alone cannot tell such a tail from flows
+       that slow down.
+     - major
+     - None. It is listed with the limit of many starved ports. A
+       bound on the total would need a review of its own.
+     - listed
+   * - H35
+     - Review of the fix of H30. Flowing sources are held back more
+       often: in the rough model of bursts of 30 at 64 ports the output
+       was full in 8 % of slots rather than 1 %, with delivered rates
+       within the model's noise. With 8-slot windows a source whose
+       takes come more than 8 to 16 slots apart loses its allowance in
+       the gaps.
+     - minor
+     - None. A held-back source keeps its credits and gets one for
+       each take. The throughput figures are measured again by ``make
+       throughput``.
+     - ``make throughput``
+   * - H36
+     - Review of the fix of H30: a sharp stop of 2, 4, 8 or 14 ports at
+       16 ports, the share at 0, a lone flow, flows that start from
+       nothing, ports starved from the start and ports that launch one
+       cell in 500 or 5,000 slots.
+     - none, holds
+     - None. Their recent takes were already near 0, or the sharp stop
+       leaves the others over 40 credits.
+     - the starved parts of ``make unit-credit_sched``
