@@ -61,6 +61,8 @@ module msf_credit_out
   localparam int unsigned ShareLag = 4;
   localparam int unsigned EpochSlots = 64;
   localparam int unsigned EpochW = $clog2(EpochSlots);
+  localparam int unsigned WindowSlots = 8;
+  localparam int unsigned WindowW = $clog2(WindowSlots);
   localparam int unsigned TookW = 7;
   localparam logic [TookW-1:0] TookMax = '1;
   localparam int unsigned TrickleEpochs = 8;
@@ -165,6 +167,10 @@ module msf_credit_out
   logic [TrickleW-1:0]                              trickle_cnt_q;
   logic                                             trickle_q;
   logic                                             epoch_end;
+  logic [       P-1:0]                              active_q;
+  logic [       P-1:0]                              active_prev_q;
+  logic [       P-1:0]                              active_next;
+  logic                                             window_end;
 
   logic [       P-1:0]                              fresh_q;
   logic [       P-1:0]                              seen_old_q;
@@ -172,7 +178,6 @@ module msf_credit_out
   logic [       P-1:0]                              quiet;
   logic [       P-1:0]                              silent;
   logic [       P-1:0][    UsedW-1:0]               used;
-  logic [       P-1:0][    UsedW-1:0]               stale_used;
   logic [       P-1:0]                              stale_any;
   logic [       P-1:0]                              used_over;
   logic [       P-1:0]                              kept_zero;
@@ -183,6 +188,9 @@ module msf_credit_out
   logic [  Groups-1:0][   GroupW-1:0]               group_q;
   logic [  TotalW-1:0]                              total;
   logic [  TotalW-1:0]                              total_q;
+  logic [  Groups-1:0][         2:0]               stale_group;
+  logic [  Groups-1:0][         2:0]               stale_group_q;
+  logic [         2:0]                              stale_step_q;
   logic [  TotalW-1:0]                              stale_slot_q;
   logic                                             crowded;
   logic [  TotalW-1:0]                              used_slot_q;
@@ -423,9 +431,12 @@ module msf_credit_out
     end
   end
 
+  // Compare the holders with both limits side by side
+  // Comparing against the smaller limit would put two comparators in
+  // series on the late cap input.
   assign idle_cap = (idle_limit_i < cap_i[7:1]) ? idle_limit_i : cap_i[7:1];
-  assign issue_park = ph_i && room && !pick_any && park_vld && 32'(hold_count_q) < 32'(idle_cap)
-      && park_room_q;
+  assign issue_park = ph_i && room && !pick_any && park_vld && 32'(hold_count_q) < 32'(idle_limit_i)
+      && 32'(hold_count_q) < 32'(cap_i[7:1]) && park_room_q;
 
   // Update budgets, holds and parked flags
   // Top-ups land at the end of phase 0 and grants at the end of phase 1, so
@@ -655,13 +666,41 @@ module msf_credit_out
     end
   end
 
+  // Flag sources with a take or a zero count in this window or the last
+  // Windows are an eighth of an epoch, so every epoch end is a window end.
+  assign window_end = phase_q && &epoch_q[WindowW-1:0];
+
+  always_comb begin
+    for (int s = 0; s < P; s++) begin
+      active_next[s] = active_q[s] || seen_now[s] || (active_prev_q[s] && !window_end);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q      <= '0;
+      active_prev_q <= '0;
+    end else if (window_end) begin
+      active_q      <= '0;
+      active_prev_q <= active_q | seen_now;
+    end else begin
+      active_q <= active_q | seen_now;
+    end
+  end
+
   // Count recent takes, halved at the end of every epoch
   // At a steady rate r per slot the count stays between 64 r and 128 r.
+  // The count is cleared with the next value of the active flag rather
+  // than the present one, so it is 0 in the first cycle a source is not
+  // active. A take makes the source active, so a take after a lapse counts 1.
   always_comb begin
     for (int s = 0; s < P; s++) begin
       took_next[s] = epoch_end ? took_q[s] >> 1 : took_q[s];
       if (take_q && 32'(take_src_q) == s && took_next[s] != TookMax) begin
         took_next[s] = took_next[s] + 1'b1;
+      end
+      if (!active_next[s]) begin
+        took_next[s] = '0;
       end
     end
   end
@@ -713,9 +752,10 @@ module msf_credit_out
   // A used count leaves out the idle credit and twice the recent takes,
   // rounded down to a multiple of 8, so a flow's own credits in flight
   // never count and the odd take of a starved port that launches now and
-  // then earns it no room. It is clamped at 127 before
-  // it is summed. The thresholds are at most 64, so every comparison of a
-  // total gives the exact result.
+  // then earns it no room. A source whose takes stop loses the allowance
+  // once it is not active. The count is clamped at 127 before it is
+  // summed. The thresholds are at most 64, so every comparison of a total
+  // gives the exact result.
   always_comb begin
     for (int s = 0; s < P; s++) begin
       logic [SHARE_W:0]   over;
@@ -728,8 +768,17 @@ module msf_credit_out
       stale_in[s]   = silent[s] || !fresh_q[s];
       used_over[s]  = less > SHARE_W'(cap_i[7:5]);
       stale_any[s]  = stale_in[s] && used_over[s];
-      stale_used[s] = stale_any[s] ? used[s] - UsedW'(cap_i[7:5]) : '0;
-      addend[s]     = phase_q ? stale_used[s] : used[s];
+      addend[s]     = (phase_q && !stale_any[s]) ? '0 : used[s];
+    end
+  end
+
+  // Count the stale sources of each group
+  // The stale terms enter the tree whole, and cap / 32 is taken off the
+  // total once for each stale source, so no source needs a subtracter.
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      stale_group[group] = phase_q ? 3'(stale_any[GroupSize*group]) + 3'(stale_any[GroupSize*group+1])
+          + 3'(stale_any[GroupSize*group+2]) + 3'(stale_any[GroupSize*group+3]) : '0;
     end
   end
 
@@ -746,6 +795,7 @@ module msf_credit_out
 
   always_comb begin
     logic [Groups-1:0][TotalW-1:0] part;
+    logic [Groups-1:0][TotalW-1:0] count;
     for (int group = 0; group < Groups; group++) begin
       part[group] = TotalW'(group_q[group]);
     end
@@ -754,17 +804,29 @@ module msf_credit_out
         part[group] = part[group] + part[group+span];
       end
     end
-    total = part[0];
+    for (int group = 0; group < Groups; group++) begin
+      count[group] = TotalW'(stale_group_q[group]);
+    end
+    for (int span = 1; span < Groups; span = span * 2) begin
+      for (int group = 0; group + span < Groups; group = group + 2 * span) begin
+        count[group] = count[group] + count[group+span];
+      end
+    end
+    total = part[0] - count[0] * TotalW'(stale_step_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_q     <= '0;
-      total_q     <= '0;
-      used_slot_q <= '0;
+      group_q       <= '0;
+      stale_group_q <= '0;
+      stale_step_q  <= '0;
+      total_q       <= '0;
+      used_slot_q   <= '0;
     end else begin
-      group_q <= group_sum;
-      total_q <= total;
+      group_q       <= group_sum;
+      stale_group_q <= stale_group;
+      stale_step_q  <= cap_i[7:5];
+      total_q       <= total;
       if (!phase_q) begin
         used_slot_q <= total_q;
       end
@@ -937,6 +999,7 @@ module msf_credit_out
   else $error("msf_credit_out: budget underflow");
 
   // Form the terms again from the registers, in whole numbers
+  // A used count is clamped at 127 before cap / 32 is taken off its stale term.
   int unsigned stale_check[P];
   int unsigned stale_sum;
   int unsigned used_sum;
@@ -956,10 +1019,10 @@ module msf_credit_out
       quiet_s = !(seen_q[s] || seen_prev_q[s]);
       silent_s = quiet_s && !seen_old_q[s] && !seen_older_q[s];
       stale_check[s] = (silent_s || !fresh_q[s]) && whole > 32'(cap_i[7:5])
-          ? whole - 32'(cap_i[7:5]) : 0;
+          ? ((whole > 32'(UsedMax)) ? 32'(UsedMax) : whole) - 32'(cap_i[7:5]) : 0;
       stale_hold[s] = stale_check[s] != 0;
       used_hold[s] = whole > 32'(cap_i[7:5]);
-      stale_sum += (stale_check[s] > 32'(UsedMax)) ? 32'(UsedMax) : stale_check[s];
+      stale_sum += stale_check[s];
       used_sum += (whole > 32'(UsedMax)) ? 32'(UsedMax) : whole;
     end
   end
@@ -1048,6 +1111,46 @@ module msf_credit_out
         hold_count_q,
         stale_kept
     );
+
+  // Count the slots since each source's last take or zero count
+  localparam int unsigned SinceNone = 1024;
+  int unsigned slots_from_reset;
+  int unsigned since_seen[P];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_from_reset <= 0;
+      for (int s = 0; s < P; s++) since_seen[s] <= SinceNone;
+    end else begin
+      for (int s = 0; s < P; s++) begin
+        int unsigned age;
+        age = ((take_q && 32'(take_src_q) == s) || share_q[s] == '0) ? 0 : since_seen[s];
+        since_seen[s] <= (ph_i && age < SinceNone) ? age + 1 : age;
+      end
+      if (ph_i) slots_from_reset <= slots_from_reset + 1;
+    end
+  end
+
+  // A source is active while its last take or zero count lies in this
+  // window or the one before, and its recent takes are 0 while it is not
+  for (genvar s = 0; s < P; s++) begin : g_active_chk
+    a_active_window :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (active_q[s] || active_prev_q[s])
+        == (since_seen[s] <= slots_from_reset % WindowSlots + WindowSlots))
+    else
+      $error(
+          "msf_credit_out: source %0d active %0b, %0d slots since its last take or zero count",
+          s,
+          active_q[s] || active_prev_q[s],
+          since_seen[s]
+      );
+
+    a_took_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(active_q[s] || active_prev_q[s]) |-> took_q[s] == '0)
+    else $error("msf_credit_out: source %0d not active with %0d recent takes", s, took_q[s]);
+  end
 `endif
 
 endmodule
