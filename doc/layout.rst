@@ -827,10 +827,10 @@ at both corners unless its result says otherwise.
      - 0
      - pass
    * - ``msf_credit_out``
-     - 45,170
-     - 25.6, 160.0
-     - 48.6, 11.4
-     - 0 of 50,432
+     - 43,992
+     - 22.9, 155.4
+     - 50.9, 16.4
+     - 0 of 49,071
      - 0
      - pass
    * - ``msf_om_alloc``
@@ -844,8 +844,8 @@ at both corners unless its result says otherwise.
 Fourteen units of the 31 in ``PNR_UNITS`` pass on the present RTL. The
 other units have no layout with the budget table, and most of them have
 none on the present RTL at all. In ``msf_credit_out`` the worst setup
-path at WC and the worst hold path at BC both run from a flop of
-``budget_o`` to its registered output port.
+path at WC runs from ``ret_i`` to the register of the return sum, and the
+worst hold path at BC from a flop of ``budget_o`` to its output port.
 
 Misses
 ~~~~~~
@@ -922,20 +922,20 @@ than with the threads.
      - 6.49
      - 7.33
    * - ``msf_credit_out``
-     - 50,561
-     - 1.57
-     - 4.85
-     - 8.33
-     - 10.25
-     - 12.32
-     - 13.91
+     - 49,233
+     - 1.53
+     - 4.62
+     - 7.87
+     - 10.16
+     - 12.11
+     - 13.70
 
 The nets are those of global routing, and the figures are the router's
 own report in ``5_2_route.log`` (``make pnr-unit``). ``msf_alloc_occ`` had
 reached 7.5 GB and ``msf_credit_lane`` 9.8 GB at a fifth of the first
 pass. Two runs at a time may each take 9 GB of virtual memory (``ulimit
 -v``), so these two units and ``msf_credit_out`` must be routed alone,
-with up to 15 GB. The whole run of ``msf_credit_out`` peaked at 14.2 GB
+with up to 15 GB. The whole run of ``msf_credit_out`` peaked at 14.0 GB
 resident (``make pnr-unit`` under ``/usr/bin/time -v``), close to that
 cap. The resident memory of a run counts against the whole machine, and a
 run can be stopped by the kernel when the jobs beside it take the rest,
