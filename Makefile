@@ -133,7 +133,7 @@ $(addprefix unit-,$(UNIT_WHOLE)): unit-%: $(COV_VLT)
 # passed, every case has run once and every share and held-back case has
 # been reached (dv/unit/credit_sched/reached.awk). A failed part also fails
 # unit/credit_sched at once, since make does not go on to the check.
-CREDIT_SCHED_PARTS := starved-many starved-launch starved-return starved-pair starved8 starved0 held leak leak2 pacing wrap plane random class policy
+CREDIT_SCHED_PARTS := starved-flow8 starved-flow0 starved-many starved-launch starved-return starved-pair starved8 starved0 held leak leak2 pacing wrap plane random class policy
 # Parts that fail on an item of the known-issues list. Their failure is
 # recorded as known-fail and does not fail unit/credit_sched.
 CREDIT_SCHED_KNOWN :=

@@ -468,9 +468,12 @@ holding it back does not lower the rate at which its cells already flow.
    * - silent
      - no take report has named s, and the share count of s has not been
        0, since the start of the third epoch before the present one
+   * - active
+     - a take report has named s, or the share count of s has been 0, in
+       the present window or the one before
    * - recent takes
      - 7 bits, one more for every take report that names s, halved at the
-       end of every epoch, saturating at 127
+       end of every epoch, saturating at 127, and 0 while s is not active
    * - used count
      - the share count of s, less 1 while s holds an idle credit for d,
        less twice the recent takes rounded down to a multiple of 8, but
@@ -493,32 +496,46 @@ holding it back does not lower the rate at which its cells already flow.
      - set by a take report that names s, cleared by the next grant to s
 
 Here ``credit_cap`` is the clamped cap, and all divisions round down.
-Epochs are 64 slots long and counted per output from reset, so a quiet
-source has had no take report for at least the last 64 slots and at most
-the last 128, and a silent one for at least the last 192 and at most the
-last 256. A take or a zero count in the last cycle of an epoch counts
-in that epoch, and the recent takes are halved before it is added. At a
-steady rate of r cells per slot the recent takes stay between 64 r and
-128 r. Fresh is set by reset and by the clear of the counts, and a take
-report that names s sets it when the changes of its cycle, an issue
-aside, leave the count at 0, and clears it otherwise. A count that falls
-to 0 by returns leaves the flag as it was. The idle credit of s is its
-hold bit. The share count can be 0 while the hold bit is still set, when
-a cell sent on the idle credit has reached the egress before its idle
-use clears the bit, so the used count is floored at 0. The refill flag
-is set at the end of the cycle after the take report reaches the output,
-with the share count's fall, and a take and a grant of s in the same
-cycle leave it set, so one take not yet answered is remembered, not two.
+Epochs are 64 slots long and windows 8 slots, both counted per output from
+reset, so every epoch ends with a window. A quiet source has had no take
+report for at least the last 64 slots and at most the last 128, and a
+silent one for at least the last 192 and at most the last 256. A source
+that is not active has had no take report and a count above 0 for at least
+the last 8 slots and at most the last 16. A take or a zero count in the
+last cycle of an epoch or a window counts in that epoch or window, and the
+recent takes are halved before the take is added. Active is kept in two
+bits per source, for the present window and the one before, and it follows
+a take or a zero count from the next cycle. The recent takes are cleared at
+the same clock edge at which active falls, so they are 0 in every cycle in
+which s is not active, and a take of a source that is not active makes them
+1 and the source active again. At a steady rate of r cells per slot, with
+its takes no more than 8 slots apart, the recent takes stay between 64 r
+and 128 r. Fresh is set by reset and by the clear of the counts, and a
+take report that names s sets it when the changes of its cycle, an issue
+aside, leave the count at 0, and clears it otherwise. A count that falls to 0 by returns
+leaves the flag as it was. The idle credit of s is its hold bit. The share
+count can be 0 while the hold bit is still set, when a cell sent on the
+idle credit has reached the egress before its idle use clears the bit, so
+the used count is floored at 0. The refill flag is set at the end of the
+cycle after the take report reaches the output, with the share count's
+fall, and a take and a grant of s in the same cycle leave it set, so one
+take not yet answered is remembered, not two.
 
 The flags are taken at the end of phase 1 of every slot, with the under
 flags, from the counts as they stood at the start of that cycle, and they
 hold for the whole of the next slot. The two totals are summed in a
 pipeline, so crowded and full are taken from the counts of the slot
 before. Both totals share one adder tree of two registered stages, which
-takes the stale counts in phase 1 and the used counts in phase 0. The
+takes the stale terms in phase 1 and the used counts in phase 0. The
 flags taken at the end of phase 1 of slot t therefore compare the stale
 total of the counts at the start of phase 1 of slot t - 1 and the used
-total of the counts at the start of phase 0 of slot t - 1. The trickle
+total of the counts at the start of phase 0 of slot t - 1. A stale term
+enters the tree whole, as the used count of a source whose stale count is
+not 0. The first stage registers, beside each group sum of four sources,
+the number of stale sources in the group, and ``credit_cap`` / 32 beside
+them. The second stage subtracts the number of stale sources times
+``credit_cap`` / 32 from the sum, which gives the stale total without a
+subtracter per source. The trickle
 allowance is taken with the flags from the same stale total. Every used
 count is clamped at 127 before it is summed, which leaves every
 comparison of a total exact, because no threshold is above 64.
@@ -556,7 +573,10 @@ The rules rest on the following figures at the reset cap of 128.
   while its turnaround T is at most 128 slots. An
   output that delivers a cell every slot has a turnaround of at most the
   cap, 128 slots, so the used count of a flowing source is 0 but for a
-  few credits of a flow that is still speeding up. The two totals
+  few credits of a flow that is still speeding up. The allowance lasts
+  only while the takes keep coming. A flow whose takes are more than 8
+  slots apart can lose it between two takes, and it then counts its r T
+  credits in flight, at most 16 at T = 128. The two totals
   therefore count the credits that no take accounts for. A starved port
   that launches a cell now and then is not fresh after its first take
   and counts in the stale total from then on. Its take lowers its used
@@ -570,6 +590,13 @@ The rules rest on the following figures at the reset cap of 128.
   more than 36, it is crowded on its own for the few slots in which its
   recent takes catch up with its count, and its refills keep its count
   in that time.
+* A source whose cells stop launching while its requests stay pending
+  keeps its allowance until it is no longer active, 8 to 16 slots after
+  its last take, which comes about one turnaround after its last launch.
+  Until then it can gain one credit per slot. From then on its used count
+  is its whole count less the idle credit, and because it is not fresh
+  its stale count is that less ``credit_cap`` / 32, so it is held back as
+  soon as the output is crowded or full.
 * A source that is held back keeps the credits it has and gets one more
   for each take, so a flow held back keeps its rate. Silence takes three
   whole epochs rather than the one of quiet, because at a congested
@@ -606,12 +633,13 @@ which does not come while idle credits are parked.
 
 When no class has a candidate, the output parks an idle credit at the next
 source round-robin that holds none for it and whose ``port_en_in`` bit is
-set, as long as fewer than min(``idle_limit``, cap / 2) sources hold one
-and the sources that hold one, with the stale total (see Held sources),
-are fewer than cap / 2. The holders are counted in phase 0 of the slot of
-the park, and the stale total is the one that the crowded flag holding in
-that slot was taken from. A park sets the source's hold bit and its park
-pending bit, and the next snapshot of that source folds the pending park into the parked count.
+set, as long as fewer than ``idle_limit`` sources and fewer than cap / 2
+sources hold one, and the sources that hold one, with the stale total (see
+Held sources), are fewer than cap / 2. The holders are counted in phase 0
+of the slot of the park, and the stale total is the one that the crowded
+flag holding in that slot was taken from. A park sets the source's hold
+bit and its park pending bit, and the next snapshot of that source folds
+the pending park into the parked count.
 
 Budgets grow by the top-ups at the end of phase 0 and fall by the grant at
 the end of phase 1, so a budget never grows under a pick already made and
@@ -745,25 +773,33 @@ counter and follows it by one cycle where they are split, that every
 request row is written back to the row read for its words, that no row or
 hold bit is read while a word for it is still in the applies, that every
 row read after the clear equals a mirror of the store written when each
-write-back is handed over, that above k = 2 no read meets a write
-register, that the row
-index registers follow the time base from the
-second cycle after reset, that an idle credit is cleared only at a holder,
-that the lanes stay in step and that the stores take no write in phase 0
-after the clear. For the share, ``msf_credit_out`` asserts that class 0 is
-never passed over, that a grant goes to a source over the share only on a
-pick past the share, in class 0 when no class-0 source is under it, or
-among the weighted classes when none of them has a source under it or the
-turn's class is owed 8, that an output below the cap, running, not stopped
-and holding a token issues a credit whenever a source that is not held
-back had a non-zero budget in phase 0, that no credit or idle credit goes
-to a held-back source, that the owed counts stay in range and add up to 0,
-and that a count never wraps. Two more checks hold only while no cell is lost between the
-OM read and the egress report, and a testbench that drops such cells turns
-them off through the variable ``share_exact``: no count is clamped, and
-the counts of an output add up to at most its outstanding count plus 4.
-``msf_egress`` asserts that ``take`` and ``src`` report exactly the cell
-whose first beat passed the header check in the cycle before.
+write-back is handed over, that above k = 2 no read meets a write register,
+that the row index registers follow the time base from the second cycle
+after reset, that an idle credit is cleared only at a holder, that the
+lanes stay in step and that the stores take no write in phase 0 after the
+clear. For the share, ``msf_credit_out`` asserts that class 0 is never
+passed over, that a grant goes to a source over the share only on a pick
+past the share, in class 0 when no class-0 source is under it, or among the
+weighted classes when none of them has a source under it or the turn's
+class is owed 8, that an output below the cap, running, not stopped and
+holding a token issues a credit whenever a source that is not held back had
+a non-zero budget in phase 0, that no credit or idle credit goes to a
+held-back source, that the owed counts stay in range and add up to 0, and
+that a count never wraps. A checker of its own forms every source's stale
+and used terms again from the registers in whole numbers, and asserts that
+the total register holds their sums at the lag of the pipeline, that no
+credit or idle credit goes to a source that crowded or full holds back
+(trickle and refill grants aside), and that trickle grants and parks
+respect their limits on the totals. It also counts the slots since each
+source's last take report or zero count and asserts that the source is
+active exactly while that slot lies in the present window or the one
+before, and that its recent takes are 0 while it is not active. Two more
+checks hold only while no cell is lost between the OM read and the egress
+report, and a testbench that drops such cells turns them off through the
+variable ``share_exact``: no count is clamped, and the counts of an output
+add up to at most its outstanding count plus 4. ``msf_egress`` asserts that
+``take`` and ``src`` report exactly the cell whose first beat passed the
+header check in the cycle before.
 
 Verification
 ------------
@@ -857,12 +893,13 @@ Every ``msf_credit_out`` has a model of its own bound to it
 the unit's inputs in every cycle (budget top-ups, returns, idle credit
 clears, ``freed``, ``stop``, the pace report, the cap, limit, weights and
 share) and keeps its own budgets, arbiter pointers, turn, owed counts,
-tokens, outstanding count and share counts, and the flags and counts of
-the section Held sources (fresh, quiet and silent flags, stale counts and
-the two totals at their lags). In every cycle it checks the
+tokens, outstanding count and share counts, and the flags and counts of the
+section Held sources (fresh, quiet and silent flags, the slot of the last
+take or zero count of each source for the active flag, recent takes, stale
+counts and the two totals at their lags). In every cycle it checks the
 grant, its class and source, the idle credit and its source, the
-outstanding count and all P share counts. The cases above run with
-``share_i`` at 0, and the share's own cases with a share of 8:
+outstanding count and all P share counts and recent takes. The cases above
+run with ``share_i`` at 0, and the share's own cases with a share of 8:
 
 * a source at the share waits behind sources under it of its own class and
   of another weighted class, and is then served (work conservation), and
@@ -889,9 +926,7 @@ outstanding count and all P share counts. The cases above run with
   classes. After 500 slots the others' cells that leave the output must be
   at least 0.95 of their offer in each of eight windows of 1,000 slots and
   0.99 over all of them, at a share of 8 and of 0, and with ports 5 and 9
-  both starved at a share of 8 (measured 1.002, 1.000 and 1.000 over all,
-  0.985, 0.983 and 0.984 in the worst window, with the starved ports
-  holding 36 to 50, 36 to 50 and 40 to 53 credits),
+  both starved at a share of 8,
 * three starved ports (5, 9 and 13) and four (5, 9, 13 and 17) against
   the same offer from ports 32 to 46 and with the same window checks, at a
   share of 8 and of 0,
@@ -908,6 +943,28 @@ outstanding count and all P share counts. The cases above run with
 * eight starved ports (5 to 26) and fifteen (1 to 29, two apart) that
   launch with probability 1/500 and return after 4,096 slots, at a share
   of 8 and of 0, with the same window checks,
+* stopped flows: two ports (5 and 9) and four (5, 9, 13 and 17) offer
+  class-3 cells to output 0 at 1.2 cells per slot in all for 2,000 slots,
+  then launch nothing while their requests stay pending, and return the
+  credits they hold for output 0 4,096 slots after their last launch.
+  Ports 32 to 46 start offering 0.06 cells per slot each 0, 50, 100, 200
+  or 400 slots after the stop, at a share of 8 and of 0 (20 cases). No
+  idle credits are parked, and a cell reaches the OM 30 slots after its
+  launch, which gives a credit turnaround of about 40 slots. The others'
+  offer is measured in four windows of 1,000 slots from 500 slots after
+  they start, and they keep offering for 200 slots after the last window.
+  A cell counts as served when it leaves the output by the end of its
+  window plus 200 slots. The 200 slots are an allowance for the cells
+  still on their way at the end of a window, which an ideal output has as
+  well, because a cell needs a request, a credit, a launch and the trip to
+  the OM before it leaves. At least 0.95 of the cells offered in each
+  window, and 0.99 of those offered over the four windows (served by the
+  end of the last window plus 200 slots), must be served,
+* stray launches: the two stopped flows at output 0 as above, each of
+  whose ports launches one more cell 20 and 36 slots after the stop, so
+  that their takes come about 50 and 66 slots after it, with ports 32 to
+  46 starting 100 or 400 slots after the stop, at a share of 8 and of 0
+  (4 cases), with the same checks,
 * every source holding an idle credit at every output (cap 128, limit 64),
   then random traffic at about 0.3 and then 0.9 cells per slot per output
   for 2,000 slots each, with no port starved. The model of every output
@@ -926,73 +983,215 @@ outstanding count and all P share counts. The cases above run with
      - Starved ports hold, first and last window
    * - 1
      - 8
-     - 1,001 / 986
+     - 1,002 / 983
      - 36 to 50
    * - 1
      - 0
-     - 1,001 / 978
-     - 36 to 50
+     - 1,000 / 976
+     - 36 to 49
    * - 2
      - 8
-     - 1,000 / 987
-     - 46 to 59
+     - 999 / 979
+     - 45 to 58
    * - 3
      - 8
-     - 997 / 972
-     - 51 to 64
+     - 997 / 979
+     - 51 to 59
    * - 3
      - 0
-     - 1,002 / 981
-     - 51 to 64
+     - 1,003 / 976
+     - 51 to 60
    * - 4
      - 8
-     - 1,003 / 985
-     - 56 to 69
+     - 1,003 / 984
+     - 55 to 62
    * - 4
      - 0
-     - 999 / 966
-     - 57 to 69
+     - 1,000 / 958
+     - 57 to 61
    * - 8, others 400 slots later
      - 8
-     - 1,001 / 984
+     - 1,001 / 987
      - 67 to 67
    * - 4, launching 1 in 500
      - 8
-     - 998 / 972
-     - 57 to 69
+     - 998 / 969
+     - 55 to 61
    * - 4, launching 1 in 500
      - 0
-     - 1,000 / 985
-     - 56 to 69
+     - 1,000 / 986
+     - 55 to 61
    * - 4, launching 1 in 5,000, returns after 2,048
      - 8
-     - 999 / 969
-     - 57 to 55
+     - 998 / 971
+     - 57 to 53
    * - 4, launching 1 in 5,000, returns after 2,048
      - 0
-     - 1,001 / 981
-     - 56 to 55
+     - 999 / 983
+     - 55 to 50
    * - 8, launching 1 in 500
      - 8
-     - 998 / 982
-     - 70 to 70
+     - 999 / 988
+     - 58 to 63
    * - 8, launching 1 in 500
      - 0
-     - 998 / 979
-     - 70 to 71
+     - 999 / 979
+     - 62 to 60
    * - 15, launching 1 in 500
      - 8
-     - 1,000 / 981
-     - 82 to 87
+     - 999 / 979
+     - 82 to 86
    * - 15, launching 1 in 500
      - 0
-     - 1,007 / 978
-     - 79 to 86
+     - 1,006 / 978
+     - 78 to 88
 
 The starved ports gain a few credits over the run from the trickle until
 the stale total passes 48 or the output is full. In the case of parked
 idle credits the stale total of output 0 stayed at 0, and no source was
 held back for its stale count at any output.
+
+.. list-table:: Others' cells served at output 0 after stopped flows (``make unit-credit_sched``)
+   :header-rows: 1
+
+   * - Stopped flows
+     - Share
+     - Others start after the stop, slots
+     - Served over all / worst window, per mille
+     - Stopped flows hold, at the stop / at most
+   * - 2
+     - 8
+     - 0
+     - 1,000 / 1,000
+     - 41 / 45
+   * - 2
+     - 8
+     - 50
+     - 1,000 / 1,000
+     - 41 / 59
+   * - 2
+     - 8
+     - 100
+     - 1,000 / 1,000
+     - 41 / 59
+   * - 2
+     - 8
+     - 200
+     - 1,000 / 1,000
+     - 41 / 58
+   * - 2
+     - 8
+     - 400
+     - 1,000 / 1,000
+     - 41 / 58
+   * - 4
+     - 8
+     - 0
+     - 1,000 / 1,000
+     - 40 / 50
+   * - 4
+     - 8
+     - 50
+     - 1,000 / 1,000
+     - 41 / 52
+   * - 4
+     - 8
+     - 100
+     - 1,000 / 1,000
+     - 41 / 59
+   * - 4
+     - 8
+     - 200
+     - 1,000 / 1,000
+     - 40 / 52
+   * - 4
+     - 8
+     - 400
+     - 1,000 / 1,000
+     - 40 / 53
+   * - 2
+     - 0
+     - 0
+     - 1,000 / 1,000
+     - 41 / 44
+   * - 2
+     - 0
+     - 50
+     - 1,000 / 1,000
+     - 41 / 59
+   * - 2
+     - 0
+     - 100
+     - 1,000 / 1,000
+     - 41 / 58
+   * - 2
+     - 0
+     - 200
+     - 1,000 / 1,000
+     - 40 / 58
+   * - 2
+     - 0
+     - 400
+     - 1,000 / 1,000
+     - 40 / 58
+   * - 4
+     - 0
+     - 0
+     - 999 / 998
+     - 40 / 44
+   * - 4
+     - 0
+     - 50
+     - 1,000 / 1,000
+     - 40 / 52
+   * - 4
+     - 0
+     - 100
+     - 1,000 / 1,000
+     - 41 / 59
+   * - 4
+     - 0
+     - 200
+     - 1,000 / 1,000
+     - 40 / 52
+   * - 4
+     - 0
+     - 400
+     - 1,000 / 1,000
+     - 40 / 53
+   * - 2, stray launches
+     - 8
+     - 100
+     - 1,000 / 1,000
+     - 41 / 59
+   * - 2, stray launches
+     - 8
+     - 400
+     - 1,000 / 1,000
+     - 41 / 58
+   * - 2, stray launches
+     - 0
+     - 100
+     - 1,000 / 1,000
+     - 41 / 59
+   * - 2, stray launches
+     - 0
+     - 400
+     - 1,000 / 1,000
+     - 41 / 59
+
+The stopped flows hold about one turnaround of credits at the stop and
+gain at most one per slot until they are no longer active and the output
+is crowded or full, so together they never held more than 59. Their last
+cells before the stop leave the output 27 to 32 slots after it. The stray
+launches leave 50 and 66 slots after the stop, about 19 and 16 slots after
+the take before them, and the two ports held no more than without them.
+The others' cells left the output 56 to 60 slots after their offer on
+average, and 288 slots at most. From the others' start to the end of the
+allowance, recent takes were cleared 1,763 to 1,891 times per case at
+output 0, nearly all of them at the others, and the others were held back
+in 4,500 to 5,993 of their 67,500 source-slots (15 sources over 4,500
+slots).
 
 The test fails unless every share case above is reached: grants over the
 share, grants decided by it, class 0 over it ahead of weighted classes,
@@ -1001,13 +1200,14 @@ owed its turn, falls by take reports and returns, clears, an issue in the
 cycle of a clear and a clamp. It also fails unless the starved cases hold
 a source back for quiet, for its stale count while the output is crowded
 and for its used count while it is full, pass over a request of a
-held-back source, make a trickle grant and make a grant to a held-back
-source for its take.
+held-back source, make a trickle grant, make a grant to a held-back
+source for its take and clear the recent takes of a source that holds
+credits and is no longer active.
 
 Parts
 ~~~~~
 
-The scenarios above are 33 cases, and every case begins with a reset of the
+The scenarios above are 57 cases, and every case begins with a reset of the
 unit and of the testbench model. The cases run in the parts below, which
 make runs side by side from one build. ``make unit-credit_sched-PART`` runs
 one part and records ``unit/credit_sched-PART``. ``make unit-credit_sched``
@@ -1019,10 +1219,9 @@ logs. The arbiter check and the lane store cases run in every part. You can
 run all cases in one simulation with ``./sim +part=all`` in
 ``build/unit_credit_sched``.
 
-A case takes the settings and the random state that it had when all cases
-ran in one simulation (the table ``CaseSeed``), so a part run alone drives
-the same stimulus, and every case reports the same figures as in that
-simulation. Because the cases up to the random traffic run in order within
+Every case sets its own settings and starts from its own random state (the
+table ``CaseSeed``), so a part run alone drives the same stimulus as a
+simulation of all cases. Because the cases up to the random traffic run in order within
 their part, the check that the share stays idle is made at the end of each
 of them.
 
@@ -1032,61 +1231,70 @@ of them.
    * - Part
      - Cases
      - Run time
+   * - ``starved-flow8``
+     - two and four flows that stop after an overload, with the others
+       starting 0 to 400 slots later, and two with stray launches, with
+       the others starting 100 and 400 slots later, at a share of 8
+     - 490 s
+   * - ``starved-flow0``
+     - the cases of ``starved-flow8`` at a share of 0
+     - 484 s
    * - ``starved-many``
      - eight and fifteen starved ports that launch now and then, at a
        share of 8 and of 0
-     - 468 s
+     - 218 s
    * - ``starved-launch``
      - four starved ports that launch 1 cell in 500 slots, at a share of
        8 and of 0
-     - 198 s
+     - 126 s
    * - ``starved-return``
      - four starved ports that launch 1 cell in 5,000 slots and return
        their credits, at a share of 8 and of 0
-     - 200 s
+     - 114 s
    * - ``starved-pair``
      - ports 5 and 9 starved at a share of 8
-     - 109 s
+     - 64 s
    * - ``starved8``
      - port 5 starved at a share of 8
-     - 91 s
+     - 57 s
    * - ``starved0``
      - port 5 starved at a share of 0
-     - 85 s
+     - 55 s
    * - ``held``
      - count 40 high at a quiet source, random traffic with the share
-     - 77 s
+     - 44 s
    * - ``leak``
      - count 20 high in class 0
-     - 37 s
+     - 22 s
    * - ``leak2``
      - count 20 high in class 2
-     - 39 s
+     - 21 s
    * - ``pacing``
      - egress pacing, idle credits parked at every source
-     - 162 s
+     - 61 s
    * - ``wrap``
      - bound wrap, cap 32 flow, eight starved ports ahead of the others
-     - 188 s
+     - 73 s
    * - ``plane``
      - idle parking, faulty words, idle-credited drop and return race,
        range checks, two fields of one group and corrected words, idle
        limit, three starved ports at a share of 0
-     - 200 s
+     - 76 s
    * - ``random``
      - random traffic with the share off, three starved ports at a share
        of 8
-     - 174 s
+     - 90 s
    * - ``class``
      - class pair, four starved ports at a share of 0
-     - 162 s
+     - 84 s
    * - ``policy``
      - class policy and stopped output, directed share cases, saturation,
        four starved ports at a share of 8
-     - 167 s
+     - 93 s
 
-The run times were measured with ``make -j4 unit-credit_sched``, without
-coverage, while the machine ran other jobs.
+The run times were measured with ``make -j3 unit-credit_sched``, without
+coverage, while the machine ran other jobs. The whole target took 951 s,
+216 s of it for the build.
 
 Timing
 ------
@@ -1118,18 +1326,22 @@ chapter for the query). ``CFG_16`` was not synthesized.
 
 The held-back flags, the recent takes and the trickle flag are registered,
 and the flags are formed from registered counts, so they add one gate at
-the arbiter requests and nothing behind the return sum. The figures above
-were taken before the held-back rules. With the first two,
-``msf_credit_out`` met the period in synthesis with 186.4 ps to spare, from
-``park_en_i`` to ``park_src_o``.
+the arbiter requests and nothing behind the return sum. The stale and used
+terms are formed from registers and summed on one adder tree in two
+registered stages (see Held sources). Neither stage follows the return
+sum, and the flags and the trickle and park limits are compared from
+registered totals. Because the stale terms enter the tree whole and the
+second stage takes the stale sources' ``credit_cap`` / 32 off the sum, no
+source has a subtracter ahead of the tree. The active flag takes two flops
+per source, is formed from the same take and zero-count terms as quiet,
+and gates only the next value of the recent takes. The park compares the
+holder count with ``idle_limit`` and with cap / 2 side by side, because a
+comparison with their minimum would put two comparators in series on the
+late ``credit_cap`` input.
 
-The stale and fresh terms are formed from registers, and both totals are
-summed on one adder tree in two registered stages, groups of four sources
-in the first and the group sums in the second, the stale terms in phase 1
-and the fresh terms in phase 0. Neither stage follows the return sum, and
-the flags and the trickle and park limits are compared from registered
-totals. With these rules ``make synth-unit-msf_credit_out`` gives 39,739
-cells (3,003 flops) and a worst slack of 114.8 ps.
+``make synth-unit-msf_credit_out`` gives 38,434 cells (3,246 flops) and a
+worst slack of 129.3 ps, on the register path from ``stale_group_q`` to
+``total_q``.
 
 Known limits
 ------------
@@ -1163,11 +1375,28 @@ Known limits
   starved ports delivered 0.55 to 0.95 of its offer in a rough model of
   one output (design review row H25). A lost count also counts in both
   totals, so it lowers what starved sources at that output may hold.
-* A starved source whose cells flowed at rate r just before has an
-  allowance of twice its recent takes, up to about 256 r, which halves
-  every epoch, so a few such sources can take much of the cap in their
-  first epochs while no other source requests at the output. A source
-  that starts later then waits for their credit-hold returns.
+* A source whose cells stop launching keeps its allowance until 8 to 16
+  slots after its last take, and while no other source requests at its
+  output it gains one credit in every slot of that time. A stray take
+  within that time keeps the source active, with its old recent takes,
+  for another 8 to 16 slots. The source keeps what it holds until its
+  credit-hold return. The stopped-flow and stray-launch cases (see
+  Verification) give what such sources held.
+* A flow whose takes come more than 8 to 16 slots apart, such as one of
+  0.06 cells per slot, loses its allowance in the gaps, and its credits in
+  flight then count in both totals. While the output is crowded or full
+  such a flow can be held back in those gaps. It keeps its credits and
+  gets one more for each take, but cells that arrive close together wait.
+  A window that follows each source's rate would keep the allowance
+  through such gaps. It needs a counter per source, which took
+  ``msf_credit_out`` over the leaf budget of 40,000 cells in synthesis, so
+  it is not built.
+* Sources whose launches thin out over 50 to 100 slots after a slow flow
+  keep coming back to active, and several of them can hold most of the
+  cap. At 64 ports, eight sources that each flowed at 1/8 cell per slot
+  held 93 to 107 credits in a rough model (design review row H34). Takes
+  alone cannot tell such a tail from flows that slow down, and no unit
+  test drives it.
 * Each source keeps ``credit_cap`` / 32 + 1 credits outside the limit of
   the used total, and an idle credit it held before its cells came, so N
   starved sources can hold up to 5 N credits and more at the reset cap

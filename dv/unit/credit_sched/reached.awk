@@ -32,7 +32,7 @@ END {
     bad = 1
   }
   total = split("over decided class0 take return clear clear_issue clamp swap debt fair " \
-                "held_quiet held_wait trickle held_crowded held_full refill", names, " ")
+                "held_quiet held_wait trickle held_crowded held_full refill took_cleared", names, " ")
   for (i = 1; i <= total; i++) {
     if (reached[names[i]] == 0) {
       printf "unit credit_sched: %s never reached\n", names[i]

@@ -231,11 +231,20 @@ module tb_credit_sched;
   int unsigned flight_arrive[$];
   int unsigned flight_out[$];
   int unsigned flight_src[$];
+  int unsigned flight_cls[$];
   int unsigned out_queue[N];
   int unsigned out_src[N][$];
+  int unsigned out_cls[N][$];
   int unsigned om_drops[N];  // cells of the output to drop in the OM
   int unsigned late_take[N];  // one take report of source - 1 with no cell
   int unsigned freed_from[P];  // cells of each source that left output 0
+  int unsigned offer_id[P][NUM_CLS][$];  // tracked cells for output 0, oldest first
+  int cell_window[$];  // window of a tracked cell, -1 outside the windows
+  int cell_made_slot[$];  // first slot in which a tracked cell can move
+  int cell_left_slot[$];  // slot a tracked cell left output 0, -1 until then
+  int stopped_take[$];  // slots from the stop to each take of a stopped port
+  int unsigned stop_slot;
+  int unsigned stray_slot[$];  // slots in which every held port launches one cell
 
   // Egress ports, and the pacing tokens the specification predicts
   localparam int unsigned EgCells = CFG.eg_fifo_cells;
@@ -285,6 +294,7 @@ module tb_credit_sched;
   int unsigned held_return_time;  // a held port returns its credits of output 0 after this, 0: never
   int unsigned held_since[P];  // slot of a held port's first credit or last launch
   int unsigned held_returns;  // credit-hold returns of held ports
+  int unsigned cell_lat = CellLat;  // slots from a launch to the OM queue
   fault_e fault_kind;
   int unsigned fault_phase;
   logic fault_armed;
@@ -340,6 +350,14 @@ module tb_credit_sched;
     flight_arrive.delete();
     flight_out.delete();
     flight_src.delete();
+    flight_cls.delete();
+    foreach (out_cls[d]) out_cls[d].delete();
+    foreach (offer_id[p, c]) offer_id[p][c].delete();
+    cell_window.delete();
+    cell_made_slot.delete();
+    cell_left_slot.delete();
+    stopped_take.delete();
+    stray_slot.delete();
     foreach (held[p]) held[p] = 1'b0;
     foreach (freed_from[p]) freed_from[p] = 0;
     cells_made  = 0;
@@ -645,21 +663,41 @@ module tb_credit_sched;
     end
   endfunction
 
+  // Make a cell for output 0 and track it until it leaves
+  function automatic void offer_cell(input int unsigned p, input int unsigned c,
+                                     input int window);
+    offer_id[p][c].push_back(cell_window.size());
+    cell_window.push_back(window);
+    cell_made_slot.push_back(int'(slot_now) + 1);
+    cell_left_slot.push_back(-1);
+    new_cell(p, 0, c);
+  endfunction
+
+  // Note when a cell leaves output 0
+  // The port model keeps counts, not cells, so the cells of one port and
+  // class are taken to leave in the order they were made.
+  function automatic void cell_left(input int unsigned p, input int unsigned c);
+    if (offer_id[p][c].size() != 0) cell_left_slot[offer_id[p][c].pop_front()] = int'(slot_now);
+    if (held[p]) stopped_take.push_back(int'(slot_now) - int'(stop_slot));
+  endfunction
+
   // Port behaviour of one slot
   function automatic void port_slot(input int unsigned p);
     // launch one credited cell
     bit may_launch;
     may_launch = p != held_port && !held[p];
     if (held[p] && held_launch_every != 0) may_launch = rnd(held_launch_every) == 0;
+    foreach (stray_slot[i]) if (held[p] && slot_now == stray_slot[i]) may_launch = 1'b1;
     for (int step = 0; step < num_outs * num_cls && may_launch; step++) begin
       int unsigned x;
       x = (launch_ptr[p] + step) % (N * NUM_CLS);
       if (ready_cells[p][x/NUM_CLS][x%NUM_CLS] + idle_cells[p][x/NUM_CLS][x%NUM_CLS] != 0) begin
         if (idle_cells[p][x/NUM_CLS][x%NUM_CLS] != 0) idle_cells[p][x/NUM_CLS][x%NUM_CLS]--;
         else ready_cells[p][x/NUM_CLS][x%NUM_CLS]--;
-        flight_arrive.push_back(slot_now + CellLat);
+        flight_arrive.push_back(slot_now + cell_lat);
         flight_out.push_back(x / NUM_CLS);
         flight_src.push_back(p);
+        flight_cls.push_back(x % NUM_CLS);
         launch_ptr[p] = (x + 1) % (N * NUM_CLS);
         held_since[p] = slot_now;
         break;
@@ -780,6 +818,7 @@ module tb_credit_sched;
 
   task automatic run_slot();
     int unsigned im;
+    int unsigned take_cls;
     req_wbody_t words[N][2];
     logic [PLANE_WORD_W-1:0] lane_word[2][N];
     bit abs_word;
@@ -857,6 +896,7 @@ module tb_credit_sched;
       d = flight_out.pop_front();
       out_queue[d]++;
       out_src[d].push_back(flight_src.pop_front());
+      out_cls[d].push_back(flight_cls.pop_front());
     end
     // The OM reads into the egress only while it has room for four cells.
     // The egress reports the source of every cell it takes, in phase 0 for
@@ -872,7 +912,11 @@ module tb_credit_sched;
         model_out[d]--;
         cells_freed++;
         take_src[d] = out_src[d].pop_front();
-        if (d == 0) freed_from[take_src[d]]++;
+        take_cls = out_cls[d].pop_front();
+        if (d == 0) begin
+          freed_from[take_src[d]]++;
+          cell_left(take_src[d], take_cls);
+        end
         if (om_drops[d] != 0) begin
           om_drops[d]--;
         end else begin
@@ -1605,6 +1649,7 @@ module tb_credit_sched;
   int unsigned refill_seen;
   int unsigned crowded_seen;
   int unsigned full_seen;
+  int unsigned took_clear_seen;
 
   // Place up to four starved ports four apart, up to eight three apart and
   // more two apart, below the others at ports 32 to 46
@@ -1767,6 +1812,202 @@ module tb_credit_sched;
     settle("idle stale", 1500);
   endtask
 
+  // Two or four ports take class-3 credits at output 0 at 1.2 cells per
+  // slot in all for 2,000 slots, then stop launching with their requests
+  // still pending and return what they hold after 4,096 slots. In the
+  // stray cases each of them launches one more cell at two given slots
+  // after the stop. Ports 32 to 46 start offering 0.06 cells per slot each
+  // some slots after the stop, and from 500 slots after their start at
+  // least 0.95 of the cells offered in every window of 1,000 slots, and
+  // 0.99 of those offered over the four windows, must be served.
+  //
+  // A cell counts as served when it leaves the output by the end of its
+  // window (or of the four windows) plus FlowAllowance slots. The allowance
+  // is for the cells still on their way at the end, which an ideal output
+  // has too: from its offer a cell needs a request, a credit, a launch and
+  // 30 slots to the OM before it can leave. The others keep offering
+  // through the allowance, so their last cells are served under load.
+  localparam int unsigned FlowSlots = 2000;
+  localparam int unsigned FlowWindows = 4;
+  localparam int unsigned FlowWindowSlots = 1000;
+  localparam int unsigned FlowAllowance = 200;
+  int unsigned flow_misses = 0;
+
+  task automatic starved_flow(input logic [7:0] share_value, input int unsigned flows,
+                              input int unsigned start, input int unsigned stray_first = 0,
+                              input int unsigned stray_second = 0);
+    int unsigned made[FlowWindows];
+    int unsigned served[FlowWindows];
+    int unsigned made_total;
+    int unsigned served_total;
+    int unsigned window_end[FlowWindows];
+    int unsigned window_stuck[FlowWindows];
+    int unsigned window_out[FlowWindows];
+    int unsigned window_stale[FlowWindows];
+    int unsigned worst;
+    int unsigned stuck;
+    int unsigned stuck_stop;
+    int unsigned stuck_start;
+    int unsigned stuck_peak;
+    int unsigned waiting;
+    int unsigned others_held;
+    int unsigned clears_before;
+    int unsigned span_end;
+    int unsigned delay_sum;
+    int unsigned delay_max;
+    int unsigned delay_count;
+    string takes;
+    share = share_value;
+    stop_out = '0;
+
+    // Park no idle credits, because the idle credits of 64 ports would
+    // hold half the cap and leave the stopped flows too little to take.
+    // Cells take 30 slots from launch to the OM, which gives a credit
+    // turnaround of about 40 slots, near that of the fabric with empty VOMQs.
+    cfg.idle_limit = 7'd0;
+    cell_lat = 30;
+    do_reset();
+    run_slots(200);
+    $display("tb_credit_sched: starved flow case, share %0d, %0d ports, others start %0d slots after the stop",
+             share_value, flows, start);
+
+    // Overload output 0 from the flowing ports
+    for (int slot = 0; slot < FlowSlots; slot++) begin
+      for (int x = 0; x < flows; x++) begin
+        if (rnd(1000) < 1200 / flows) new_cell(starved_port(flows, x), 0, 3);
+      end
+      run_slot();
+    end
+
+    // Stop their launches and keep their requests
+    stuck_stop = 0;
+    waiting = 0;
+    for (int x = 0; x < flows; x++) begin
+      held[starved_port(flows, x)] = 1'b1;
+      stuck_stop += 32'(dut_share[0][starved_port(flows, x)]);
+      waiting += wait_cells[starved_port(flows, x)][0][3];
+    end
+    stop_slot = slot_now + 1;
+    stopped_take.delete();
+    if (stray_first != 0) stray_slot.push_back(stop_slot + stray_first);
+    if (stray_second != 0) stray_slot.push_back(stop_slot + stray_second);
+    held_launch_every = 0;
+    held_return_time = 4096;
+    held_returns = 0;
+    $display("tb_credit_sched: at the stop the flowing ports hold %0d credits and %0d cells wait for one",
+             stuck_stop, waiting);
+    if (stray_slot.size() != 0) begin
+      $display("tb_credit_sched: each stopped port launches one more cell %0d and %0d slots after the stop",
+               stray_first, stray_second);
+    end
+    stuck_peak = stuck_stop;
+    for (int slot = 0; slot < start; slot++) begin
+      run_slot();
+      stuck = 0;
+      for (int x = 0; x < flows; x++) stuck += 32'(dut_share[0][starved_port(flows, x)]);
+      if (stuck > stuck_peak) stuck_peak = stuck;
+    end
+    stuck_start = 0;
+    for (int x = 0; x < flows; x++) stuck_start += 32'(dut_share[0][starved_port(flows, x)]);
+
+    // Offer the others' cells, a first window unmeasured, and go on
+    // offering through the allowance after the last window
+    others_held = 0;
+    clears_before = u_dut.g_out[0].u_out.u_issue_check.took_clears;
+    for (int w = -1; w <= int'(FlowWindows); w++) begin
+      int unsigned length;
+      int tracked;
+      length = (w < 0) ? 500 : (w == int'(FlowWindows)) ? FlowAllowance : FlowWindowSlots;
+      tracked = (w < 0 || w == int'(FlowWindows)) ? -1 : w;
+      for (int slot = 0; slot < length; slot++) begin
+        for (int p = 32; p < 47; p++) begin
+          if (rnd(1000) < 60) offer_cell(p, rnd(NUM_CLS), tracked);
+        end
+        run_slot();
+        stuck = 0;
+        for (int x = 0; x < flows; x++) stuck += 32'(dut_share[0][starved_port(flows, x)]);
+        if (stuck > stuck_peak) stuck_peak = stuck;
+        if (w < int'(FlowWindows)) begin
+          for (int p = 32; p < 47; p++) others_held += u_dut.g_out[0].u_out.u_issue_check.held[p];
+        end
+      end
+      if (w >= 0 && w < int'(FlowWindows)) begin
+        window_end[w] = slot_now;
+        window_stuck[w] = stuck;
+        window_out[w] = u_dut.outstanding[0];
+        window_stale[w] = u_dut.g_out[0].u_out.u_issue_check.stale_total_before;
+      end
+    end
+
+    // Count the cells served by the end of their window, or of the span,
+    // plus the allowance
+    foreach (made[w]) begin
+      made[w] = 0;
+      served[w] = 0;
+    end
+    made_total = 0;
+    served_total = 0;
+    delay_sum = 0;
+    delay_max = 0;
+    delay_count = 0;
+    span_end = window_end[FlowWindows-1] + FlowAllowance;
+    foreach (cell_window[id]) begin
+      int w;
+      w = cell_window[id];
+      if (w < 0) continue;
+      made[w]++;
+      made_total++;
+      if (cell_left_slot[id] >= 0 && cell_left_slot[id] <= int'(window_end[w] + FlowAllowance)) begin
+        served[w]++;
+      end
+      if (cell_left_slot[id] >= 0 && cell_left_slot[id] <= int'(span_end)) served_total++;
+      if (cell_left_slot[id] >= 0) begin
+        int unsigned delay;
+        delay = 32'(cell_left_slot[id] - cell_made_slot[id]);
+        delay_sum += delay;
+        delay_count++;
+        if (delay > delay_max) delay_max = delay;
+      end
+    end
+    worst = 1000;
+    foreach (made[w]) begin
+      if (served[w] * 1000 / made[w] < worst) worst = served[w] * 1000 / made[w];
+      $display("tb_credit_sched: window %0d: others offered %0d, %0d served by %0d slots after its end, flowing ports hold %0d, %0d outstanding, stale total %0d at its end",
+               w, made[w], served[w], FlowAllowance, window_stuck[w], window_out[w], window_stale[w]);
+    end
+    takes = "";
+    for (int i = (stopped_take.size() > 4) ? stopped_take.size() - 4 : 0; i < stopped_take.size(); i++) begin
+      takes = {takes, $sformatf(" %0d", stopped_take[i])};
+    end
+    $display("tb_credit_sched: starved flow case, share %0d, %0d ports, others start %0d slots after the stop: others' cells served at %0d per mille of offered over %0d slots, worst window %0d",
+             share_value, flows, start, served_total * 1000 / made_total,
+             FlowWindows * FlowWindowSlots, worst);
+    $display("tb_credit_sched: starved flow case: others' cells left %0d slots after their offer on average, %0d at most",
+             (delay_count == 0) ? 0 : delay_sum / delay_count, delay_max);
+    $display("tb_credit_sched: starved flow case, share %0d, %0d ports, others start %0d slots after the stop: flowing ports hold %0d credits at the stop, %0d at the others' start, %0d at most",
+             share_value, flows, start, stuck_stop, stuck_start, stuck_peak);
+    $display("tb_credit_sched: starved flow case: %0d takes of the stopped ports after the stop, the last%s slots after it",
+             stopped_take.size(), takes);
+    $display("tb_credit_sched: starved flow case: others held back in %0d source-slots, recent takes cleared %0d times at output 0",
+             others_held, u_dut.g_out[0].u_out.u_issue_check.took_clears - clears_before);
+
+    // Record a miss and go on, so that every case of the part reports its
+    // figures, and fail the part at its end
+    if (worst < 950 || served_total * 1000 < made_total * 990) begin
+      $display("tb_credit_sched: starved flow case, share %0d, %0d ports, others start %0d slots after the stop: FAILED, other sources held back",
+               share_value, flows, start);
+      flow_misses++;
+    end
+    foreach (held[p]) held[p] = 1'b0;
+    held_return_time = 0;
+    stray_slot.delete();
+
+    // Drain the stopped flows' cells at one per slot
+    settle("starved flow", 2000);
+    cfg.idle_limit = 7'd64;
+    cell_lat = CellLat;
+  endtask
+
   // Cases of the run, in their order. Each starts with a reset of its own.
   typedef enum int {
     CASE_PLANE,
@@ -1802,11 +2043,35 @@ module tb_credit_sched;
     CASE_STARVED_MANY8_0,
     CASE_STARVED_MANY15_8,
     CASE_STARVED_MANY15_0,
+    CASE_FLOW2_AT0_8,
+    CASE_FLOW2_AT50_8,
+    CASE_FLOW2_AT100_8,
+    CASE_FLOW2_AT200_8,
+    CASE_FLOW2_AT400_8,
+    CASE_FLOW4_AT0_8,
+    CASE_FLOW4_AT50_8,
+    CASE_FLOW4_AT100_8,
+    CASE_FLOW4_AT200_8,
+    CASE_FLOW4_AT400_8,
+    CASE_FLOW2_AT0_0,
+    CASE_FLOW2_AT50_0,
+    CASE_FLOW2_AT100_0,
+    CASE_FLOW2_AT200_0,
+    CASE_FLOW2_AT400_0,
+    CASE_FLOW4_AT0_0,
+    CASE_FLOW4_AT50_0,
+    CASE_FLOW4_AT100_0,
+    CASE_FLOW4_AT200_0,
+    CASE_FLOW4_AT400_0,
+    CASE_STRAY2_AT100_8,
+    CASE_STRAY2_AT400_8,
+    CASE_STRAY2_AT100_0,
+    CASE_STRAY2_AT400_0,
     CASE_COUNT
   } case_e;
 
-  // Each case starts from the random state that it had when every case ran
-  // in one simulation, so that a part run alone sees the same stimulus
+  // Give each case a random state of its own, so that a part run alone
+  // sees the same stimulus as a run of every case
   localparam logic [63:0] CaseSeed[CASE_COUNT] = '{
       64'h9E37_79B9_7F4A_7C15,
       64'hD607_9136_73B7_5635,
@@ -1840,7 +2105,31 @@ module tb_credit_sched;
       64'h6A09_E667_BB67_AE85,
       64'h3C6E_F372_A54F_F53A,
       64'h510E_527F_9B05_688C,
-      64'h1F83_D9AB_5BE0_CD19
+      64'h1F83_D9AB_5BE0_CD19,
+      64'h09DE_493C_B23B_C33F,
+      64'h24D8_F59B_7668_5EB0,
+      64'hABF1_B2CC_CAFE_18A6,
+      64'h7404_994B_7F8E_9BE6,
+      64'h04E7_839A_6EB1_939D,
+      64'h5F53_9FDF_DA2F_F275,
+      64'h8C07_E2F2_C15C_F362,
+      64'h6F1F_64D8_2D1A_0EC6,
+      64'hD9D2_1B78_D1F9_1FE2,
+      64'h6038_2749_1882_291E,
+      64'h832E_D5A2_7EF8_20F2,
+      64'hC5B5_6308_98E3_FA6B,
+      64'h81B5_459D_933D_2E8D,
+      64'h607E_1043_0C86_944A,
+      64'h0FAB_2FC6_F120_0FB8,
+      64'hD6CF_2A6D_4BD1_4678,
+      64'hE385_13B9_85B2_9F9F,
+      64'h1A60_FCFC_DB0E_D046,
+      64'h9599_A76B_EECB_A656,
+      64'hADE3_0FA0_1816_D844,
+      64'h4CC5_D4BE_CB3E_42B6,
+      64'h597F_299C_FC65_7E2A,
+      64'h5FCB_6FAB_3AD6_FAEC,
+      64'h6C44_198C_4A47_5817
   };
 
   // Parts that make runs side by side, each a list of cases in run order
@@ -1863,6 +2152,10 @@ module tb_credit_sched;
       "starved-many": return c inside {CASE_STARVED_MANY8_8, CASE_STARVED_MANY8_0,
                                        CASE_STARVED_MANY15_8, CASE_STARVED_MANY15_0};
       "held": return c inside {CASE_HELD_LEAK, CASE_RANDOM_SHARE};
+      "starved-flow8": return (c >= CASE_FLOW2_AT0_8 && c <= CASE_FLOW4_AT400_8)
+                              || c inside {CASE_STRAY2_AT100_8, CASE_STRAY2_AT400_8};
+      "starved-flow0": return (c >= CASE_FLOW2_AT0_0 && c <= CASE_FLOW4_AT400_0)
+                              || c inside {CASE_STRAY2_AT100_0, CASE_STRAY2_AT400_0};
       default: return 1'b0;
     endcase
   endfunction
@@ -1893,6 +2186,7 @@ module tb_credit_sched;
   int unsigned wait_before;
   int unsigned trickle_before;
   int unsigned crowded_before;
+  int unsigned took_clear_before;
 
   function automatic void pass_turn(input int after);
     for (int c = after + 1; c < CASE_COUNT; c++) begin
@@ -1914,6 +2208,7 @@ module tb_credit_sched;
     refill_before = u_dut.g_out[0].u_out.u_issue_check.refill_grants;
     crowded_before = u_dut.g_out[0].u_out.u_issue_check.held_crowded;
     full_before = u_dut.g_out[0].u_out.u_issue_check.held_full;
+    took_clear_before = u_dut.g_out[0].u_out.u_issue_check.took_clears;
   endfunction
 
   function automatic void case_end(input case_e c);
@@ -1922,13 +2217,15 @@ module tb_credit_sched;
                   CASE_STARVED4_0, CASE_STARVED3_8, CASE_STARVED3_0, CASE_STARVED_LEAD,
                   CASE_STARVED_LAUNCH8, CASE_STARVED_LAUNCH0, CASE_STARVED_RETURN8,
                   CASE_STARVED_RETURN0, CASE_STARVED_MANY8_8, CASE_STARVED_MANY8_0,
-                  CASE_STARVED_MANY15_8, CASE_STARVED_MANY15_0}) begin
+                  CASE_STARVED_MANY15_8, CASE_STARVED_MANY15_0}
+        || (c >= CASE_FLOW2_AT0_8 && c <= CASE_STRAY2_AT400_0)) begin
       held_quiet_seen += u_dut.g_out[0].u_out.u_issue_check.held_quiet - quiet_before;
       held_wait_seen += u_dut.g_out[0].u_out.u_issue_check.held_waits - wait_before;
       trickle_seen += u_dut.g_out[0].u_out.u_issue_check.trickle_grants - trickle_before;
       refill_seen += u_dut.g_out[0].u_out.u_issue_check.refill_grants - refill_before;
       crowded_seen += u_dut.g_out[0].u_out.u_issue_check.held_crowded - crowded_before;
       full_seen += u_dut.g_out[0].u_out.u_issue_check.held_full - full_before;
+      took_clear_seen += u_dut.g_out[0].u_out.u_issue_check.took_clears - took_clear_before;
     end
 
     // The cases up to the random traffic run with the share off and give
@@ -2419,6 +2716,141 @@ module tb_credit_sched;
     starved_case(CASE_STARVED_MANY15_0, 8'd0, 8'd0, 15, 0, 500, 4096);
   end
 
+  // Ports that stop launching after an overload of their own: two and
+  // four, with the others starting 0 to 400 slots after the stop, at a
+  // share of 8 and of 0
+  task automatic flow_case(input case_e id, input logic [7:0] prior_share,
+                           input logic [7:0] share_value, input int unsigned flows,
+                           input int unsigned start, input int unsigned stray_first = 0,
+                           input int unsigned stray_second = 0);
+    case_start(id);
+    case_settings(8'd128, 7'd64, 8'd3, {8'd1, 8'd1, 8'd1}, prior_share);
+    starved_flow(share_value, flows, start, stray_first, stray_second);
+    case_end(id);
+  endtask
+
+  initial begin
+    wait (turn == CASE_FLOW2_AT0_8);
+    flow_case(CASE_FLOW2_AT0_8, 8'd0, 8'd8, 2, 0);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW2_AT50_8);
+    flow_case(CASE_FLOW2_AT50_8, 8'd8, 8'd8, 2, 50);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW2_AT100_8);
+    flow_case(CASE_FLOW2_AT100_8, 8'd8, 8'd8, 2, 100);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW2_AT200_8);
+    flow_case(CASE_FLOW2_AT200_8, 8'd8, 8'd8, 2, 200);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW2_AT400_8);
+    flow_case(CASE_FLOW2_AT400_8, 8'd8, 8'd8, 2, 400);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW4_AT0_8);
+    flow_case(CASE_FLOW4_AT0_8, 8'd8, 8'd8, 4, 0);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW4_AT50_8);
+    flow_case(CASE_FLOW4_AT50_8, 8'd8, 8'd8, 4, 50);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW4_AT100_8);
+    flow_case(CASE_FLOW4_AT100_8, 8'd8, 8'd8, 4, 100);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW4_AT200_8);
+    flow_case(CASE_FLOW4_AT200_8, 8'd8, 8'd8, 4, 200);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW4_AT400_8);
+    flow_case(CASE_FLOW4_AT400_8, 8'd8, 8'd8, 4, 400);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW2_AT0_0);
+    flow_case(CASE_FLOW2_AT0_0, 8'd8, 8'd0, 2, 0);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW2_AT50_0);
+    flow_case(CASE_FLOW2_AT50_0, 8'd0, 8'd0, 2, 50);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW2_AT100_0);
+    flow_case(CASE_FLOW2_AT100_0, 8'd0, 8'd0, 2, 100);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW2_AT200_0);
+    flow_case(CASE_FLOW2_AT200_0, 8'd0, 8'd0, 2, 200);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW2_AT400_0);
+    flow_case(CASE_FLOW2_AT400_0, 8'd0, 8'd0, 2, 400);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW4_AT0_0);
+    flow_case(CASE_FLOW4_AT0_0, 8'd0, 8'd0, 4, 0);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW4_AT50_0);
+    flow_case(CASE_FLOW4_AT50_0, 8'd0, 8'd0, 4, 50);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW4_AT100_0);
+    flow_case(CASE_FLOW4_AT100_0, 8'd0, 8'd0, 4, 100);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW4_AT200_0);
+    flow_case(CASE_FLOW4_AT200_0, 8'd0, 8'd0, 4, 200);
+  end
+
+  initial begin
+    wait (turn == CASE_FLOW4_AT400_0);
+    flow_case(CASE_FLOW4_AT400_0, 8'd0, 8'd0, 4, 400);
+  end
+
+  // Two stopped ports that each launch one stray cell 20 and 36 slots
+  // after the stop, which keeps their takes coming for a while longer
+  initial begin
+    wait (turn == CASE_STRAY2_AT100_8);
+    flow_case(CASE_STRAY2_AT100_8, 8'd8, 8'd8, 2, 100, 20, 36);
+  end
+
+  initial begin
+    wait (turn == CASE_STRAY2_AT400_8);
+    flow_case(CASE_STRAY2_AT400_8, 8'd8, 8'd8, 2, 400, 20, 36);
+  end
+
+  initial begin
+    wait (turn == CASE_STRAY2_AT100_0);
+    flow_case(CASE_STRAY2_AT100_0, 8'd0, 8'd0, 2, 100, 20, 36);
+  end
+
+  initial begin
+    wait (turn == CASE_STRAY2_AT400_0);
+    flow_case(CASE_STRAY2_AT400_0, 8'd0, 8'd0, 2, 400, 20, 36);
+  end
+
   // Idle credits parked everywhere
   initial begin
     wait (turn == CASE_IDLE_STALE);
@@ -2463,6 +2895,7 @@ module tb_credit_sched;
     policy_log_out = N;
     {held_quiet_seen, held_wait_seen, trickle_seen, crowded_seen} = '0;
     full_seen = 0;
+    took_clear_seen = 0;
 
     // Run the cases of one part, or of all with +part=all
     if (!$value$plusargs("part=%s", part)) part = "all";
@@ -2483,6 +2916,7 @@ module tb_credit_sched;
     $display("tb_credit_sched: held back for quiet %0d, while crowded %0d and while full %0d source-slots, %0d requests passed over, %0d trickle grants",
              held_quiet_seen, crowded_seen, full_seen, held_wait_seen, trickle_seen);
     $display("tb_credit_sched: %0d credits to held-back sources for their takes", refill_seen);
+    $display("tb_credit_sched: %0d times recent takes cleared at a source that is not active", took_clear_seen);
 
     // Print the cases reached, which dv/unit/credit_sched/reached.awk adds
     // up over the parts and requires above zero
@@ -2503,6 +2937,9 @@ module tb_credit_sched;
     $display("tb_credit_sched: reached held_crowded %0d", crowded_seen);
     $display("tb_credit_sched: reached held_full %0d", full_seen);
     $display("tb_credit_sched: reached refill %0d", refill_seen);
+    $display("tb_credit_sched: reached took_cleared %0d", took_clear_seen);
+
+    if (flow_misses != 0) $fatal(1, "%0d starved flow cases below the others' offer", flow_misses);
 
     if (arb_checks < 1000 || arb_wraps < 100) begin
       $fatal(1, "arbiter check: %0d cycles and %0d wraps, too few", arb_checks, arb_wraps);

@@ -35,7 +35,8 @@ module tb_issue_check
     input logic                                          park_o,
     input logic [  SRC_W-1:0]                            park_src_o,
     input logic [        8:0]                            outstanding_o,
-    input logic [      P-1:0][        7:0]               dut_share_i
+    input logic [      P-1:0][        7:0]               dut_share_i,
+    input logic [      P-1:0][        6:0]               dut_took_i
 );
 
   localparam int unsigned ShareMax = 255;
@@ -44,6 +45,7 @@ module tb_issue_check
   localparam int unsigned FairEvery = 8;
   localparam int unsigned QuietSlots = 4;
   localparam int unsigned EpochSlots = 64;
+  localparam int unsigned WindowSlots = 8;
 
   // Model state, named after the specification
   int unsigned budget      [NUM_CLS][P];
@@ -82,6 +84,8 @@ module tb_issue_check
   bit          seen_prev   [P];
   int unsigned epoch;
   int unsigned took        [P];
+  int          last_seen   [P];
+  int unsigned slot_count;
   int unsigned trickle_cnt;
   bit          trickle;
   bit          trickle_ok;
@@ -120,6 +124,7 @@ module tb_issue_check
   int unsigned held_waits = 0;
   int unsigned trickle_grants = 0;
   int unsigned refill_grants = 0;
+  int unsigned took_clears = 0;
 
   function automatic int pick(input bit req[P], input int unsigned from);
     for (int step = 0; step < P; step++) begin
@@ -156,6 +161,8 @@ module tb_issue_check
     foreach (seen_prev[s]) seen_prev[s] = 1'b0;
     epoch = 0;
     foreach (took[s]) took[s] = 0;
+    foreach (last_seen[s]) last_seen[s] = -1;
+    slot_count = 0;
     trickle_cnt = 0;
     trickle = 1'b0;
     trickle_ok = 1'b0;
@@ -306,6 +313,9 @@ module tb_issue_check
         if (32'(dut_share_i[s]) != count[s]) begin
           $fatal(1, "%m: share count of source %0d is %0d, model %0d", s, dut_share_i[s], count[s]);
         end
+        if (32'(dut_took_i[s]) != took[s]) begin
+          $fatal(1, "%m: recent takes of source %0d are %0d, model %0d", s, dut_took_i[s], took[s]);
+        end
       end
       checks++;
 
@@ -421,10 +431,24 @@ module tb_issue_check
         if (take_q && take_src_q == s) refill[s] = 1'b1;
         else if (issue_grant && src == s) refill[s] = 1'b0;
       end
+
+      // Recent takes: halved at the end of every epoch, one more for each
+      // take, and 0 while the source is not active. A source is active from
+      // the cycle after a take or a zero count until the end of the next
+      // window of WindowSlots, windows counted in slots from reset.
       for (int s = 0; s < P; s++) begin
         int unsigned kept;
+        int next_slot;
+        int window_start;
         kept = (ph_i && epoch == EpochSlots - 1) ? took[s] / 2 : took[s];
         if (take_q && take_src_q == s && kept != 127) kept++;
+        if (seen_now[s]) last_seen[s] = int'(slot_count);
+        next_slot = ph_i ? int'(slot_count) + 1 : int'(slot_count);
+        window_start = next_slot - next_slot % int'(WindowSlots);
+        if (last_seen[s] < 0 || last_seen[s] + int'(WindowSlots) < window_start) begin
+          if (kept != 0 && count_old[s] != 0) took_clears++;
+          kept = 0;
+        end
         took[s] = kept;
       end
       if (ph_i && epoch == EpochSlots - 1) begin
@@ -438,6 +462,7 @@ module tb_issue_check
         foreach (seen[s]) seen[s] = seen[s] || seen_now[s];
       end
       if (ph_i) epoch = (epoch + 1) % EpochSlots;
+      if (ph_i) slot_count++;
 
       if (!ph_i) begin
         busy_q = outstanding != 0 || take_q;
@@ -562,5 +587,6 @@ bind msf_credit_out tb_issue_check #(
     .park_o       (park_o),
     .park_src_o   (park_src_o),
     .outstanding_o(outstanding_o),
-    .dut_share_i  (share_q)
+    .dut_share_i  (share_q),
+    .dut_took_i   (took_q)
 );
