@@ -384,10 +384,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_om``
    * - ``msf_credit_sched``
-     - 915,566
-     - 116,175
+     - 907,093
+     - 117,615
      - 336 x ``fakeregfile_32x46``
-     - 7.7 (in2reg)
+     - 147.8 (in2reg)
      - 0
      - ``make synth-unit-msf_credit_sched``
    * - ``msf_stats_acc``
@@ -531,10 +531,10 @@ module below the top.
      - 0
      - ``make synth-unit-msf_credit_build``
    * - ``msf_credit_out``
-     - 39,382
-     - 3,067
+     - 38,434
+     - 3,246
      - none
-     - 136.3 (in2out)
+     - 129.3 (reg2reg)
      - 0
      - ``make synth-unit-msf_credit_out``
    * - ``msf_clos_xbar_slice``
@@ -659,9 +659,9 @@ module below the top.
      - ``make synth-unit-msf_fabric_cell_16``, through models of its
        leaves
 
-Every leaf is under the budget of 40,000 cells. The largest is
-``msf_credit_out`` with 39,382 cells, and the ``leaf`` lines of each
-summary give the rest.
+Every leaf is under the budget of 40,000 cells. ``msf_credit_out`` has
+38,434 cells and every other leaf fewer than 39,382, and the ``leaf``
+lines of each summary give the figures.
 ``msf_clos_lane_dly`` is small at its defaults and
 ``msf_clos_sel_lookup`` with its rotation table, and both are timed at
 their full size inside ``msf_clos_core``.

@@ -480,8 +480,19 @@ module msf_credit_sched
   assign cfg_unused = cfg_i;
 
   // Outputs
-  assign cap = (32'(cfg_i.credit_cap) > CFG.credit_cap_max) ? 8'(CFG.credit_cap_max)
-             : cfg_i.credit_cap;
+  // Register the clamped cap
+  // The clamp fans out to the issue logic of every output, which lies on
+  // the path to the outstanding counts, so a new cap applies one cycle
+  // after the write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap <= '0;
+    end else begin
+      cap <= (32'(cfg_i.credit_cap) > CFG.credit_cap_max) ? 8'(CFG.credit_cap_max)
+          : cfg_i.credit_cap;
+    end
+  end
+
   assign run = lane_busy == '0;
 
   for (genvar d = 0; d < N; d++) begin : g_out
