@@ -253,6 +253,7 @@ endif
 HARNESS_FIRST := harness-egress-isolation harness-starved-ports4 harness-starved-ports4-share0 \
                  harness-starved-ports8 harness-starved-ports8-share0 harness-starved-ports14 \
                  harness-starved-ports14-share0 harness-starved-ports3 harness-starved-ports3-share0 harness-starved-port harness-starved-port-share0 \
+                 $(STARVED_OVERLOAD_TESTS) \
                  harness-egress-r090-l095 harness-lone-flow harness-egress-r097-l095 harness-egress-r097-l090
 
 ci: $(HARNESS_BIN) elab harness-long $(HARNESS_FIRST) lint unit-tests mutants test coverage formal

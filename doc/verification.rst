@@ -289,8 +289,8 @@ Every test writes ``CTRL.ENABLE`` 2,000 cycles after reset
 (``HARNESS_ENABLE_DELAY``), except two kinds. ``harness-enable-after-reset``
 enables the fabric at once, because the interface specifies no such wait,
 so that test carries the check and the others can exercise their own
-features. The six starved port tests write it once they read
-``STATUS.INIT_DONE``.
+features. The tests whose names begin with ``harness-starved-`` write it once
+they read ``STATUS.INIT_DONE``.
 
 A test listed in ``HARNESS_KNOWN`` fails on a known issue of the RTL. It still
 runs in ``make test`` and prints its failure, followed by ``KNOWN ISSUE``, but
@@ -530,6 +530,29 @@ does not fail the target. Remove it from the list once it passes.
      - yes
      - as ``harness-starved-ports14`` with ``CREDIT_SHARE`` 0
      - as ``harness-starved-ports8``
+   * - ``harness-starved-overload2``
+     - yes
+     - three cases on seeds n to n + 2 with output d and two inputs drawn
+       from the seed; the two offer 0.6 class-3 cells each per slot to d
+       for 2,000 slots, then stream class 0 to the other outputs in every
+       slot, and 400 slots later the other fourteen inputs start to offer
+       0.9 cells per slot to d between them in random classes (see
+       Overloaded inputs)
+     - as ``harness-starved-port``, over the eight windows that begin 500
+       slots after the other inputs start
+   * - ``harness-starved-overload2-share0``
+     - yes
+     - as ``harness-starved-overload2`` with ``CREDIT_SHARE`` 0
+     - as ``harness-starved-overload2``
+   * - ``harness-starved-overload4``
+     - yes
+     - as ``harness-starved-overload2`` with four inputs at 0.3 class-3
+       cells each per slot and twelve others
+     - as ``harness-starved-overload2``
+   * - ``harness-starved-overload4-share0``
+     - yes
+     - as ``harness-starved-overload4`` with ``CREDIT_SHARE`` 0
+     - as ``harness-starved-overload2``
    * - ``harness-hotspot-1class``
      - yes
      - the hot spot at 0.98 with every cell in class 0, the warm-up and
@@ -1339,6 +1362,31 @@ not always long enough for the model either. With ``HARNESS_SEED=4`` the
 third case (seed 6, inputs 3, 7, 11 and 14, d 4) serves only 0.9206 of
 one window in the model, so both four-input tests fail on that case
 whatever the fabric does. ``make test`` runs seed 1.
+
+Overloaded inputs
+~~~~~~~~~~~~~~~~~
+
+In ``harness-starved-overload2`` and ``-overload4`` the class-3 backlog of
+the starved inputs comes from a short overload of d, with every egress port
+ready in every cycle, instead of from a held output. Each test runs three
+cases, and case i draws d and the N overloaded inputs from seed n + i as in
+Several starved ports. The registers keep their reset values, which the
+test reads back, except ``CREDIT_SHARE`` in the ``-share0`` tests. Once
+``STATUS.INIT_DONE`` reads 1 the testbench sets ``CTRL.ENABLE``, and for
+the next 2,000 slots (``+overload``) each overloaded input offers a class-3
+cell to d with probability 1.2 / N per slot, so that d is offered 1.2 cells
+per slot and their VOQs for d fill. From then on each of them offers a
+class-0 cell in every slot to an output drawn uniformly from those other
+than d. 400 slots later (``+start``), in slot R, each of the other P - N
+inputs starts to offer a cell to d with probability 0.9 / (P - N) per slot
+in a class drawn uniformly from 0 to 3, and the traffic stops at R + 8,500.
+The eight windows of 1,000 slots from R + 500 on, and the span of 8,000
+slots that they make up, are judged with the bounds, the allowance and the
+check of the reference model of the starved port tests. The log counts the
+windows from R, which it calls the release. ``+starved`` sets N from 2 to 8.
+The ``RESULT`` line of each case gives the span and the worst window with
+its index for the fabric and the model, and the overloaded inputs'
+class-3 cells delivered before and after R.
 
 Hot spot in one class
 ~~~~~~~~~~~~~~~~~~~~~

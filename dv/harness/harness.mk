@@ -51,6 +51,10 @@ STARVED_PORTS_TESTS := harness-starved-ports4 harness-starved-ports4-share0 harn
                        harness-starved-ports3-share0 harness-starved-ports8 harness-starved-ports8-share0 \
                        harness-starved-ports14 harness-starved-ports14-share0
 
+# Two and four inputs that overload one output before their class-0 streams start
+STARVED_OVERLOAD_TESTS := harness-starved-overload2 harness-starved-overload2-share0 \
+                          harness-starved-overload4 harness-starved-overload4-share0
+
 HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-after-reset harness-rx-errors \
                  harness-backpressure harness-reset harness-credit-cap32 harness-cap-change \
                  harness-idle-class harness-egress-stall harness-starvation harness-random \
@@ -58,11 +62,12 @@ HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-aft
                  harness-output-disable harness-lone-flow harness-hold-return harness-hold-return-wrap \
                  harness-hold-return-held harness-quiet-resume harness-vomq-full harness-full-drop harness-long \
                  $(addprefix harness-,$(EGRESS_CI_RUNS)) \
-                 harness-starved-port harness-starved-port-share0 $(STARVED_PORTS_TESTS) harness-hotspot-1class
+                 harness-starved-port harness-starved-port-share0 $(STARVED_PORTS_TESTS) $(STARVED_OVERLOAD_TESTS) \
+                 harness-hotspot-1class
 
 # Tests that fail on an item of the known-issues list; they run, and their failure is reported
 # but does not fail the target
-HARNESS_KNOWN := harness-hold-return harness-hold-return-held
+HARNESS_KNOWN := harness-hold-return harness-hold-return-held $(STARVED_OVERLOAD_TESTS)
 
 .PHONY: harness-build harness-model harness-long harness-all-pairs-64 throughput latency isolation \
         measure-throughput measure-latency measure-isolation

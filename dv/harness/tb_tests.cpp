@@ -988,11 +988,16 @@ void clear_credit_share(Env& env) {
   env.note("CREDIT_SHARE 0");
 }
 
-// Wait for the table clear, then enable with output d held not ready
-void enable_with_output_held(Env& env, int d) {
+// Read STATUS until the units have cleared their tables
+void wait_init_done(Env& env) {
   const int64_t init_start = env.cycle();
   while ((env.apb_read(reg::STATUS) & 1) == 0)
     if (env.cycle() - init_start > 4 * reg::INIT_CYCLES) throw Fatal("STATUS.INIT_DONE never set");
+}
+
+// Wait for the table clear, then enable with output d held not ready
+void enable_with_output_held(Env& env, int d) {
+  wait_init_done(env);
   env.stall_egress(d, true);
   env.write_reg(reg::CTRL, 1);
   env.note("STATUS.INIT_DONE read, fabric enabled, output %d not ready", d);
@@ -1008,10 +1013,11 @@ int64_t run_release_span(Env& env, const std::vector<Offer>& offers, int d, int6
   return env.slot();
 }
 
-// Measure the other inputs' cells at d over the span from release to end and over every window
-// after the skipped slots
+// Measure the other inputs' cells at d over the span from span_start slots after the release to
+// after slots after it, and over every window after the skipped slots
 ServedFigures served_figures(Env& env, const std::vector<Offer>& offers, int d, int64_t release, int64_t end,
-                             int64_t after, int64_t skip, int64_t window, int64_t allowance) {
+                             int64_t after, int64_t skip, int64_t window, int64_t allowance,
+                             int64_t span_start = 0) {
   // Count a cell offered in [first, last) as served when it leaves d before slot last + allowance.
   // The rate beside it counts the cells that leave in the same span shifted by the allowance.
   auto served = [&env, &offers, allowance](int64_t first, int64_t last) {
@@ -1039,11 +1045,11 @@ ServedFigures served_figures(Env& env, const std::vector<Offer>& offers, int d, 
 
   // Check the whole span and every window after the skipped slots
   ServedFigures figures;
-  figures.total = served(release, release + after);
+  figures.total = served(release + span_start, release + after);
   const Served& total = figures.total;
   env.note("output %d, cells of the other inputs offered in slots %lld to %lld and delivered by %lld slots after "
            "the span: %lld of %lld (%.4f), model %.4f",
-           d, static_cast<long long>(release), static_cast<long long>(release + after - 1),
+           d, static_cast<long long>(release + span_start), static_cast<long long>(release + after - 1),
            static_cast<long long>(allowance), static_cast<long long>(total.fabric),
            static_cast<long long>(total.offered), total.ratio(), total.model_ratio());
   int windows = 0;
@@ -1076,6 +1082,71 @@ ServedFigures served_figures(Env& env, const std::vector<Offer>& offers, int d, 
   int64_t backlog = 0;
   for (int64_t step : change) figures.largest_backlog = std::max(figures.largest_backlog, backlog += step);
   return figures;
+}
+
+// Output d and the chosen inputs of one case, all distinct ports
+struct CasePorts {
+  int d = 0;
+  std::vector<int> inputs;
+  std::vector<bool> chosen;
+  std::string names;
+};
+
+// Draw d and the inputs from the case seed
+CasePorts draw_case_ports(uint64_t case_seed, int count) {
+  Rng draw(mix64(case_seed ^ 0x5354415256454453ULL));
+  std::vector<int> order(kPorts);
+  for (int p = 0; p < kPorts; ++p) order[p] = p;
+  for (int k = 0; k <= count; ++k) std::swap(order[k], order[k + draw.below(kPorts - k)]);
+
+  CasePorts ports;
+  ports.d = order[0];
+  ports.inputs.assign(order.begin() + 1, order.begin() + 1 + count);
+  std::sort(ports.inputs.begin(), ports.inputs.end());
+  ports.chosen.assign(kPorts, false);
+  for (int x : ports.inputs) {
+    ports.chosen[x] = true;
+    ports.names += (ports.names.empty() ? "" : ",") + std::to_string(x);
+  }
+  return ports;
+}
+
+// Send a class-0 cell from src to an output drawn uniformly from those other than d
+void send_class0_elsewhere(Env& env, int src, int d) {
+  int out = env.rng.below(kPorts - 1);
+  if (out >= d) out++;
+  env.send(src, tuser_of(out, 0), Kind::Good, 2);
+}
+
+// Stream class 0 from the chosen inputs to the outputs other than d, and let every other input
+// offer a cell to d with the given chance per slot, in a class drawn uniformly
+void drive_starved_load(Env& env, std::vector<Offer>& offers, const std::vector<bool>& chosen, int d,
+                        double other_load) {
+  env.set_generator([&env, &offers, &chosen, d, other_load](int64_t slot) {
+    for (int src = 0; src < kPorts; ++src) {
+      if (chosen[src]) {
+        send_class0_elsewhere(env, src, d);
+      } else if (env.rng.chance(other_load)) {
+        offers.push_back({env.send(src, tuser_of(d, env.rng.below(kClasses)), Kind::Good, 3), slot});
+      }
+    }
+  });
+}
+
+// Describe the worst window of case n for its error
+std::string window_miss_text(int n, int d, const ServedFigures& figures, int64_t release, int64_t window,
+                             int64_t allowance) {
+  const int64_t worst_first = figures.worst_first;
+  char text[320];
+  std::snprintf(text, sizeof text,
+                "case %d: output %d served %lld of %lld cells offered %lld to %lld slots after the release "
+                "(slots %lld to %lld of the run), expected at least 0.95 by slot %lld, observed %.4f",
+                n, d, static_cast<long long>(figures.worst_part.fabric),
+                static_cast<long long>(figures.worst_part.offered), static_cast<long long>(worst_first - release),
+                static_cast<long long>(worst_first - release + window - 1), static_cast<long long>(worst_first),
+                static_cast<long long>(worst_first + window - 1),
+                static_cast<long long>(worst_first + window + allowance), figures.worst);
+  return text;
 }
 
 // Fail case n on a missed span or window bound, and on a reference model that misses them too.
@@ -1191,19 +1262,11 @@ bool run_starved_ports(Env& env, const Args& args, int starved, bool share_off) 
     env.rng.seed(case_seed);
 
     // Draw d and the starved inputs as distinct ports
-    Rng draw(mix64(case_seed ^ 0x5354415256454453ULL));
-    std::vector<int> order(kPorts);
-    for (int p = 0; p < kPorts; ++p) order[p] = p;
-    for (int k = 0; k <= starved; ++k) std::swap(order[k], order[k + draw.below(kPorts - k)]);
-    const int d = order[0];
-    std::vector<int> inputs(order.begin() + 1, order.begin() + 1 + starved);
-    std::sort(inputs.begin(), inputs.end());
-    std::vector<bool> is_starved(kPorts, false);
-    std::string names;
-    for (int x : inputs) {
-      is_starved[x] = true;
-      names += (names.empty() ? "" : ",") + std::to_string(x);
-    }
+    const CasePorts ports = draw_case_ports(case_seed, starved);
+    const int d = ports.d;
+    const std::vector<int>& inputs = ports.inputs;
+    const std::vector<bool>& is_starved = ports.chosen;
+    const std::string& names = ports.names;
     env.note("case %d, seed %llu: inputs %s hold %d class-3 cells each for output %d, then stream class 0 to the "
              "other outputs; the other %d inputs offer %.4f each to output %d",
              n, static_cast<unsigned long long>(case_seed), names.c_str(), held_cells, d, kPorts - starved,
@@ -1241,17 +1304,7 @@ bool run_starved_ports(Env& env, const Args& args, int starved, bool share_off) 
     const int64_t release = env.slot();
     env.note("output %d ready again at slot %lld", d, static_cast<long long>(release));
     std::vector<Offer> offers;
-    env.set_generator([&env, &offers, &is_starved, d, other_load](int64_t slot) {
-      for (int src = 0; src < kPorts; ++src) {
-        if (is_starved[src]) {
-          int out = env.rng.below(kPorts - 1);
-          if (out >= d) out++;
-          env.send(src, tuser_of(out, 0), Kind::Good, 2);
-        } else if (env.rng.chance(other_load)) {
-          offers.push_back({env.send(src, tuser_of(d, env.rng.below(kClasses)), Kind::Good, 3), slot});
-        }
-      }
-    });
+    drive_starved_load(env, offers, is_starved, d, other_load);
     const int64_t end = run_release_span(env, offers, d, after, window);
     int64_t held_delivered = 0;
     for (uint32_t id : held)
@@ -1270,19 +1323,10 @@ bool run_starved_ports(Env& env, const Args& args, int starved, bool share_off) 
                 static_cast<long long>(end - release), static_cast<long long>(held_delivered), held.size(),
                 static_cast<long long>(figures.largest_backlog), static_cast<long long>(env.last_drops));
     std::fflush(stdout);
-    const int64_t worst_first = figures.worst_first;
-    char window_miss[320];
-    std::snprintf(window_miss, sizeof window_miss,
-                  "case %d: output %d served %lld of %lld cells offered %lld to %lld slots after the release "
-                  "(slots %lld to %lld of the run), expected at least 0.95 by slot %lld, observed %.4f",
-                  n, d, static_cast<long long>(figures.worst_part.fabric),
-                  static_cast<long long>(figures.worst_part.offered), static_cast<long long>(worst_first - release),
-                  static_cast<long long>(worst_first - release + window - 1), static_cast<long long>(worst_first),
-                  static_cast<long long>(worst_first + window - 1),
-                  static_cast<long long>(worst_first + window + allowance), figures.worst);
     // The ideal model sends every held class-3 cell to d after the release, which more than
     // four starved inputs' cells keep busy beyond the skipped slots, so its figures only inform
-    check_served(env, n, d, figures, allowance, window_miss, starved <= 4);
+    check_served(env, n, d, figures, allowance, window_miss_text(n, d, figures, release, window, allowance),
+                 starved <= 4);
   }
   return true;
 }
@@ -1295,6 +1339,119 @@ bool test_starved_ports8(Env& env, const Args& args) { return run_starved_ports(
 bool test_starved_ports8_share0(Env& env, const Args& args) { return run_starved_ports(env, args, 8, true); }
 bool test_starved_ports14(Env& env, const Args& args) { return run_starved_ports(env, args, 14, false); }
 bool test_starved_ports14_share0(Env& env, const Args& args) { return run_starved_ports(env, args, 14, true); }
+
+// A short overload of output d by several inputs leaves their class-3 cells queued behind their
+// own class-0 streams, and the other inputs then offer 0.9 cells per slot to d. Each case draws d
+// and the overloaded inputs from its own seed.
+bool run_starved_overload(Env& env, const Args& args, int default_count, bool share_off) {
+  const int count = static_cast<int>(args.num("starved", default_count));
+  const std::string test = "starved-overload" + std::to_string(count) + (share_off ? "-share0" : "");
+  const int cases = static_cast<int>(args.num("cases", 3));
+  const int64_t overload = args.num("overload", 2000);
+  const int64_t start_delay = args.num("start", 400);
+  const int64_t allowance = args.num("allowance", 200);
+  constexpr int64_t kSkip = 500;
+  constexpr int64_t kWindow = 1000;
+  constexpr int64_t kWindows = 8;
+  constexpr int64_t kAfter = kSkip + kWindows * kWindow;
+  constexpr double kOverloadRate = 1.2;
+  constexpr double kOtherRate = 0.9;
+  if (count < 2 || count > 8) throw Fatal("+starved must be 2 to 8");
+  if (overload < 1 || start_delay < 0) throw Fatal("+overload must be positive and +start not negative");
+  const double overload_load = kOverloadRate / count;
+  const double other_load = kOtherRate / (kPorts - count);
+
+  for (int n = 0; n < cases; ++n) {
+    const uint64_t case_seed = env.options.seed + n;
+    env.rng.seed(case_seed);
+
+    // Draw d and the overloaded inputs as distinct ports
+    const CasePorts ports = draw_case_ports(case_seed, count);
+    const int d = ports.d;
+    env.note("case %d, seed %llu: inputs %s offer %.4f class-3 cells each per slot to output %d for %lld slots, "
+             "then stream class 0 to the other outputs; %lld slots later the other %d inputs offer %.4f each to "
+             "output %d",
+             n, static_cast<unsigned long long>(case_seed), ports.names.c_str(), overload_load, d,
+             static_cast<long long>(overload), static_cast<long long>(start_delay), kPorts - count, other_load, d);
+
+    // Reset and check the credit registers
+    env.note("reset");
+    env.power_on();
+    expect_reg(env, reg::CREDIT_CAP, 128, "CREDIT_CAP at reset");
+    expect_reg(env, reg::CREDIT_HOLD_TIME, 4096, "CREDIT_HOLD_TIME at reset");
+    expect_reg(env, reg::CREDIT_SHARE, 8, "CREDIT_SHARE at reset");
+    if (share_off) clear_credit_share(env);
+
+    // Wait for the table clear, then enable with every output ready
+    wait_init_done(env);
+    env.write_reg(reg::CTRL, 1);
+    env.note("STATUS.INIT_DONE read, fabric enabled");
+
+    // Overload d with the class-3 cells of the chosen inputs
+    std::vector<uint32_t> held;
+    auto held_delivered = [&env, &held] {
+      return std::count_if(held.begin(), held.end(),
+                           [&env](uint32_t id) { return env.cells[id].state == State::Delivered; });
+    };
+    env.set_generator([&env, &held, &ports, d, overload_load](int64_t) {
+      for (int x : ports.inputs)
+        if (env.rng.chance(overload_load)) held.push_back(env.send(x, tuser_of(d, 3), Kind::Good, 1));
+    });
+    const int64_t overload_start = env.slot();
+    for (int64_t done = 0; done < overload;) {
+      const int64_t step = std::min(kWindow, overload - done);
+      env.run_slots(step);
+      done += step;
+      env.note("  %lld slots of overload, %zu class-3 cells offered to output %d, %lld delivered",
+               static_cast<long long>(done), held.size(), d, static_cast<long long>(held_delivered()));
+    }
+    std::string waiting;
+    for (int x : ports.inputs)
+      waiting += (waiting.empty() ? "" : ", ") + std::to_string(x) + ": " + std::to_string(env.in_fabric_from(x));
+    env.note("overload from slot %lld to %lld, cells accepted and not yet delivered per input (%s)",
+             static_cast<long long>(overload_start), static_cast<long long>(env.slot() - 1), waiting.c_str());
+
+    // Turn the chosen inputs to class-0 streams elsewhere
+    std::vector<Offer> offers;
+    drive_starved_load(env, offers, ports.chosen, d, 0.0);
+    env.note("class-0 streams of inputs %s start at slot %lld", ports.names.c_str(),
+             static_cast<long long>(env.slot()));
+    env.run_slots(start_delay);
+    const int64_t delivered_before = held_delivered();
+
+    // Start the load of the other inputs on d
+    drive_starved_load(env, offers, ports.chosen, d, other_load);
+    const int64_t release = env.slot();
+    env.note("the other inputs start at slot %lld, %lld of the %zu class-3 cells delivered so far",
+             static_cast<long long>(release), static_cast<long long>(delivered_before), held.size());
+    const int64_t end = run_release_span(env, offers, d, kAfter, kWindow);
+    const int64_t delivered_in_span = held_delivered() - delivered_before;
+    finish(env, true, 12000);
+
+    // Judge the eight windows from kSkip slots after the start, and the span they make up
+    const ServedFigures figures =
+        served_figures(env, offers, d, release, end, kAfter, kSkip, kWindow, allowance, kSkip);
+    const Served& total = figures.total;
+    std::printf("RESULT %s case %d seed %llu x %s d %d: span %.4f worst window %.4f (window %d) | model %.4f "
+                "worst %.4f | target span >= %.2f, every window >= %.2f: %s | worst window rate %.4f, class-3 cells "
+                "of the overloaded inputs: %zu offered, %lld delivered before the others start, %lld in the %lld "
+                "slots after, largest backlog of the others at d %lld, congestion drops %lld\n",
+                test.c_str(), n, static_cast<unsigned long long>(case_seed), ports.names.c_str(), d, total.ratio(),
+                figures.worst, figures.worst_window, total.model_ratio(), figures.model_worst, kTotalBound,
+                kWindowBound, figures.met() ? "met" : "MISS", figures.worst_rate, held.size(),
+                static_cast<long long>(delivered_before), static_cast<long long>(delivered_in_span),
+                static_cast<long long>(end - release), static_cast<long long>(figures.largest_backlog),
+                static_cast<long long>(env.last_drops));
+    std::fflush(stdout);
+    check_served(env, n, d, figures, allowance, window_miss_text(n, d, figures, release, kWindow, allowance));
+  }
+  return true;
+}
+
+bool test_starved_overload2(Env& env, const Args& args) { return run_starved_overload(env, args, 2, false); }
+bool test_starved_overload2_share0(Env& env, const Args& args) { return run_starved_overload(env, args, 2, true); }
+bool test_starved_overload4(Env& env, const Args& args) { return run_starved_overload(env, args, 4, false); }
+bool test_starved_overload4_share0(Env& env, const Args& args) { return run_starved_overload(env, args, 4, true); }
 
 bool test_latency(Env& env, const Args& args) {
   const int count = static_cast<int>(args.num("cells", 64));
@@ -2666,6 +2823,8 @@ const std::vector<TestEntry>& test_list() {
       {"starved_ports3", test_starved_ports3}, {"starved_ports3_share0", test_starved_ports3_share0},
       {"starved_ports8", test_starved_ports8}, {"starved_ports8_share0", test_starved_ports8_share0},
       {"starved_ports14", test_starved_ports14}, {"starved_ports14_share0", test_starved_ports14_share0},
+      {"starved_overload2", test_starved_overload2}, {"starved_overload2_share0", test_starved_overload2_share0},
+      {"starved_overload4", test_starved_overload4}, {"starved_overload4_share0", test_starved_overload4_share0},
   };
   return tests;
 }
