@@ -281,9 +281,10 @@ ci-checks:
 # Directed harness tests on the 64-port fabric (outside CI) -------------------
 # Each target runs one test on the 64-port model and records harness/<name>-64.
 # Longest runs first, so that make harness-64 HARNESS_64_JOBS=3 ends early.
-HARNESS_64_TESTS := hold-return-wrap lone-flow hold-return hold-return-held resync-race quiet-resume slot-wrap \
-                    egress-stall return-wrap output-disable starvation full-drop vomq-full backpressure idle-class \
-                    cap-change vomq-race reset random credit-cap32 rx-errors enable-after-reset regs
+HARNESS_64_TESTS := hold-return-wrap lone-flow starved-overload2 starved-overload4 hold-return hold-return-held \
+                    resync-race quiet-resume slot-wrap egress-stall return-wrap output-disable starvation full-drop \
+                    vomq-full backpressure idle-class cap-change vomq-race reset random credit-cap32 rx-errors \
+                    enable-after-reset regs
 HARNESS_64_TARGETS := $(addprefix harness-,$(addsuffix -64,$(HARNESS_64_TESTS)))
 HARNESS_64_JOBS ?= 1
 

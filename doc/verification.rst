@@ -1143,7 +1143,8 @@ the run. You can run one case alone with ``HARNESS_SEED`` set to its seed
 and ``HARNESS_ARGS=+cases=1``, and its slots in the run then count from
 its own reset.
 
-All eight tests pass. The table gives every case (seed 1, 16 ports).
+All eight tests pass on the present RTL. The table gives every case (seed
+1, 16 ports).
 The last column counts the starved inputs' class-3 cells delivered in the
 8,000 slots.
 
@@ -1213,7 +1214,7 @@ The last column counts the starved inputs' class-3 cells delivered in the
      - 1.0000
      - 1.0000
      - 1.0000 (0.9888)
-     - 65 of 800
+     - 66 of 800
    * - ``harness-starved-ports4``
      - 2
      - 5, 8, 11, 14
@@ -1229,7 +1230,7 @@ The last column counts the starved inputs' class-3 cells delivered in the
      - 1.0000
      - 1.0000
      - 1.0000 (0.9738)
-     - 70 of 800
+     - 71 of 800
    * - ``harness-starved-ports4-share0``
      - 1
      - 2, 3, 4, 15
@@ -1237,7 +1238,7 @@ The last column counts the starved inputs' class-3 cells delivered in the
      - 1.0000
      - 1.0000
      - 1.0000 (0.9888)
-     - 64 of 800
+     - 66 of 800
    * - ``harness-starved-ports4-share0``
      - 2
      - 5, 8, 11, 14
@@ -1253,7 +1254,7 @@ The last column counts the starved inputs' class-3 cells delivered in the
      - 1.0000
      - 1.0000
      - 1.0000 (0.9738)
-     - 70 of 800
+     - 71 of 800
    * - ``harness-starved-ports8``
      - 1
      - 2, 3, 4, 6, 7, 9, 11, 15
@@ -1261,7 +1262,7 @@ The last column counts the starved inputs' class-3 cells delivered in the
      - 1.0000
      - 1.0000
      - 0.9385 (0.7385)
-     - 76 of 1600
+     - 78 of 1600
    * - ``harness-starved-ports8``
      - 2
      - 0, 3, 5, 8, 9, 11, 12, 14
@@ -1269,7 +1270,7 @@ The last column counts the starved inputs' class-3 cells delivered in the
      - 1.0000
      - 1.0000
      - 0.9273 (0.7137)
-     - 82 of 1600
+     - 83 of 1600
    * - ``harness-starved-ports8``
      - 3
      - 0, 1, 3, 5, 7, 10, 14, 15
@@ -1277,7 +1278,7 @@ The last column counts the starved inputs' class-3 cells delivered in the
      - 1.0000
      - 1.0000
      - 0.9331 (0.7395)
-     - 79 of 1600
+     - 78 of 1600
    * - ``harness-starved-ports8-share0``
      - 1
      - 2, 3, 4, 6, 7, 9, 11, 15
@@ -1285,7 +1286,7 @@ The last column counts the starved inputs' class-3 cells delivered in the
      - 1.0000
      - 1.0000
      - 0.9385 (0.7385)
-     - 80 of 1600
+     - 81 of 1600
    * - ``harness-starved-ports8-share0``
      - 2
      - 0, 3, 5, 8, 9, 11, 12, 14
@@ -1301,7 +1302,7 @@ The last column counts the starved inputs' class-3 cells delivered in the
      - 1.0000
      - 1.0000
      - 0.9331 (0.7395)
-     - 77 of 1600
+     - 76 of 1600
    * - ``harness-starved-ports14``
      - 1
      - all but 14 and 8
@@ -1309,7 +1310,7 @@ The last column counts the starved inputs' class-3 cells delivered in the
      - 1.0000
      - 1.0000
      - 0.7957 (0.7227)
-     - 213 of 2800
+     - 207 of 2800
    * - ``harness-starved-ports14``
      - 2
      - all but 10 and 7
@@ -1317,15 +1318,15 @@ The last column counts the starved inputs' class-3 cells delivered in the
      - 1.0000
      - 1.0000
      - 0.7950 (0.7175)
-     - 193 of 2800
+     - 189 of 2800
    * - ``harness-starved-ports14``
      - 3
      - all but 13 and 6
      - 13
      - 1.0000
-     - 0.9978
+     - 0.9989
      - 0.7894 (0.7263)
-     - 212 of 2800
+     - 215 of 2800
    * - ``harness-starved-ports14-share0``
      - 1
      - all but 14 and 8
@@ -1333,23 +1334,23 @@ The last column counts the starved inputs' class-3 cells delivered in the
      - 1.0000
      - 1.0000
      - 0.7957 (0.7227)
+     - 199 of 2800
+   * - ``harness-starved-ports14-share0``
+     - 2
+     - all but 10 and 7
+     - 10
+     - 1.0000
+     - 1.0000
+     - 0.7950 (0.7175)
+     - 194 of 2800
+   * - ``harness-starved-ports14-share0``
+     - 3
+     - all but 13 and 6
+     - 13
+     - 1.0000
+     - 1.0000
+     - 0.7894 (0.7263)
      - 198 of 2800
-   * - ``harness-starved-ports14-share0``
-     - 2
-     - all but 10 and 7
-     - 10
-     - 1.0000
-     - 1.0000
-     - 0.7950 (0.7175)
-     - 192 of 2800
-   * - ``harness-starved-ports14-share0``
-     - 3
-     - all but 13 and 6
-     - 13
-     - 1.0000
-     - 1.0000
-     - 0.7894 (0.7263)
-     - 205 of 2800
 
 
 The reference model moves a credited cell to its output queue at once, so
@@ -1388,6 +1389,200 @@ The ``RESULT`` line of each case gives the span and the worst window with
 its index for the fabric and the model, and the overloaded inputs'
 class-3 cells delivered before and after R.
 
+Until their streams start, the overloaded inputs take credits of d at a
+high rate, so their recent takes are large when their cells stop. The
+rules of the credit scheduler chapter (section "Held sources") must then
+count each of them with all its credits soon after its last take, or the
+credits it holds keep the other inputs waiting. The tests judge this only
+by how d serves the other inputs.
+
+All four tests pass (seed 1, 16 ports). In every case the fabric and the
+model serve 1.0000 of the other inputs' cells over the span and in every
+window, and no cell is dropped. The overloaded inputs deliver only 2 to 9
+of their class-3 cells in the 8,500 slots from R. The other 306 to 420 of
+each case wait behind the class-0 streams and leave d once the traffic
+stops. The other inputs' backlog at d stays at 81 cells or fewer. The
+lowest rate of a window is that of the last one in every case (0.84 to
+0.86, model 0.79 to 0.82), because no cell is offered after R + 8,500 and
+the last 200 slots of its shifted span only deliver the cells still in
+flight.
+
+.. list-table:: Overloaded inputs (``make harness-starved-overloadN`` and ``-share0``)
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Overloaded inputs
+     - d
+     - Span
+     - Worst window
+     - Model span (worst window)
+     - Class-3 cells offered, delivered before R and from R
+   * - ``harness-starved-overload2``
+     - 1
+     - 4, 15
+     - 14
+     - 1.0000
+     - 1.0000
+     - 1.0000 (1.0000)
+     - 2,383, 2,004, 4
+   * - ``harness-starved-overload2``
+     - 2
+     - 5, 14
+     - 10
+     - 1.0000
+     - 1.0000
+     - 1.0000 (1.0000)
+     - 2,432, 2,010, 2
+   * - ``harness-starved-overload2``
+     - 3
+     - 7, 14
+     - 13
+     - 1.0000
+     - 1.0000
+     - 1.0000 (1.0000)
+     - 2,409, 2,007, 3
+   * - ``harness-starved-overload2-share0``
+     - 1
+     - 4, 15
+     - 14
+     - 1.0000
+     - 1.0000
+     - 1.0000 (1.0000)
+     - 2,383, 2,005, 4
+   * - ``harness-starved-overload2-share0``
+     - 2
+     - 5, 14
+     - 10
+     - 1.0000
+     - 1.0000
+     - 1.0000 (1.0000)
+     - 2,432, 2,010, 2
+   * - ``harness-starved-overload2-share0``
+     - 3
+     - 7, 14
+     - 13
+     - 1.0000
+     - 1.0000
+     - 1.0000 (1.0000)
+     - 2,409, 2,007, 3
+   * - ``harness-starved-overload4``
+     - 1
+     - 2, 3, 4, 15
+     - 14
+     - 1.0000
+     - 1.0000
+     - 1.0000 (1.0000)
+     - 2,406, 2,028, 9
+   * - ``harness-starved-overload4``
+     - 2
+     - 5, 8, 11, 14
+     - 10
+     - 1.0000
+     - 1.0000
+     - 1.0000 (1.0000)
+     - 2,339, 2,024, 9
+   * - ``harness-starved-overload4``
+     - 3
+     - 5, 7, 10, 14
+     - 13
+     - 1.0000
+     - 1.0000
+     - 1.0000 (1.0000)
+     - 2,419, 2,023, 7
+   * - ``harness-starved-overload4-share0``
+     - 1
+     - 2, 3, 4, 15
+     - 14
+     - 1.0000
+     - 1.0000
+     - 1.0000 (1.0000)
+     - 2,406, 2,029, 8
+   * - ``harness-starved-overload4-share0``
+     - 2
+     - 5, 8, 11, 14
+     - 10
+     - 1.0000
+     - 1.0000
+     - 1.0000 (1.0000)
+     - 2,339, 2,024, 9
+   * - ``harness-starved-overload4-share0``
+     - 3
+     - 5, 7, 10, 14
+     - 13
+     - 1.0000
+     - 1.0000
+     - 1.0000 (1.0000)
+     - 2,419, 2,024, 8
+
+Both tests without ``-share0`` also run on the 64-port fabric, as
+``make harness-starved-overload2-64`` and ``harness-starved-overload4-64``
+(see Harness tests at 64 ports), where they pass. You can try other counts
+and delays by running the 64-port model directly with the plusargs of
+``make harness-starved-overload2-64`` and one more, with the test
+``starved_overload2_share0`` for ``CREDIT_SHARE`` 0, for example::
+
+   cd build/verif
+   ./obj64/msf_harness +test=starved_overload2_share0 +seed=1 +verilator+seed+1 \
+     +verilator+rand+reset+2 +enable_delay=2000 +starved=8
+
+The table gives six such probes. They are not make targets and are in no
+test list. Each ran the three cases on seeds 1 to 3 and passed, and the
+reference model served 1.0000 of the span and of every window in each.
+
+.. list-table:: Probes at 64 ports, seed 1 (``msf_harness`` run directly as above)
+   :header-rows: 1
+
+   * - Probe plusarg
+     - ``CREDIT_SHARE``
+     - Overloaded inputs
+     - Span, lowest case
+     - Worst window, lowest case
+     - Class-3 cells delivered from R per case
+     - Largest backlog of the others at d
+   * - ``+starved=8``
+     - 8
+     - 8
+     - 1.0000
+     - 1.0000
+     - 18 to 24
+     - 82
+   * - ``+starved=8``
+     - 0
+     - 8
+     - 1.0000
+     - 1.0000
+     - 18 to 24
+     - 82
+   * - ``+start=0``
+     - 8
+     - 2
+     - 1.0000
+     - 1.0000
+     - 58 or 59
+     - 83
+   * - ``+start=0``
+     - 0
+     - 2
+     - 1.0000
+     - 1.0000
+     - 58 or 59
+     - 83
+   * - ``+start=100``
+     - 8
+     - 2
+     - 1.0000
+     - 1.0000
+     - 9 to 14
+     - 91
+   * - ``+start=100``
+     - 0
+     - 2
+     - 1.0000
+     - 1.0000
+     - 9 to 14
+     - 93
+
 Hot spot in one class
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1395,10 +1590,11 @@ Hot spot in one class
 every cell in class 0 at 0.98 load, with a warm-up of 2,000 slots and the
 full window of 20,000 slots, as ``make throughput-hotspot_1class`` does. The
 requirement sets its figure over 20,000 slots, so the window is not
-shortened. The 16-port run takes 55,675 cycles, 178 s at 313 cycles per
+shortened. The 16-port run took 48,882 cycles, 45 s at 1,098 cycles per
 second on a shared machine. It fails on a drop, on a figure below 0.99 or
 when the reference model's backlog is not stationary. On the present RTL
-it fails with the figures of ``hotspot_1class`` below.
+it passes with 0.9992 of offered delivered and no drops, against 0.9997 in
+the reference model (seed 1).
 
 Seed sweep
 ~~~~~~~~~~
@@ -2638,6 +2834,15 @@ at 64 ports than at 16. The table gives what changes at 64 ports.
        share an input or an output. The slot counter has 10 bits at both
        sizes, so the pauses of 600 and 900 slots stay in the range where a
        stale hold would alias.
+   * - ``harness-starved-overload2-64``
+     - none
+     - The two overloaded inputs offer 0.6 each, as at 16 ports, and the 62
+       others offer 0.9 / 62 = 0.0145 each, so d is offered 1.2 and then
+       0.9 cells per slot, as at 16 ports.
+   * - ``harness-starved-overload4-64``
+     - none
+     - The four overloaded inputs offer 0.3 each and the 60 others 0.015
+       each, which gives d the loads of the 16-port test.
 
 The other targets (``harness-enable-after-reset-64``,
 ``harness-backpressure-64``, ``harness-reset-64``,
@@ -2818,6 +3023,18 @@ every counter over APB and takes 9,800 of its cycles.
      - 1,195 s
      - 1,181 s
      - 120 MB
+   * - ``harness-starved-overload2-64``
+     - pass
+     - 103,758
+     - 990 s
+     - 982 s
+     - 67 MB
+   * - ``harness-starved-overload4-64``
+     - pass
+     - 103,428
+     - 999 s
+     - 994 s
+     - 74 MB
    * - ``harness-full-drop-64``
      - pass
      - 21,642
@@ -2907,6 +3124,17 @@ that the tests check beyond the scoreboard.
        buffer full
      - 1,024, 40 and 32
      - the reference model's 1,024, 40 and 32
+   * - ``harness-starved-overload2-64``
+     - the other inputs' cells served by d over the span and in the worst
+       window, in the cases of inputs 22 and 53 to d 14, 5 and 8 to d 26,
+       and 6 and 46 to d 13
+     - 1.0000 and 1.0000 in each case, as in the reference model
+     - at least 0.99 and 0.95
+   * - ``harness-starved-overload4-64``
+     - as above, in the cases of inputs 22, 51, 52 and 53 to d 14, 1, 5, 8
+       and 38 to d 26, and 6, 17, 32 and 46 to d 13
+     - 1.0000 and 1.0000 in each case, as in the reference model
+     - at least 0.99 and 0.95
 
 The hold returns are not counted at 64 ports, because that model has no
 coverage build, so the 5,900 returned credits of
@@ -2921,6 +3149,11 @@ Verification). On the present RTL every target but
 the credit scheduler, where it passes with the figures above. ``harness-hold-return-held-64`` was added later and run on the
 present RTL only, where its lone cells took at most 62 cycles and the
 shortest cap-1 gap was 62 cycles.
+
+``harness-starved-overload2-64`` and ``harness-starved-overload4-64`` ran
+side by side rather than alone. Their overloaded inputs delivered 6 to 18 class-3 cells in the 8,500
+slots from R, the other inputs' backlog at d stayed at 97 cells or fewer,
+and no cell was dropped. The ``-share0`` forms have no 64-port target.
 
 Lint and elaboration at 64 ports
 --------------------------------

@@ -67,7 +67,7 @@ HARNESS_TESTS := harness-model harness-regs harness-all-pairs harness-enable-aft
 
 # Tests that fail on an item of the known-issues list; they run, and their failure is reported
 # but does not fail the target
-HARNESS_KNOWN := harness-hold-return harness-hold-return-held $(STARVED_OVERLOAD_TESTS)
+HARNESS_KNOWN := harness-hold-return harness-hold-return-held
 
 .PHONY: harness-build harness-model harness-long harness-all-pairs-64 throughput latency isolation \
         measure-throughput measure-latency measure-isolation
