@@ -253,6 +253,7 @@ endif
 HARNESS_FIRST := harness-egress-isolation harness-starved-ports4 harness-starved-ports4-share0 \
                  harness-starved-ports8 harness-starved-ports8-share0 harness-starved-ports14 \
                  harness-starved-ports14-share0 harness-starved-ports3 harness-starved-ports3-share0 harness-starved-port harness-starved-port-share0 \
+                 $(STARVED_OVERLOAD_TESTS) \
                  harness-egress-r090-l095 harness-lone-flow harness-egress-r097-l095 harness-egress-r097-l090
 
 ci: $(HARNESS_BIN) elab harness-long $(HARNESS_FIRST) lint unit-tests mutants test coverage formal
@@ -280,9 +281,10 @@ ci-checks:
 # Directed harness tests on the 64-port fabric (outside CI) -------------------
 # Each target runs one test on the 64-port model and records harness/<name>-64.
 # Longest runs first, so that make harness-64 HARNESS_64_JOBS=3 ends early.
-HARNESS_64_TESTS := hold-return-wrap lone-flow hold-return hold-return-held resync-race quiet-resume slot-wrap \
-                    egress-stall return-wrap output-disable starvation full-drop vomq-full backpressure idle-class \
-                    cap-change vomq-race reset random credit-cap32 rx-errors enable-after-reset regs
+HARNESS_64_TESTS := hold-return-wrap lone-flow starved-overload2 starved-overload4 hold-return hold-return-held \
+                    resync-race quiet-resume slot-wrap egress-stall return-wrap output-disable starvation full-drop \
+                    vomq-full backpressure idle-class cap-change vomq-race reset random credit-cap32 rx-errors \
+                    enable-after-reset regs
 HARNESS_64_TARGETS := $(addprefix harness-,$(addsuffix -64,$(HARNESS_64_TESTS)))
 HARNESS_64_JOBS ?= 1
 
