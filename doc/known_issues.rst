@@ -212,16 +212,24 @@ Held sources                   Starved ports hold about half an output's
                                at 64 ports about 20 or more starved inputs
                                at one output would leave the others fewer
                                credits than 0.9 cells per slot need, which
-                               no test runs. A starved port whose cells
-                               flowed just before keeps an allowance of
-                               twice its recent takes for a few epochs
-                               (design review row H18). A flowing source
-                               with a count lost after the OM read is held
-                               back beside starved ports and can fall to
-                               the trickle (row H25, 0.55 to 0.95 of its
-                               offer in a rough model), and the refill
-                               remembers one take only (row H26). The
-                               epoch and the quiet time do not scale with
+                               no test runs. At 64 ports, 8 or more
+                               sources that flowed slowly into one output
+                               and stop gradually held most of its cap in
+                               a rough model (design review row H34). The
+                               64-port probe with eight overloaded inputs
+                               (:doc:`verification`) did not show it, and
+                               no test drives that case. A source whose
+                               takes come more than 8 to 16 slots apart
+                               loses its take allowance in the gaps and
+                               can be held back then, keeping its credits
+                               and getting one per take (rows H32 and
+                               H35). A flowing source with a count lost
+                               after the OM read is held back beside
+                               starved ports and can fall to the trickle
+                               (row H25, 0.55 to 0.95 of its offer in a
+                               rough model), and the refill remembers one
+                               take only (row H26). The epoch, the windows
+                               and the quiet time do not scale with
                                ``CREDIT_CAP``. No test reaches the count
                                clamp of 255 of row S6 any more.
 Slot counter                   Every lookup and the time base tree reload

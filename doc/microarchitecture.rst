@@ -523,9 +523,15 @@ while none of that source's cells has reached the egress for 64 slots,
 and it bounds the credits that sources hold beyond what their recent take
 reports account for: at half the cap over all sources, and at a quarter
 of the cap over the sources that are silent or whose counts do not
-return to zero. A held-back source still gets one credit for each take.
-Ports starved by strict priority therefore hold together about half of
-an output's cap, whatever their number up to 16.
+return to zero. Recent takes count only while they keep coming, and a
+source with no take for 8 to 16 slots counts with all its credits. A
+held-back source still gets one credit for each take. Ports starved by
+strict priority, whether or not their cells flowed just before, therefore
+hold together about half of an output's cap and ``credit_cap`` / 32 + 1
+credits each besides. At 16 ports that leaves the other sources at least
+about 50 of the 128 credits whatever the number of starved ports, and at
+64 ports about 20 or more starved ports at one output leave the others
+too few (see the known issues).
 
 The revised plane chapter specifies the word format, the counters, the
 range checks, the loop bound and both ends in full.

@@ -92,7 +92,9 @@ doc/timing.rst and doc/layout.rst.
   and sources that hold credits beyond what their cells' take reports
   account for get no more while those credits add up to over half the cap,
   or over a quarter of it for silent sources and sources whose counts do
-  not return to zero. A held-back source still gets one credit per take.
+  not return to zero. Take reports count only while they keep coming, so
+  a source whose cells stop counts with all its credits within 16 slots
+  of its last take. A held-back source still gets one credit per take.
 - A time base carried from the slot counter of the Clos core to a register
   of every unit through a registered tree of at most eight loads per
   register, reset so that every leaf shows the core's count from the first
