@@ -11,29 +11,38 @@ Targets missed
 =============================  =============================================
 Item                           Best figure and reason
 =============================  =============================================
-Throughput, bursts of 30       0.9846 with 20,028 drops at 64 ports and
-                               0.9804 with 6,067 at 16, against the
+Throughput, bursts of 30       0.9865 with 17,421 drops at 64 ports and
+                               0.9825 with 5,667 at 16, against the
                                reference model's 0.9929 with 9,876 and
                                0.9867 with 4,086, which drops too (D9). In
-                               one class 0.9901 with 12,614 drops at 64
-                               ports and 0.9819 with 5,617 at 16, reference
+                               one class 0.9892 with 13,884 drops at 64
+                               ports and 0.9809 with 5,867 at 16, reference
                                0.9939 with 8,281 and 0.9850 with 4,706
                                (``make throughput``). Credited cells wait in
                                holds before non-empty VOMQs
                                (:doc:`perf_model`).
 Throughput, bursts of 10       At 16 ports the 20,000-slot window drops
-                               cells on one of seeds 1 to 4, 0.9976 with 20
-                               drops on seed 3, where the reference model
-                               drops 1 (``make throughput-burst10
+                               cells on two of seeds 1 to 4: 0.9993 with 11
+                               drops on seed 2, where the reference model
+                               drops none, and 0.9977 with 42 on seed 3,
+                               where it drops 1 (``make throughput-burst10
                                MEASURE_PORTS=16 HARNESS_SEED=N``). In one
-                               class seeds 2 and 3 dropped cells on the RTL
-                               before the held-back sources and were not
-                               run again. Over 200,000 slots, on that RTL,
-                               it gave 0.9998 with 121
-                               drops, reference 0.9998 with 48 (``make
-                               throughput-long MEASURE_PORTS=16``), because
-                               the ingress buffers fill on rare long
-                               backlogs in the ideal switch too.
+                               class seed 2 drops 62 and seed 3 182,
+                               reference 0 and 109. The drops on seed 2
+                               come with the windows of 8 slots for take
+                               reports, which hold back flowing sources
+                               more often (design review row H35); with
+                               windows of 16 slots that seed drops none,
+                               but ports starved after an overload then
+                               take most of a 64-port output's cap (row
+                               H31), and a window sized to each source's
+                               rate does not fit the leaf size (row H32).
+                               Over 200,000 slots, on an earlier RTL, it
+                               gave 0.9998 with 121 drops, reference
+                               0.9998 with 48 (``make throughput-long
+                               MEASURE_PORTS=16``), because the ingress
+                               buffers fill on rare long backlogs in the
+                               ideal switch too.
 Egress runs at load 0.95       Single outputs at 1.0148 (r 0.97) and 0.9897
                                (r 0.99) at 64 ports, no drops (``make
                                harness-egress-sweep HARNESS_PORTS=64``).
@@ -41,7 +50,11 @@ Egress runs at load 0.95       Single outputs at 1.0148 (r 0.97) and 0.9897
                                fabric misses by 3.4 ps at one ``msf_voq_mgr``
                                endpoint, from ``ew_seq_q[0]`` to the
                                sequence store, through models of its leaves
-                               (``make synth-unit-msf_fabric_cell_16``).
+                               (``make synth-unit-msf_fabric_cell_16``). It
+                               was timed on the RTL before the take windows
+                               of ``msf_credit_out`` and the registered cap
+                               of ``msf_credit_sched``, whose own runs meet
+                               the clock.
 Layout                         Fourteen of the 31 units pass ``make
                                pnr-unit`` at WC and BC with the port budget
                                table, ``msf_alloc_port`` and
@@ -55,16 +68,11 @@ Layout                         Fourteen of the 31 units pass ``make
                                detailed routing, all with the earlier
                                uniform budget, and the other twelve have no
                                layout with the budget table.
-CI run time                    The make step of ``.ci/run`` takes 3,067 s
-                               on eight cores with nothing else running,
-                               against about 30 minutes. The 16-port
-                               harness build takes 2,000 s of it while the
-                               credit scheduler's fifteen unit parts, with
-                               the starved-port parts that take up to 468 s
-                               each without coverage, and their mutant runs
-                               share the cores, and the eight harness tests
-                               of several starved ports follow it. The run
-                               has not been shortened.
+CI run time                    The make step of ``.ci/run`` took 1,944 s
+                               on eight cores, with three other
+                               simulations beside it, against about 30
+                               minutes. The 16-port harness build takes
+                               over half of it, and the margin is thin.
 Untimed fabric paths           ``make pnr-budgets`` fails: of 11,016
                                connections of the 16-port fabric, the 3,867
                                straight between two units or to a fabric
@@ -126,15 +134,19 @@ Item                           Reason
 Credit pacing unit check       ``make unit-credit_sched`` passes it by 8 cells
                                on its seed and failed it on four of six others.
 Measured results               The 64-port egress sweep and
-                               ``harness-egress-isolation``, the 64-port
-                               permutation and transpose, ``make
+                               ``harness-egress-isolation``, ``make
                                throughput-long``, and the shift, lone-flow
                                and egress on-off figures of this list were
-                               measured on the RTL before the held-back
-                               sources of the credit scheduler and have not
-                               been run again. Every other figure of the
-                               README and of :doc:`verification` was
-                               measured on the present RTL.
+                               measured on earlier RTL and have not been
+                               run again. Every other figure of the README
+                               and of :doc:`verification` was measured on
+                               the present RTL, but for the register of
+                               the clamped cap in ``msf_credit_sched``,
+                               which a write of ``CREDIT_CAP`` reaches one
+                               cycle later. A 3,000-slot run of bursts of
+                               10 and ``harness-cap-change`` give output
+                               identical line for line with and without
+                               that register.
 Hold-return tests              ``harness-hold-return`` and
                                ``harness-hold-return-held`` fail. Their
                                checks that a probe cell waited for a return
@@ -300,9 +312,9 @@ Warm-up on other seeds         After 60,000 slots about half the 16-port
                                (``make perf-warmup``), because the backlog
                                wanders on a longer time scale.
 Permutations                   The transpose loses cells at both sizes,
-                               0.7644 with 278,856 drops at 64 ports and
+                               0.7712 with 269,050 drops at 64 ports and
                                0.9479 with 12,280 at 16, and the permutation
-                               of finding D1 at 64 ports, 0.9198 with 86,335
+                               of finding D1 at 64 ports, 0.9104 with 97,427
                                (``make throughput``, :doc:`verification`).
                                The 64-port permutation stays below the
                                slot-level model with the follow, 0.9891,

@@ -112,12 +112,10 @@ patterns for 2,000, and every run checks that the reference model's backlog
 is stationary over its window. doc/verification.rst gives the method, the
 reference model's figures beside the fabric's, and the patterns that are
 not requirement figures. The figures of the table below were measured on
-the present RTL, which holds back sources in the credit scheduler that keep
-credits they do not use. Every row was run again at both sizes, except that
-bursts of 10 on seeds 2 to 4 were run at 16 ports in four classes only. The
-one-class drops on seeds 2 and 3 at 16 ports therefore come from the
-earlier RTL. A miss is marked, and doc/known_issues.rst lists it with its
-reason.
+the present RTL, whose credit scheduler holds back sources that keep
+credits they do not use and counts their take reports only while these
+keep coming. Bursts of 10 on seeds 2 to 4 were run at 16 ports only. A
+miss is marked, and doc/known_issues.rst lists it with its reason.
 
 | Figure | Target | 64 ports | 16 ports | Measured by |
 |---|---|---|---|---|
@@ -127,30 +125,30 @@ reason.
 | uniform | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
 | diagonal 0.6 | within 1%, no drops | 1.0004, no drops | 1.0002, no drops | `make throughput` |
 | hot spot | within 1%, no drops | 1.0005, no drops | 0.9994, no drops | `make throughput` |
-| flows into one OM | within 1%, no drops | 1.0002, no drops | 1.0000, no drops | `make throughput` |
-| ON-OFF bursts of 10 | within 1%, no drops | 0.9986, no drops | 1.0019, no drops on seed 1 | `make throughput` |
-| ON-OFF bursts of 10, seeds 2 to 4 | within 1%, no drops | not run | 0.9992 without drops on seed 2, 0.9976 with 20 drops on seed 3 (miss), 1.0031 without drops on seed 4, and on seeds 3 and 4 the runs fail the warm-up criterion | `make throughput-burst10 MEASURE_PORTS=16 HARNESS_SEED=N` |
-| ON-OFF bursts of 30 | within 1%, no drops | 0.9846, 20,028 drops (miss) | 0.9804, 6,067 drops (miss) | `make throughput` |
+| flows into one OM | within 1%, no drops | 1.0001, no drops | 1.0000, no drops | `make throughput` |
+| ON-OFF bursts of 10 | within 1%, no drops | 0.9986, no drops | 1.0018, no drops on seed 1 | `make throughput` |
+| ON-OFF bursts of 10, seeds 2 to 4 | within 1%, no drops | not run | 0.9993 with 11 drops on seed 2 (miss), 0.9977 with 42 drops on seed 3 (miss), 1.0030 without drops on seed 4, and on seeds 3 and 4 the runs fail the warm-up criterion | `make throughput-burst10 MEASURE_PORTS=16 HARNESS_SEED=N` |
+| ON-OFF bursts of 30 | within 1%, no drops | 0.9865, 17,421 drops (miss) | 0.9825, 5,667 drops (miss) | `make throughput` |
 | uniform, one class | within 1%, no drops | 1.0002, no drops | 1.0001, no drops | `make throughput` |
 | diagonal 0.6, one class | within 1%, no drops | 1.0003, no drops | 1.0002, no drops | `make throughput` |
-| hot spot, one class | within 1%, no drops | 1.0005, no drops | 0.9992, no drops | `make throughput` |
-| flows into one OM, one class | within 1%, no drops | 1.0001, no drops | 1.0000, no drops | `make throughput` |
-| ON-OFF bursts of 10, one class | within 1%, no drops | 0.9990, no drops | 1.0019, no drops on seed 1, and drops on seeds 2 and 3 (miss) on the earlier RTL, not run again | `make throughput` |
-| ON-OFF bursts of 30, one class | within 1%, no drops | 0.9901, 12,614 drops (miss) | 0.9819, 5,617 drops (miss) | `make throughput` |
+| hot spot, one class | within 1%, no drops | 1.0006, no drops | 0.9992, no drops | `make throughput` |
+| flows into one OM, one class | within 1%, no drops | 1.0000, no drops | 1.0000, no drops | `make throughput` |
+| ON-OFF bursts of 10, one class | within 1%, no drops | 0.9991, no drops | 1.0013, no drops on seed 1, 62 and 182 drops on seeds 2 and 3 (miss), none on seed 4 | `make throughput`, `make throughput-burst10_1class MEASURE_PORTS=16 HARNESS_SEED=N` |
+| ON-OFF bursts of 30, one class | within 1%, no drops | 0.9892, 13,884 drops (miss) | 0.9809, 5,867 drops (miss) | `make throughput` |
 
 Under egress backpressure each port's `tready` is drawn at random for each
 cycle on a fraction r of cycles, with uniform load L on every input. The
 16-port figures and the 64-port rows of `harness-egress-r090-l095` and
 `harness-egress-hold` were measured on the present RTL. The 64-port rows of
-the sweep and of `harness-egress-isolation` were measured on the RTL before
-the held-back sources and have not been run again.
+the sweep and of `harness-egress-isolation` were measured on earlier RTL
+and have not been run again.
 
 | Figure | Target | 64 ports | 16 ports | Measured by |
 |---|---|---|---|---|
 | r in {0.90, 0.97, 0.99, 1.0}, L in {0.8, 0.9, 0.95}, L at most r - 0.02 | no drops, every output within 1% | no drops, two runs miss at single outputs | met | `make harness-egress-sweep` |
 | r 0.90, L 0.95 | every output within 1% of its egress rate | 0.9997, worst output 0.9961 | 0.9994, worst 0.9967 | `make harness-egress-r090-l095` |
 | every fourth port at r 0.90, L 0.95 | other outputs as without slow ports | 1.0000 of the run without slow ports, worst output 0.9996 | 0.9999, worst 0.9996 | `make harness-egress-isolation` |
-| one port held for 1,000 slots | no loss, back at its rate within 400 slots | no loss, back from slot 179 | no loss, back from slot 75 to 87 (seeds 1 to 10) | `make harness-egress-hold` |
+| one port held for 1,000 slots | no loss, back at its rate within 400 slots | no loss, back from slot 179 | no loss, back from slot 78 | `make harness-egress-hold` |
 
 Verification and implementation:
 
@@ -161,10 +159,10 @@ Verification and implementation:
 | cover points | hit or listed | 36 of 46 hit, 10 missed and listed | `make coverage` |
 | mutants | every one killed, proved equivalent, or at most two waived | 23 killed, 5 equivalent, 2 waived | `make mutants`, `make mutant-proofs` |
 | proofs at k = n = m = 2 | permutations, conservation, order | permutations unbounded, conservation and order bounded (doc/verification.rst) | `make formal` |
-| CI | every check passes, about 30 minutes on 8 cores | 108 checks pass, 9 listed known failures, make step 3,067 s (miss) | `.ci/run` |
-| leaf size | under 40,000 cells | every leaf, largest `msf_credit_out` with 39,382 cells | `make synth-unit-NAME` |
+| CI | every check passes, about 30 minutes on 8 cores | 114 checks pass, 9 listed known failures, make step 1,944 s | `.ci/run` |
+| leaf size | under 40,000 cells | every leaf, `msf_credit_out` 38,434 cells and every other leaf below 39,382 | `make synth-unit-NAME` |
 | synthesis timing | 480 MHz at the slow corner | every unit met it (doc/timing.rst) | `make synth-unit-NAME` |
-| 16-port fabric timing | 480 MHz at the slow corner | -3.4 ps at one `msf_voq_mgr` endpoint, miss | `make synth-unit-msf_fabric_cell_16` |
+| 16-port fabric timing | 480 MHz at the slow corner | -3.4 ps at one `msf_voq_mgr` endpoint on the RTL before the take windows and the registered cap, miss | `make synth-unit-msf_fabric_cell_16` |
 | layout | routed, no DRC, no negative slack at WC and BC | 14 of 31 units pass with the budget table, miss | `make pnr-unit UNIT=NAME` |
 | port budgets of the 16-port fabric | every path between units timed within the period | 7,149 of 11,016 connections untimed, miss | `make pnr-budgets` |
 | gate-level test from X | control outputs known after reset, cells correct | pass | `make gate` |
