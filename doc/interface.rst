@@ -314,12 +314,15 @@ high, and low at all other times, in reset too.
      - [7:0] credited cells outstanding per output, 1 to 128. A write is
        refused with ``pslverr_o`` when the field, after the byte strobes, is
        0 or above 128. Bits [31:8] are reserved, so a write of 0x180 sets
-       128. Lowering the cap takes back no credit already issued. A source
+       128. The output schedulers apply a new cap one cycle after the
+       write. Lowering the cap takes back no credit already issued. A source
        that holds more than a quarter of the cap can be held back at that
        output while its cells stop reaching the egress, and sources that
        hold credits beyond what their cells' take reports account for can
        be held back while such credits add up to more than a quarter or
-       half of the cap (Credit scheduler chapter, section Held sources).
+       half of the cap. Take reports count for a source only while one has
+       come in the last 8 to 16 slots (Credit scheduler chapter, section
+       Held sources).
    * - 0x0018
      - ``IDLE_LIMIT``
      - RW
