@@ -308,8 +308,9 @@ Issuing credits
 
 Each output issues at most one credit per slot, in phase 1, and only while
 its outstanding count is below ``credit_cap`` (clamped to
-``CFG.credit_cap_max``), ``stop`` is low, the stores are not being
-cleared and the output holds a pacing token.
+``CFG.credit_cap_max`` and registered, so a new value applies one cycle
+after the write), ``stop`` is low, the stores are not being cleared and
+the output holds a pacing token.
 
 Pacing tokens follow the egress port of the output (see Output module,
 section Throughput under egress backpressure). Each output keeps a count of
