@@ -133,7 +133,7 @@ $(addprefix unit-,$(UNIT_WHOLE)): unit-%: $(COV_VLT)
 # passed, every case has run once and every share and held-back case has
 # been reached (dv/unit/credit_sched/reached.awk). A failed part also fails
 # unit/credit_sched at once, since make does not go on to the check.
-CREDIT_SCHED_PARTS := starved-many starved-launch starved-return starved-pair starved8 starved0 held leak leak2 pacing wrap plane random class policy
+CREDIT_SCHED_PARTS := starved-flow8 starved-flow0 starved-many starved-launch starved-return starved-pair starved8 starved0 held leak leak2 pacing wrap plane random class policy
 # Parts that fail on an item of the known-issues list. Their failure is
 # recorded as known-fail and does not fail unit/credit_sched.
 CREDIT_SCHED_KNOWN :=
@@ -253,6 +253,7 @@ endif
 HARNESS_FIRST := harness-egress-isolation harness-starved-ports4 harness-starved-ports4-share0 \
                  harness-starved-ports8 harness-starved-ports8-share0 harness-starved-ports14 \
                  harness-starved-ports14-share0 harness-starved-ports3 harness-starved-ports3-share0 harness-starved-port harness-starved-port-share0 \
+                 $(STARVED_OVERLOAD_TESTS) \
                  harness-egress-r090-l095 harness-lone-flow harness-egress-r097-l095 harness-egress-r097-l090
 
 ci: $(HARNESS_BIN) elab harness-long $(HARNESS_FIRST) lint unit-tests mutants test coverage formal
@@ -280,9 +281,10 @@ ci-checks:
 # Directed harness tests on the 64-port fabric (outside CI) -------------------
 # Each target runs one test on the 64-port model and records harness/<name>-64.
 # Longest runs first, so that make harness-64 HARNESS_64_JOBS=3 ends early.
-HARNESS_64_TESTS := hold-return-wrap lone-flow hold-return hold-return-held resync-race quiet-resume slot-wrap \
-                    egress-stall return-wrap output-disable starvation full-drop vomq-full backpressure idle-class \
-                    cap-change vomq-race reset random credit-cap32 rx-errors enable-after-reset regs
+HARNESS_64_TESTS := hold-return-wrap lone-flow starved-overload2 starved-overload4 hold-return hold-return-held \
+                    resync-race quiet-resume slot-wrap egress-stall return-wrap output-disable starvation full-drop \
+                    vomq-full backpressure idle-class cap-change vomq-race reset random credit-cap32 rx-errors \
+                    enable-after-reset regs
 HARNESS_64_TARGETS := $(addprefix harness-,$(addsuffix -64,$(HARNESS_64_TESTS)))
 HARNESS_64_JOBS ?= 1
 
