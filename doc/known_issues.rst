@@ -50,11 +50,7 @@ Egress runs at load 0.95       Single outputs at 1.0148 (r 0.97) and 0.9897
                                fabric misses by 3.4 ps at one ``msf_voq_mgr``
                                endpoint, from ``ew_seq_q[0]`` to the
                                sequence store, through models of its leaves
-                               (``make synth-unit-msf_fabric_cell_16``). It
-                               was timed on the RTL before the take windows
-                               of ``msf_credit_out`` and the registered cap
-                               of ``msf_credit_sched``, whose own runs meet
-                               the clock.
+                               (``make synth-unit-msf_fabric_cell_16``).
 Layout                         Fourteen of the 31 units pass ``make
                                pnr-unit`` at WC and BC with the port budget
                                table, ``msf_alloc_port`` and

@@ -650,13 +650,11 @@ module below the top.
      - 0
      - ``make synth-unit-msf_time_base``
    * - ``msf_fabric_cell_16``
-     - 3,866,789
-     - 542,209
+     - 3,865,481
+     - 542,993
      - 816 x ``fakeram7_256x256``, 448 x ``fakeregfile_128x64``, 727 x ``fakeregfile_32x46``, 176 x ``fakeregfile_64x64``
      - -3.4 at the level of ``msf_voq_mgr``, from ``ew_seq_q[0]`` to
-       the sequence store (:doc:`known_issues`), on the RTL before the
-       take windows of ``msf_credit_out`` and the registered cap of
-       ``msf_credit_sched``
+       the sequence store (:doc:`known_issues`)
      - 1
      - ``make synth-unit-msf_fabric_cell_16``, through models of its
        leaves

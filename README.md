@@ -162,7 +162,7 @@ Verification and implementation:
 | CI | every check passes, about 30 minutes on 8 cores | 114 checks pass, 9 listed known failures, make step 1,944 s | `.ci/run` |
 | leaf size | under 40,000 cells | every leaf, `msf_credit_out` 38,434 cells and every other leaf below 39,382 | `make synth-unit-NAME` |
 | synthesis timing | 480 MHz at the slow corner | every unit met it (doc/timing.rst) | `make synth-unit-NAME` |
-| 16-port fabric timing | 480 MHz at the slow corner | -3.4 ps at one `msf_voq_mgr` endpoint on the RTL before the take windows and the registered cap, miss | `make synth-unit-msf_fabric_cell_16` |
+| 16-port fabric timing | 480 MHz at the slow corner | -3.4 ps at one `msf_voq_mgr` endpoint, miss | `make synth-unit-msf_fabric_cell_16` |
 | layout | routed, no DRC, no negative slack at WC and BC | 14 of 31 units pass with the budget table, miss | `make pnr-unit UNIT=NAME` |
 | port budgets of the 16-port fabric | every path between units timed within the period | 7,149 of 11,016 connections untimed, miss | `make pnr-budgets` |
 | gate-level test from X | control outputs known after reset, cells correct | pass | `make gate` |
