@@ -43,7 +43,7 @@ Throughput, bursts of 10       At 16 ports the 20,000-slot window drops
                                MEASURE_PORTS=16``), because the ingress
                                buffers fill on rare long backlogs in the
                                ideal switch too.
-Egress runs at load 0.95       Single outputs at 1.0148 (r 0.97) and 0.9897
+Egress runs at load 0.95       Single outputs at 1.0155 (r 0.97) and 1.0104
                                (r 0.99) at 64 ports, no drops (``make
                                harness-egress-sweep HARNESS_PORTS=64``).
 16-port fabric timing          The time base tree meets 480 MHz, but the
@@ -133,12 +133,10 @@ Item                           Reason
 =============================  =============================================
 Credit pacing unit check       ``make unit-credit_sched`` passes it by 8 cells
                                on its seed and failed it on four of six others.
-Measured results               The 64-port egress sweep and
-                               ``harness-egress-isolation``, ``make
-                               throughput-long``, and the shift, lone-flow
-                               and egress on-off figures of this list were
-                               measured on earlier RTL and have not been
-                               run again. Every other figure of the README
+Measured results               ``make throughput-long``, and the shift,
+                               lone-flow and egress on-off figures of this
+                               list were measured on earlier RTL and have
+                               not been run again. Every other figure of the README
                                and of :doc:`verification` was measured on
                                the present RTL, but for the register of
                                the clamped cap in ``msf_credit_sched``,

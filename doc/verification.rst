@@ -2467,15 +2467,9 @@ and at 64 ports (``HARNESS_PORTS=64``). Delivered / offered and delivered /
 egress rate are over all outputs, with the worst single output in
 parentheses where the run checks each output against that figure. Drops
 are congestion drops over the whole run, and the model column gives the
-reference model's delivered / offered on the same traffic. The 16-port
-figures were measured on the present RTL, with the held-back sources of the
-credit scheduler. Every run of the sweep passes at 16 ports. At 64 ports
-only ``harness-egress-r090-l095-64`` and ``harness-egress-hold-64`` were run
-again on the present RTL, each by its own target (``make
-harness-egress-r090-l095 HARNESS_PORTS=64`` and ``make harness-egress-hold
-HARNESS_PORTS=64``). The other 64-port rows, and the two misses below, were
-measured on the RTL before the held-back sources and have not been run
-again.
+reference model's delivered / offered on the same traffic. The figures
+were measured on the present RTL. Every run of the sweep passes at 16
+ports.
 
 .. list-table:: Egress-rate runs, 16-port fabric (``make harness-egress-sweep``)
    :header-rows: 1
@@ -2605,8 +2599,8 @@ RTL seed 1 is back from slot 78.
 
 At 64 ports two runs at load 0.95 miss the 1% bound at single outputs,
 without drops (:doc:`known_issues`). In ``harness-egress-r097-l095-64``
-five outputs lie outside it, because the window counts a backlog that
-drains inside it, and in ``harness-egress-r099-l095-64`` it is output 26.
+three outputs lie outside it, because the window counts a backlog that
+drains inside it, and in ``harness-egress-r099-l095-64`` it is output 19.
 The 64-port hold run passes.
 
 .. list-table:: Egress-rate runs, 64-port fabric (``make harness-egress-sweep HARNESS_PORTS=64``)
@@ -2619,47 +2613,47 @@ The 64-port hold run passes.
      - Model
      - Result
    * - ``harness-egress-r090-l080-64``
-     - 1.0001 (1.0032)
+     - 1.0001 (1.0025)
      - 0.8892
      - 0
      - 1.0001
      - pass
    * - ``harness-egress-r097-l080-64``
-     - 1.0000 (0.9986)
+     - 1.0000 (0.9987)
      - 0.8251
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l090-64``
-     - 1.0003 (1.0073)
+     - 1.0003 (1.0083)
      - 0.9279
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r097-l095-64``
-     - 1.0004 (miss)
-     - 0.9798
+     - 1.0006 (miss)
+     - 0.9800
      - 0
      - 0.9996
-     - fail, five outputs outside 1%, the first output 1 with 19,263 cells delivered against 19,048 offered
+     - fail, three outputs outside 1%, the first output 1 with 19,246 cells delivered against 19,048 offered
    * - ``harness-egress-r099-l080-64``
-     - 1.0000 (0.9987)
+     - 1.0000 (0.9988)
      - 0.8084
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r099-l090-64``
-     - 1.0000 (0.9987)
+     - 1.0000 (0.9986)
      - 0.9089
      - 0
      - 1.0000
      - pass
    * - ``harness-egress-r099-l095-64``
-     - 0.9998 (miss)
-     - 0.9594
+     - 0.9999 (miss)
+     - 0.9595
      - 0
      - 0.9999
-     - fail, output 26 delivers 19,115 cells against 19,313 offered
+     - fail, output 19 delivers 19,278 cells against 19,080 offered
    * - ``harness-egress-r100-l080-64``
      - 1.0000 (0.9988)
      - 0.8004
@@ -2667,7 +2661,7 @@ The 64-port hold run passes.
      - 1.0000
      - pass
    * - ``harness-egress-r100-l090-64``
-     - 1.0000 (0.9986)
+     - 1.0000 (0.9987)
      - 0.8999
      - 0
      - 1.0000
@@ -2685,8 +2679,8 @@ The 64-port hold run passes.
      - 0.9474
      - pass
    * - ``harness-egress-r090-l090-64``
-     - 0.9967
-     - 0.9964
+     - 0.9966
+     - 0.9963
      - 0
      - 0.9959
      - no figure; scoreboard and statistics pass
@@ -2703,10 +2697,10 @@ The 64-port hold run passes.
    * -
      - always-ready outputs against the run with every port ready (worst
        output)
-     - 1.0000 (0.9996)
+     - 1.0000 (1.0003)
    * -
      - slow outputs, delivered / egress rate, worst output
-     - 0.9945
+     - 0.9970
    * -
      - run with every port ready, delivered / offered, drops
      - 1.0000, 0
