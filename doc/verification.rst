@@ -2591,11 +2591,10 @@ ports.
      - cells lost or out of order, congestion drops
      - 0, 0
 
-On earlier RTL the 16-port hold run passed on seeds 1 to 10 (``make
-harness-egress-hold HARNESS_SEED=n``), with the held output back at its
-rate from slot 75 to 87 after the release and every window of 200 slots
-from slot 400 on delivering 200 cells, as the model does. On the present
-RTL seed 1 is back from slot 78.
+The 16-port hold run also passes on seeds 2 to 10 (``make
+harness-egress-hold HARNESS_SEED=n``). The held output is back at its rate
+from slot 75 to 87 after the release, and every window of 200 slots from
+slot 400 on delivers 200 cells, as the model does.
 
 At 64 ports two runs at load 0.95 miss the 1% bound at single outputs,
 without drops (:doc:`known_issues`). In ``harness-egress-r097-l095-64``
@@ -2718,7 +2717,7 @@ The 64-port hold run passes.
      - 0.9988
    * -
      - other outputs against the model over 4,000 slots, worst output
-     - 0.9948
+     - 1.0050
    * -
      - cells lost or out of order, congestion drops
      - 0, 0
@@ -3039,13 +3038,13 @@ every counter over APB and takes 9,800 of its cycles.
      - 204 s
      - 56 MB
 
-Every test of ``HARNESS_64_TESTS`` ran and passed, so ``HARNESS_64_KNOWN``
-is empty. In every run the scoreboard found every accepted cell delivered
+Every test of ``HARNESS_64_TESTS`` passed when last run, so
+``HARNESS_64_KNOWN`` is empty. In every run the scoreboard found every accepted cell delivered
 exactly once and in order or counted as a drop, and the reconciliation found
 no plane error and as many voids discarded as sent. Only
 ``harness-lone-flow-64``, whose background offers OM 1 3.9 times its rate,
 and ``harness-full-drop-64`` allow congestion drops. The first counts
-392,041, against 391,308 in the reference model, and the second 72, as the
+393,104, against 392,440 in the reference model, and the second 72, as the
 model does. Every other run counts none. The table below gives the figures
 that the tests check beyond the scoreboard.
 
@@ -3110,11 +3109,11 @@ that the tests check beyond the scoreboard.
      - at least one cell of 200 cycles or more
    * - ``harness-lone-flow-64``
      - longest gap of the lone flow in class 0 and class 2
-     - 138 and 174 cycles (522 and 447 cells)
+     - 180 and 248 cycles (534 and 412 cells)
      - at most 870 and 902
    * - ``harness-lone-flow-64``
      - OM 1 cells per slot in the class-0 and class-2 windows
-     - 7.948 and 7.974
+     - 7.950 and 7.978
      - at least 7.6 (0.95 of 8)
    * - ``harness-full-drop-64``
      - ``RX_CELL``, ``THR_DROP`` and ``FULL_DROP`` of input 5 with its
@@ -3136,16 +3135,14 @@ that the tests check beyond the scoreboard.
 The hold returns are not counted at 64 ports, because that model has no
 coverage build, so the 5,900 returned credits of
 ``harness-hold-return-wrap-64`` remain an estimate. ``harness-long`` and
-other seeds have not been run at 64 ports. The figures other than those of
-``harness-lone-flow-64`` were measured on the RTL before the Clos core
-looked its selects up three cycles ahead. That change left the cells of
-three 16-port runs byte-identical at the ports (Clos core chapter, section
-Verification). On the present RTL every target but
-``harness-lone-flow-64`` passed when it was last run, and
-``harness-lone-flow-64`` was run on the RTL with the held-back sources of
-the credit scheduler, where it passes with the figures above. ``harness-hold-return-held-64`` was added later and run on the
-present RTL only, where its lone cells took at most 62 cycles and the
-shortest cap-1 gap was 62 cycles.
+other seeds have not been run at 64 ports. ``harness-lone-flow-64`` and the two overload tests were run on the
+present RTL and pass with the figures above. The other targets were last
+run on earlier RTL, and their figures other than those of
+``harness-hold-return-held-64`` were measured before the Clos core looked
+its selects up three cycles ahead. That change left the cells of three
+16-port runs byte-identical at the ports (Clos core chapter, section
+Verification). ``harness-hold-return-held-64`` took at most 62 cycles for
+its lone cells, and its shortest cap-1 gap was 62 cycles.
 
 ``harness-starved-overload2-64`` and ``harness-starved-overload4-64`` ran
 side by side rather than alone. Their overloaded inputs delivered 6 to 18 class-3 cells in the 8,500

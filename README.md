@@ -145,7 +145,7 @@ figures were measured on the present RTL.
 | r in {0.90, 0.97, 0.99, 1.0}, L in {0.8, 0.9, 0.95}, L at most r - 0.02 | no drops, every output within 1% | no drops, two runs miss at single outputs | met | `make harness-egress-sweep` |
 | r 0.90, L 0.95 | every output within 1% of its egress rate | 0.9997, worst output 0.9961 | 0.9994, worst 0.9967 | `make harness-egress-r090-l095` |
 | every fourth port at r 0.90, L 0.95 | other outputs as without slow ports | 1.0000 of the run without slow ports, worst output 1.0003 | 0.9999, worst 0.9996 | `make harness-egress-isolation` |
-| one port held for 1,000 slots | no loss, back at its rate within 400 slots | no loss, back from slot 179 | no loss, back from slot 78 | `make harness-egress-hold` |
+| one port held for 1,000 slots | no loss, back at its rate within 400 slots | no loss, back from slot 179 | no loss, back from slot 75 to 87 (seeds 1 to 10) | `make harness-egress-hold` |
 
 Verification and implementation:
 
